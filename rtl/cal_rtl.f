@@ -1,0 +1,20 @@
++incdir+rtl/common
+rtl/pkg/cal_pkg.sv
+rtl/common/cal_fifo.sv
+rtl/common/cal_skid.sv
+rtl/common/cal_rst_sync.sv
+rtl/common/cal_wrr_arb.sv
+rtl/common/cal_ram_1r1w.sv
+rtl/common/cal_ram_1rw.sv
+rtl/rx/cal_rx.sv
+rtl/route/cal_route.sv
+rtl/p2pcam/cal_p2pcam.sv
+rtl/order/cal_order.sv
+rtl/tx/cal_tx.sv
+rtl/dwr/cal_dwr.sv
+rtl/drd/cal_drd.sv
+rtl/outb/cal_outb.sv
+rtl/err/cal_err.sv
+rtl/time/cal_time.sv
+rtl/regs/cal_regs.sv
+rtl/cal_top.sv
