@@ -4,7 +4,7 @@
 module cal_top
   import cal_pkg::*;
 #(
-  parameter build_e Build = BuildLarge,
+  parameter build_e Build = DefaultBuild,
   parameter int unsigned CpuIdWidth = 8,
   localparam int unsigned NumPorts = build_ports(Build),
   localparam int unsigned NumChannels = build_channels(Build)

@@ -7,6 +7,14 @@ package cal_pkg;
     BuildSmall = 1'b1
   } build_e;
 
+  // The file list of each build sets the default; an integrator may still
+  // override the top's parameter.
+`ifdef CAL_SMALL_BUILD
+  localparam build_e DefaultBuild = BuildSmall;
+`else
+  localparam build_e DefaultBuild = BuildLarge;
+`endif
+
   localparam int unsigned MaxPorts = 8;
   localparam int unsigned MaxChannels = 6;
   localparam int unsigned MaxCamEntries = 64;

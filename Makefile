@@ -1,0 +1,63 @@
+# Calamine-RC build, lint and test targets.
+
+BUILDS := large small
+MACRO_MODELS := $(wildcard rtl/macros/*.sv)
+RTL_SOURCES := $(shell find rtl -name '*.sv' -not -path 'rtl/macros/*')
+RESULTS ?= build/results.txt
+CHECK := RESULTS=$(RESULTS) scripts/check.sh
+JOBS ?= 4
+
+include tools/tools.mk
+-include formal/eqy.mk
+-include model/model.mk
+
+.PHONY: all ci lint test test-alt elab format clean results-reset
+
+all: lint test elab
+
+# Everything CI runs, in one results file
+ci: results-reset
+	-$(MAKE) --no-print-directory lint
+	-$(MAKE) --no-print-directory test
+	-$(MAKE) --no-print-directory test-alt
+	-$(MAKE) --no-print-directory elab
+	-$(MAKE) --no-print-directory eqy
+
+results-reset:
+	@mkdir -p build
+	@rm -f $(RESULTS)
+
+# LINT
+lint:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(CHECK) lint/verilator/$$build -- verilator --lint-only -Wall \
+	    -f rtl/cal_$$build.f -f rtl/macros.f --top-module cal_top || status=1; \
+	  $(CHECK) lint/slang/$$build -- slang -f rtl/cal_$$build.f -f rtl/macros.f \
+	    --top cal_top || status=1; \
+	done; \
+	$(CHECK) lint/format -- verible-verilog-format --verify $(RTL_SOURCES) || status=1; \
+	exit $$status
+
+format:
+	verible-verilog-format --inplace $(RTL_SOURCES)
+
+# TESTS
+test:
+	python3 dv/run_tests.py --sim verilator --jobs $(JOBS) --results $(RESULTS)
+
+# The second simulator runs the unit tests and the top-level smoke tests
+test-alt:
+	python3 dv/run_tests.py --sim alt --only unit --jobs $(JOBS) --results $(RESULTS) \
+	  --build-dir build/test
+
+# ELABORATION
+elab:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  $(CHECK) elab/$$build -- $(ELAB) -f rtl/cal_$$build.f || status=1; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf build

@@ -1,0 +1,458 @@
+Calamine-RC interface specification
+===================================
+
+Calamine-RC is an eight-port PCIe Gen4 x4 root complex. Each root port
+meets its link layer at a 256-bit TLP stream in each direction. On the host
+side the block has six AXI4 256-bit memory masters (three in the small
+build), an AXI4 256-bit slave for CPU MMIO and ECAM, an AXI4 32-bit master
+to the MSI doorbell, an APB4 register port and level interrupts. This
+document specifies what is seen at those ports. The register map is in
+``registers.rst`` and the split into units in ``microarchitecture.rst``.
+
+Parameters and builds
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large build
+     - Small build
+   * - ``Build``
+     - ``cal_pkg::BuildLarge``
+     - ``cal_pkg::BuildSmall``
+   * - Root ports (``NumPorts``)
+     - 8
+     - 2
+   * - Host memory channels (``NumChannels``)
+     - 6
+     - 3
+   * - CAM entries
+     - 64
+     - 16
+   * - Inbound read slots per port
+     - 32
+     - 16
+   * - Outbound tags per port
+     - 32
+     - 16
+
+``CpuIdWidth`` (default 8) sets the ID width of the CPU slave.
+
+Ports
+-----
+
+All ports are synchronous to ``clk_i`` (360 MHz in the reference flow).
+Struct types are defined in ``rtl/pkg/cal_pkg.sv``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``clk_i``
+     - in
+     - logic
+     - Clock
+   * - ``rst_ni``
+     - in
+     - logic
+     - Asynchronous active-low reset, released synchronously inside
+   * - ``link_rx_i[p]``
+     - in
+     - ``tlp_beat_t``
+     - Received TLP beats of port p (no ready)
+   * - ``link_tx_o[p]``, ``link_tx_ready_i[p]``
+     - out, in
+     - ``tlp_beat_t``, logic
+     - Transmitted TLP beats of port p, with ready from the link layer
+   * - ``link_fc_limit_i[p]``
+     - in
+     - ``fc_limit_t``
+     - Partner's credit limits and infinite flags
+   * - ``link_fc_return_o[p]``
+     - out
+     - ``fc_return_t``
+     - Initial credit advertisement and released credits
+   * - ``link_up_i[p]``
+     - in
+     - logic
+     - Link is up (data link layer active)
+   * - ``link_disable_o[p]``
+     - out
+     - logic
+     - Asks the link layer to take the link to Disabled
+   * - ``mem_aw*``, ``mem_w*``, ``mem_b*``, ``mem_ar*``, ``mem_r*`` [c]
+     - out/in
+     - ``axi_ax_t``, ``axi_w_t``, ``axi_r_t``, ``axi_resp_e``, 8-bit IDs
+     - AXI4 master to host memory channel c
+   * - ``cpu_aw*``, ``cpu_w*``, ``cpu_b*``, ``cpu_ar*``, ``cpu_r*``
+     - in/out
+     - as above, ``CpuIdWidth``-bit IDs
+     - AXI4 slave for CPU MMIO and ECAM
+   * - ``dbl_aw*``, ``dbl_w*``, ``dbl_b*``
+     - out/in
+     - ``axi_ax_t``, ``pcie_id_t`` user, ``axi_w32_t``
+     - AXI4 32-bit master to the MSI doorbell (one ID, not driven)
+   * - ``apb_i``, ``apb_o``
+     - in, out
+     - ``apb_req_t``, ``apb_rsp_t``
+     - APB4 register port, 16-bit address, 32-bit data
+   * - ``irq_error_o``
+     - out
+     - logic
+     - Error summary (level)
+   * - ``irq_contain_o``
+     - out
+     - logic
+     - A port is contained or drained (level)
+   * - ``irq_event_o``
+     - out
+     - logic
+     - The event log holds entries (level)
+   * - ``intx_o[3:0]``
+     - out
+     - logic
+     - INTA..INTD, the OR of every port's INTx state
+
+Reset
+-----
+
+``rst_ni`` resets the whole block. The link layers and the AXI and APB
+partners are reset with it, and the testbench resets its models at the
+same time. While the block is in reset no interface accepts a transfer:
+AXI ready outputs and ``pready`` are low, no credits are advertised and
+``link_tx_o`` carries no valid beat. The release is synchronized by two
+flops, so the first transfer can be accepted two cycles after ``rst_ni``
+rises. Every root port also has a soft reset in the form of link down and
+containment (see below), which flushes that port's state only.
+
+TLP stream
+----------
+
+A beat carries ``valid``, ``sop``, ``eop``, ``dw_valid[7:0]``, a 128-bit
+header side channel and 256 bits of data.
+
+* The header is valid at ``sop``. Header dword 0 is in bits [31:0], dword 1
+  in [63:32], dword 2 in [95:64] and dword 3 in [127:96]. Dword 3 is zero
+  for a 3-DW header. Each dword has the bit layout of cocotbext-pcie's
+  ``Tlp.pack_header`` with its four bytes read big-endian (``tlp_dw0_t``
+  and the other dword structs in ``cal_pkg``).
+* Payload dword i of a beat is in data bits [32i+31:32i], with the byte at
+  the lowest address in bits [7:0]. Payload starts at dword 0 of the
+  ``sop`` beat, and ``dw_valid`` is contiguous from bit 0. Only the last
+  beat may be partial.
+* A TLP without payload is one beat with ``sop`` and ``eop`` set and
+  ``dw_valid`` zero.
+* The receive stream has no ready. The partner must respect the credits
+  that the port advertises. The transmit stream moves a beat when
+  ``valid`` and ``link_tx_ready_i`` are both high, and a beat holds
+  until it moves.
+
+Flow control
+------------
+
+``link_fc_limit_i`` gives the partner's credit limits as modulo counters
+(8-bit header and 12-bit data fields, one data credit is 16 bytes) with an
+infinite flag per field. The block sends a TLP only when the credits it has
+consumed plus the TLP's need do not pass the limit in modulo arithmetic,
+or the field is infinite.
+
+``link_fc_return_o.init`` pulses for one cycle with the initial
+advertisement whenever a port enters the normal state with its link up,
+including the end of block reset. In other cycles ``count`` holds the
+credits released in that cycle. A zero field in the initial advertisement
+means infinite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Initial credits
+     - Receive buffer
+   * - PH / PD
+     - 64 / 448
+     - 64 headers, 256 beats of 32 bytes
+   * - NPH / NPD
+     - 32 / infinite
+     - 32 headers, payload discarded
+   * - CplH / CplD
+     - 32 / 224
+     - 32 headers, 128 beats of 32 bytes
+
+The data credits are below 16 bytes times the buffer size because every TLP
+starts a new 32-byte beat. With N headers and D data credits the worst case
+needs (D + N) / 2 beats, which is exactly the buffer size for both classes.
+
+Credits of a queued TLP are released when it leaves the receive queue.
+Credits of every TLP consumed without being queued (a dropped TLP, a
+message handled on receipt, or the payload of a non-posted request that is
+answered with UR) are released at its last beat. A TLP that arrives beyond
+the advertised credits is a receiver overflow.
+
+Supported TLPs
+--------------
+
+The block handles the TLP types and message codes that cocotbext-pcie's TLP
+module defines. TLP prefixes are malformed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Received from a device
+     - Outcome
+   * - MemWr (3 and 4 DW)
+     - Routed (see Inbound routing)
+   * - MemRd (3 and 4 DW)
+     - Routed; completed by the block or by a peer
+   * - Cpl, CplD
+     - Matched to an outstanding CPU tag or peer read, otherwise dropped
+       as unexpected
+   * - MemRdLk, IORd, IOWr, CfgRd0/1, CfgWr0/1, FetchAdd, Swap, CAS
+     - Unsupported Request
+   * - CplLk, CplDLk
+     - Dropped as unexpected
+   * - Msg ERR_COR, ERR_NONFATAL, ERR_FATAL
+     - Logged as errors of the port
+   * - Msg ASSERT_INTx, DEASSERT_INTx
+     - Update the port's INTx state, in order behind the port's writes
+   * - Other message codes of the module
+     - Counted and discarded
+   * - Anything else
+     - Unsupported Request (a non-posted one) or dropped and logged
+
+Receive checks
+--------------
+
+A TLP is committed to its queue only at its last beat, after every check.
+The checks, in order of precedence, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Condition
+   * - Receiver overflow
+     - The TLP exceeds the credits advertised
+   * - Malformed
+     - Payload length differs from the dwords received, payload over the
+       port's maximum payload size (128, 256 or 512 bytes), a memory
+       request crossing 4 KB, a read over 512 bytes, a reserved format or
+       type, a TLP prefix, or a traffic class other than 0
+   * - Poisoned
+     - EP set
+   * - Source validation
+     - A request or message whose requester bus is outside the port's
+       secondary to subordinate range, while source validation is enabled
+
+A posted TLP in error is dropped and logged. A non-posted one is logged and
+answered with an Unsupported Request completion. A completion in error is
+dropped and logged.
+
+Inbound routing
+---------------
+
+Requests are decoded in this order:
+
+1. MSI window (``MSI_BASE``, ``MSI_PAGES``): the write goes to the doorbell.
+   Only 1-DW memory writes are allowed; others are Unsupported Requests.
+2. The ingress port's own memory or prefetchable window: treated as an
+   unpermitted peer access.
+3. Another port's memory or prefetchable window (the lowest port index wins
+   where windows overlap): a peer access, checked against the CAM.
+4. Host window (``HOST_BASE`` to ``HOST_LIMIT``, 4 KB pages): host memory.
+5. Anything else is an Unsupported Request.
+
+While a port's Bus Master Enable is clear every request from it is an
+Unsupported Request. A memory window is open when its base is not above
+its limit. The memory window decodes 32-bit addresses only.
+
+Host interleave
+~~~~~~~~~~~~~~~
+
+The host physical address is the TLP address. With page = address[47:12]
+and C the number of channels:
+
+* channel = page mod C
+* channel address = (page div C) x 4096 + address[11:0]
+
+Peer windows and the CAM
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A CAM entry holds a requester ID and mask, a 4 KB-aligned base and an
+inclusive limit page, an egress port, a read permit and a write permit. The
+lowest-index valid entry whose masked requester ID and page match decides.
+Its permit for the access type allows or denies the access, and the TLP
+goes to the entry's egress port. An access that no entry matches, that is
+denied, or that targets the ingress port's own window never reaches a peer.
+A posted one is dropped and logged as a CAM denial. A non-posted one is
+answered with Unsupported Request. Software writes shadow entries and then
+commits them. Every TLP is decided by either the whole old table or the
+whole new one. The commit status reads busy until every TLP looked up under
+the previous table has left the receive queues.
+
+Completions
+~~~~~~~~~~~
+
+A completion whose requester ID is the root port's own ID (bus
+``PRI_BUS``, device = port number, function 0) goes to the CPU path. One
+whose requester bus is inside another port's secondary to subordinate range
+goes to that port, but only if it matches an open peer read from that port
+(requester ID and tag) whose target is the completion's ingress port.
+Anything else is an unexpected completion, which is dropped and logged.
+Completions are never checked by completer ID, so a completion that carries
+completer ID 0:0.0 completes normally.
+
+Host memory masters
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Use
+   * - AWID
+     - Ingress port number
+   * - ARID
+     - {port, read slot}
+   * - AxADDR
+     - Channel address of the first byte; writes start at that byte's
+       lane, reads are rounded down to 32 bytes
+   * - AxBURST, AxSIZE, AxLEN
+     - INCR, 32 bytes, beats covered minus one
+   * - WSTRB
+     - The TLP's byte enables on the bytes it writes
+   * - AxCACHE, AxPROT, AxQOS, AxLOCK
+     - Zero
+
+One posted write becomes one AXI write. One host read becomes one AXI read
+of at most 512 bytes on one channel. The block never drops RREADY or
+BREADY. A B or R error is logged. A posted write has nobody to answer, so
+its B error is only logged. A read's R error ends the read with a Completer
+Abort completion for its bytes.
+
+MSI doorbell
+------------
+
+Each MSI (a 1-DW memory write into the MSI window) becomes one 32-bit AXI
+write: AWADDR = ``DOORBELL_BASE`` plus the write's offset in the MSI window,
+WDATA = the MSI dword, WSTRB = 0xF, AWUSER = the requester ID. Each MSI is
+also recorded in the event log.
+
+Ordering
+--------
+
+These rules hold for every root port p, for the traffic that p receives.
+
+* Within p, no later request or completion passes a posted write, unless
+  Relaxed Ordering allows it. ID-based ordering is carried but not used to
+  reorder.
+* Posted writes of p always pass stalled reads and completions of p.
+* A strictly ordered write (RO clear) of p to host channel c becomes
+  visible (AW issued) only after every earlier write of p to every other
+  destination has completed: a host write at its B, an MSI at its B, a peer
+  write when it is queued at the egress port. Writes of p to the same
+  channel keep their order through the same AXI ID. An RO write does not
+  wait, but a later strictly ordered write still waits for it.
+* An MSI of p is issued only after every earlier write of p has its B.
+  INTx messages of p take effect under the same rule.
+* A host read of p is issued only after every earlier write of p has its
+  B, on every channel.
+* A completion of p without RO waits for every earlier posted write of p
+  to complete. A completion with RO waits only until they are issued.
+
+At each egress port q, TLPs from every source are kept in arrival order.
+A read or completion sent to q never passes a posted write that was queued
+for q before it (a completion with RO set is exempt). The transmit unit
+sends the oldest eligible TLP that has credits, so a posted write passes
+an older read or completion only while that one lacks credits.
+
+Order that is free: traffic of different ingress ports has no order with
+respect to each other, except that writes to one channel from different
+ports are ordered by the channel's arbiter in an unspecified way, and the
+completion of host reads returning on different channels may be sent in
+any order once each is eligible.
+
+Completions sent to a device
+----------------------------
+
+Read data from host memory returns to the requester as CplD TLPs. Every
+completion but the last ends on a 64-byte boundary and carries at most the
+port's maximum payload size. Only the first completion is shortened to
+reach a boundary. Byte count and lower address follow the PCIe rules. The
+completer ID is the root port's own ID.
+
+Errors and containment
+----------------------
+
+Every error is classified per port and type, counted (saturating) and
+recorded in a first-error header log until software clears the status. The
+register map gives the status, mask, counter and log registers.
+
+Containment triggers are the errors found by a TLP's last beat, each with
+an enable per port: malformed, receiver overflow, poisoned, source
+validation failure, ERR_NONFATAL and ERR_FATAL. Surprise link down and
+egress stall (no TLP sent for ``EGRESS_STALL_LIMIT`` cycles while TLPs
+wait) are triggers too. The defaults are malformed, overflow, ERR_FATAL and
+egress stall. Routing outcomes (UR, CAM denial, unexpected completion) are
+logged and answered but never contain a port.
+
+When port q is contained:
+
+* ``link_disable_o[q]`` is asserted within 4 cycles of the triggering TLP's
+  last beat.
+* The triggering TLP and everything received after it are discarded. TLPs
+  queued before it drain normally. Nothing of the discarded traffic
+  reaches an AXI port or a peer.
+* Every request outstanding to q is answered within 1 us: CPU requests get
+  error responses, peer reads of other ports that target q get UR
+  completions for their remaining bytes.
+* The port moves from normal to contained to drained. Software releases a
+  drained port, ``link_disable_o[q]`` drops, and the port returns to
+  normal at link up.
+
+Surprise link down runs the same flush without ``link_disable_o``, passes
+through drained, and returns to normal at the next link up. With the link
+down trigger enabled, the port is contained instead and waits for release.
+
+Timeouts and timestamps
+-----------------------
+
+Completion timeouts of CPU requests and peer reads are programmed in 250 ns
+ticks from 50 us to 64 ms. A timeout fires no earlier than programmed and
+within 1 us after. A completion that arrives in the same cycle as the
+expiry wins.
+
+Timestamps count cycles from reset. The nanosecond value read over APB is
+floor(cycles x 25 / 9) exactly.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two ports write the same host address
+     - Order free. Each write is atomic per AXI burst.
+   * - CAM commit while a lookup is in flight
+     - The lookup uses either the whole old table or the whole new one.
+   * - A commit written while the commit status is busy
+     - Ignored.
+   * - A completion and its timeout in the same cycle
+     - The completion wins.
+   * - Containment of q while a peer read to q is split
+     - The read's requester gets one UR completion for the bytes not yet
+       sent, and nothing after it.
+   * - An MSI and writes of the same port on several channels
+     - The MSI waits for every B.
+
+Not yet built
+-------------
+
+The CPU slave (MMIO, ECAM and completion timeouts of CPU requests) is
+specified in the architecture but not implemented, so the CPU slave holds
+its ready outputs low. The README's known-issues list tracks what is built.

@@ -1,0 +1,117 @@
+Microarchitecture and unit interfaces
+=====================================
+
+Calamine-RC is built as a switch. Each root port has its own receive unit
+(``cal_rx``), route pipeline (``cal_route``), interleave divider
+(``cal_cdiv_chan``) and transmit unit (``cal_tx``). Shared units sit between
+them: the peer CAM (``cal_p2pcam``), the ordering and egress queues
+(``cal_order``), host writes and the MSI doorbell (``cal_dwr``), host reads
+(``cal_drd``), the CPU path (``cal_outb``), errors and containment
+(``cal_err``), the time base (``cal_time``) and the register block
+(``cal_regs``). All structs named here are in ``rtl/pkg/cal_pkg.sv``.
+
+This note fixes the contracts between units. What is seen at the block's
+ports is specified in ``interface.rst``.
+
+Common rules
+------------
+
+* One clock ``clk_i`` and one active-low asynchronous reset. ``cal_top``
+  synchronizes the release of ``rst_ni`` and gives every unit the result.
+* Every valid/ready pair follows the AXI rule: a transfer happens in a cycle
+  where both are high, and a valid payload stays stable until it is taken.
+* Arrays indexed by port run over ``NumPorts`` and arrays indexed by channel
+  over ``NumChannels``, both taken from the build parameter. Struct fields
+  that hold a port, channel or slot are sized for the large build.
+* ``port_ctl_t`` comes from ``cal_err``. A unit drops a port's traffic from
+  the edge where ``flush`` pulses until the port is normal again.
+
+Receive to route
+----------------
+
+``cal_rx`` offers each header in arrival order on ``route_req`` (header,
+class, queue slot). When the route pipeline is idle the offer is the arrival
+register itself, so routing overlaps data reception. ``cal_route`` writes
+its result back with ``route_wb`` (class, slot, ``route_t``). The two units
+of a port are designed together and may refine this pair.
+
+Receive queue heads
+-------------------
+
+``cal_rx`` presents for each class (index ``tlp_class_e``) the oldest entry
+that is both committed (its last beat passed every check) and routed.
+
+* ``head_valid_o[cls]`` and ``head_o[cls]`` show the entry. ``pop_i[cls]``
+  removes it and releases its header and data credits.
+* ``p_stamp`` of a non-posted or completion entry is the count, modulo
+  2^8, of posted entries the port committed before it. The issue logic
+  counts posted pops, so the entry has no older posted entry left when the
+  two are equal.
+* Payload beats of an entry are contiguous from ``data_ptr``. A reader adds
+  the beat number and the receive unit takes the address modulo the RAM
+  depth (256 posted beats, 128 completion beats). ``p_rd_i`` and
+  ``cpl_rd_i`` return data on ``p_data_o`` and ``cpl_data_o`` one cycle
+  after ``en``.
+
+Issue to host writes
+--------------------
+
+For each port, ``cal_order`` offers the head posted write to the host on
+``host_wr`` once its fences allow. ``cal_dwr`` takes it when the channel
+engine grants the port, then reads the payload through ``data_rd_o[port]``
+(``cal_order`` forwards these reads to the port's posted RAM and returns
+``data_i`` one cycle later). ``wr_done_o[port][dest]`` pulses once for each
+write whose B response arrived, with ``dest`` the channel, or
+``DoorbellDest`` for an MSI. MSIs are offered on ``msi`` with their data
+dword already read.
+
+Issue to reads
+--------------
+
+Host reads and peer reads both take a read slot in ``cal_drd`` through
+``rd_req``. Ready means a slot was allocated. For a peer read, ``cal_order``
+also pushes the read request to the target's egress queue. A completion
+arriving from port q for a peer slot is offered on ``peer_chk``. The slot
+update stage answers on ``peer_rsp`` in request order, with ``accept`` set
+when the completion matches an open slot whose target is q and ``last``
+set when it closes the slot. Only accepted completions are forwarded.
+Completions for the root port's own requester ID go to ``cal_outb`` on
+``cpu_cpl`` as a stream of ``egr_beat_t`` beats.
+
+Egress pushes
+-------------
+
+Egress queues in ``cal_order`` take TLPs from the ingress ports (peer
+requests and completions), from ``cal_outb`` (MMIO and configuration
+requests on ``outb_push``), from ``cal_drd`` (host read data on
+``drd_push[port]``) and from ``cal_err`` (synthesized completions on
+``err_syn[port]``). A ``cal_drd`` push is a read descriptor: its header is
+a CplD template for the whole request (byte count, lower address, length)
+followed by the data beats, and ``cal_tx`` splits it at the 64-byte read
+completion boundary. ``cal_tx`` sees the class heads as ``egr_entry_t`` and
+reads payload through ``data_rd_o`` with one cycle of latency.
+
+Synthesized completions
+-----------------------
+
+``cal_rx`` (a non-posted TLP in error), ``cal_order`` (route outcome UR or a
+contained target) and ``cal_drd`` (peer read timeout or containment) hand
+``syn_cpl_t`` requests to ``cal_err``. ``cal_err`` queues them per
+requester port and offers them to the egress queues.
+
+Register buses
+--------------
+
+``cal_regs`` is the APB slave. It owns the global block (0x0000 to 0x0FFF)
+and the per-port block (0x1000 + 0x100 x port) and forwards every other
+access on ``regbus_req_t``: 0x2000 to 0x2FFF to ``cal_p2pcam``, 0x3000 to
+0x3FFF to ``cal_err`` and 0x4000 to 0x4FFF to ``cal_time``. The owner
+answers with ``regbus_rsp_t`` one cycle after ``valid``. Type 1 header
+accesses from ECAM reach ``cal_regs`` on ``cfgbus_req_t`` from ``cal_outb``
+and are answered one cycle later.
+
+Time base
+---------
+
+``cal_time`` pulses ``tick_250ns_o`` once every 90 cycles (250 ns at
+360 MHz). Completion and peer read timeouts count these ticks.

@@ -1,0 +1,1 @@
+-f rtl/cal_rtl.f

@@ -1,0 +1,2 @@
++define+CAL_SMALL_BUILD
+-f rtl/cal_rtl.f
