@@ -1,0 +1,9 @@
+#!/usr/bin/env bash
+# Compiles and runs one test in the team simulator: WORKDIR TOP SEED ARGS...
+set -u
+workdir=$1
+top=$2
+seed=$3
+shift 3
+mkdir -p "$workdir"
+exec poppy sim --top "$top" --seed "$seed" --build-threads 2 "$@"

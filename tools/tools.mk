@@ -1,0 +1,11 @@
+# Commands of the team's own tools. The rest of the flow names only these variables.
+
+# Second simulator, used by the test runner as SIM_ALT
+SIM_ALT := $(CURDIR)/tools/sim_alt.sh
+export SIM_ALT
+
+# Elaboration check: no latch, loop, undriven or multiply driven net
+ELAB = gatesyn lint --top cal_top --rules chip --no-latches \
+  $(foreach model,$(MACRO_MODELS),--ours $(model))
+
+TOOL_VERSIONS = gatesyn --version; laypnr -version 2>/dev/null | head -1; poppy --version; eqcheck --version
