@@ -413,6 +413,18 @@ When port q is contained:
   drained port, ``link_disable_o[q]`` drops, and the port returns to
   normal at link up.
 
+Egress stall is timed per class. The timer of a class restarts whenever
+that class sends a TLP or its queue is empty, so a partner that withholds
+non-posted credits while it still takes posted writes is found.
+
+When a peer read is closed early (containment of its target or a timeout),
+any of its completions still queued at the requester's egress port are
+cancelled, and one completion (UR for containment, Completer Abort for a
+timeout) covers every byte not yet sent. After a timeout or flush, the
+read's requester ID, tag and target are quarantined for one timeout
+period. A late completion that matches them is dropped as unexpected, and
+a new peer read that matches them is answered with a Completer Abort.
+
 Surprise link down runs the same flush without ``link_disable_o``, passes
 through drained, and returns to normal at the next link up. With the link
 down trigger enabled, the port is contained instead and waits for release.
@@ -449,6 +461,18 @@ Requests that meet
        sent, and nothing after it.
    * - An MSI and writes of the same port on several channels
      - The MSI waits for every B.
+
+CPU requests
+------------
+
+Each root port keeps its CPU posted writes apart from its tagged requests,
+and configuration writes are buffered apart as well, so a posted MMIO write
+is never held behind a read that waits for a tag. A port with no free tag
+back-pressures only its own queue of tagged requests. While a port is not
+normal, every queued and new CPU request to it is answered at once without
+a tag (SLVERR, with all-ones data for reads). A timed-out CPU read returns
+SLVERR with all-ones data, and its tag value is quarantined for one more
+timeout period while its slot is reused with a fresh value.
 
 Not yet built
 -------------

@@ -23,9 +23,11 @@ def run(cmd, log, timeout):
 
 
 def passed(log):
+    # The simulator prints its own report after the test's last line.
     with open(log, errors="replace") as f:
         lines = [line.strip() for line in f if line.strip()]
-    return any(line == "TEST PASSED" for line in lines[-3:])
+    failed = any(line.startswith(("%Error", "%Fatal", "Error", "ERROR")) for line in lines)
+    return not failed and "TEST PASSED" in lines
 
 
 class Runner:

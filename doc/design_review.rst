@@ -1,0 +1,159 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no
+part in it and who worked concrete cases through it. A second reading of the
+plan against the requirements added cases R2-1 to R2-6. Every case below was
+shown on the plan. The table keeps the failing case, its severity, the fix
+and the test or run that covers it. A test marked "not yet written" is in
+``testplan.rst`` and in the known-issues list of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - The CPU posts a descriptor to a card, and the write waits at the
+       egress port for posted credits. The CPU then writes a flag in host
+       memory, the card reads it, and the read completion reaches the card
+       ahead of the descriptor.
+     - high
+     - Host read completions join the egress order with a stamp of the
+       egress posted count. A read or completion is eligible only after
+       every posted TLP in its stamp has been sent, also on the bypass of an
+       empty queue.
+     - ``tb_tx`` unit test (stamp case); top-level
+       ``test_cpl_behind_mmio`` not yet written
+   * - DR-2
+     - Two ports stream peer writes into a third at twice its link rate. A
+       fixed class priority in the transmit unit never sends that port's
+       completions or the CPU's configuration read.
+     - high
+     - The transmit unit sends the oldest eligible TLP that has credits. A
+       posted TLP passes an older one only while that one lacks credits.
+     - ``tb_tx`` unit test; top-level ``test_egress_fanin`` not yet written
+   * - DR-3
+     - A port's reads spread over four channels. Four read beats for the
+       port arrive in one cycle, but a per-port buffer takes one write a
+       cycle, so beats are lost.
+     - high
+     - Read data lands in per-channel completion RAMs with space reserved at
+       AR issue, then crosses to the requester's egress queue.
+     - ``tb_drd`` unit test (all channels, equal latency)
+   * - DR-4
+     - A function that has not seen a configuration write answers with
+       completer bus 0, and a completer ID check drops the completion.
+     - medium
+     - Completions are matched to an outstanding tag or peer read, never
+       checked by completer ID.
+     - Top-level ``test_cfg_completer_zero`` not yet written (CPU path not
+       built)
+   * - DR-5
+     - A peer completion is held behind a host write when its source port
+       is contained. The requester gets a synthesized UR and later the held
+       completion, so a reused tag takes the wrong data.
+     - high
+     - A peer completion is forwarded only on a match with an open slot
+       whose target is its ingress port. A slot closes in one stage.
+     - ``tb_drd`` unit test (slot closure); top-level
+       ``test_contain_split_read`` not yet written
+   * - DR-6
+     - A peer drops a read, the slot never closes, and after 32 such reads
+       the port's host reads stop.
+     - high
+     - Peer slots time out on the 250 ns tick and send a Completer Abort for
+       the remaining bytes.
+     - ``tb_drd`` unit test (timeout)
+   * - DR-7
+     - Dropped TLPs return no credits, so a long run of them stalls the link
+       with the port still normal.
+     - high
+     - Every TLP consumed without being queued releases its credits at its
+       last beat.
+     - ``tb_rx`` unit test; top-level ``test_errors``
+   * - DR-8
+     - A hung device holds every tag, four requests wait in its queue, and
+       after link down they take tags and wait for a timeout.
+     - high
+     - While a port is not normal, queued and new CPU requests to it are
+       answered at once without a tag. Tag values, not slots, are
+       quarantined.
+     - Top-level ``test_tag_exhaust_linkdown`` not yet written (CPU path not
+       built)
+   * - DR-9
+     - A one-beat CAM-hit posted write took 11 to 13 cycles through the
+       planned stages.
+     - high
+     - Route from the arrival register, decode with the CAM grant, pass the
+       result to issue with the write-back, keep the head beat in flops and
+       bypass an empty egress queue.
+     - Top-level ``test_latency_p2p``
+   * - DR-10
+     - A peer read for a contained port waits behind fenced writes for
+       over 12 us and misses the 1 us answer.
+     - high
+     - At containment, non-posted entries routed to the contained port are
+       found by a parallel compare, answered with UR and skipped at issue.
+     - Top-level ``test_contain_fenced_reads`` not yet written
+   * - DR-11
+     - Eight ports of one-dword peer writes need about six CAM lookups a
+       cycle against two.
+     - medium
+     - Each port keeps its last CAM decision keyed by requester ID, page,
+       access type and table version.
+     - ``tb_rx`` unit test (decision reuse); top-level
+       ``test_p2p_small_writes`` not yet written
+   * - R2-1
+     - A peer read times out, the device reuses the tag for a new read to
+       the same target, and the late completion of the first read answers
+       the second.
+     - high
+     - After a timeout or flush the slot's requester ID, tag and target are
+       quarantined for one timeout period. A late completion for them is
+       dropped, and a new read that matches them is answered with a
+       Completer Abort.
+     - ``tb_drd`` unit test (quarantine)
+   * - R2-2
+     - With 144-byte writes a partner stays within 512 posted data credits
+       but needs 280 beats of a 256-beat RAM, because each TLP starts a new
+       beat.
+     - high
+     - Advertise 448 posted and 224 completion data credits, which bounds
+       the worst case at the RAM sizes.
+     - ``tb_rx`` unit test (credit fill); rule in ``interface.rst``
+   * - R2-3
+     - A card withholds non-posted credits but accepts posted writes. Peer
+       reads to it block the NP queue of their source, and the egress stall
+       timer never fires because writes still flow.
+     - high
+     - One egress stall timer per class, restarted only when that class
+       sends or its queue is empty.
+     - Not built yet. Rule in ``interface.rst``, case in ``testplan.rst``
+   * - R2-4
+     - A port that keeps writing one page keeps the channel forever and
+       starves the other ports.
+     - medium
+     - A page run ends after 128 W beats, and the next run is granted by
+       weighted round robin.
+     - ``tb_dwr`` unit test (run limit)
+   * - R2-5
+     - A synthesized UR for a contained peer read either passes the read's
+       own earlier data in the egress queue or waits behind it past 1 us.
+     - high
+     - When a peer read is closed early, its completions still queued at the
+       requester's egress port are cancelled and one UR covers every byte
+       not yet sent.
+     - Not built yet. Rule in ``interface.rst``, case in ``testplan.rst``
+   * - R2-6
+     - CPU posted writes to a port wait behind reads that wait for tags, so
+       the shared AW channel is held for up to a timeout.
+     - high
+     - Each port has a posted-write queue apart from its tagged requests,
+       and configuration writes are buffered apart, so a write never holds
+       AW behind a read.
+     - Not built yet (CPU path). Rule in ``interface.rst``
