@@ -28,10 +28,14 @@ results-reset:
 	@rm -f $(RESULTS)
 
 # LINT
+# SYNCASYNCNET is waived because every assertion disables on the asynchronous
+# reset, which Verilator reports although it adds no logic.
+VERILATOR_LINT_WAIVERS := -Wno-SYNCASYNCNET
+
 lint:
 	@status=0; \
 	for build in $(BUILDS); do \
-	  $(CHECK) lint/verilator/$$build -- verilator --lint-only -Wall \
+	  $(CHECK) lint/verilator/$$build -- verilator --lint-only -Wall $(VERILATOR_LINT_WAIVERS) \
 	    -f rtl/cal_$$build.f -f rtl/macros.f --top-module cal_top || status=1; \
 	  $(CHECK) lint/slang/$$build -- slang -f rtl/cal_$$build.f -f rtl/macros.f \
 	    --top cal_top || status=1; \

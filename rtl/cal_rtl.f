@@ -6,6 +6,17 @@ rtl/common/cal_rst_sync.sv
 rtl/common/cal_wrr_arb.sv
 rtl/common/cal_ram_1r1w.sv
 rtl/common/cal_ram_1rw.sv
+rtl/cdiv/cal_cdiv_lut_pkg.sv
+rtl/cdiv/cal_cdiv_digit_residue.sv
+rtl/cdiv/cal_cdiv_rem3_tree.sv
+rtl/cdiv/cal_cdiv_div3_scan.sv
+rtl/cdiv/cal_cdiv_div3_digits.sv
+rtl/cdiv/cal_cdiv_div3_quot_residue.sv
+rtl/cdiv/cal_cdiv_chan_rem.sv
+rtl/cdiv/cal_cdiv_mul25_low.sv
+rtl/cdiv/cal_cdiv_mul25_high.sv
+rtl/cdiv/cal_cdiv_chan.sv
+rtl/cdiv/cal_cdiv_ns.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 rtl/p2pcam/cal_p2pcam.sv
