@@ -40,7 +40,7 @@ lint:
 	  $(CHECK) lint/slang/$$build -- slang -f rtl/cal_$$build.f -f rtl/macros.f \
 	    --top cal_top || status=1; \
 	done; \
-	$(CHECK) lint/format -- verible-verilog-format --verify $(RTL_SOURCES) || status=1; \
+	$(CHECK) lint/format -- verible-verilog-format --verify --inplace $(RTL_SOURCES) || status=1; \
 	exit $$status
 
 format:

@@ -4,560 +4,560 @@
 module cal_top
   import cal_pkg::*;
 #(
-  parameter build_e Build = DefaultBuild,
-  parameter int unsigned CpuIdWidth = 8,
-  localparam int unsigned NumPorts = build_ports(Build),
-  localparam int unsigned NumChannels = build_channels(Build)
+    parameter build_e Build = DefaultBuild,
+    parameter int unsigned CpuIdWidth = 8,
+    localparam int unsigned NumPorts = build_ports(Build),
+    localparam int unsigned NumChannels = build_channels(Build)
 ) (
-  input  logic                                   clk_i,
-  input  logic                                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // ROOT PORT LINKS
-  input  tlp_beat_t  [NumPorts-1:0]              link_rx_i,
-  output tlp_beat_t  [NumPorts-1:0]              link_tx_o,
-  input  logic       [NumPorts-1:0]              link_tx_ready_i,
-  input  fc_limit_t  [NumPorts-1:0]              link_fc_limit_i,
-  output fc_return_t [NumPorts-1:0]              link_fc_return_o,
-  input  logic       [NumPorts-1:0]              link_up_i,
-  output logic       [NumPorts-1:0]              link_disable_o,
+    // ROOT PORT LINKS
+    input  tlp_beat_t  [NumPorts-1:0] link_rx_i,
+    output tlp_beat_t  [NumPorts-1:0] link_tx_o,
+    input  logic       [NumPorts-1:0] link_tx_ready_i,
+    input  fc_limit_t  [NumPorts-1:0] link_fc_limit_i,
+    output fc_return_t [NumPorts-1:0] link_fc_return_o,
+    input  logic       [NumPorts-1:0] link_up_i,
+    output logic       [NumPorts-1:0] link_disable_o,
 
-  // HOST MEMORY MASTERS
-  output logic       [NumChannels-1:0]                 mem_awvalid_o,
-  input  logic       [NumChannels-1:0]                 mem_awready_i,
-  output logic       [NumChannels-1:0][MemIdWidth-1:0] mem_awid_o,
-  output axi_ax_t    [NumChannels-1:0]                 mem_aw_o,
-  output logic       [NumChannels-1:0]                 mem_wvalid_o,
-  input  logic       [NumChannels-1:0]                 mem_wready_i,
-  output axi_w_t     [NumChannels-1:0]                 mem_w_o,
-  input  logic       [NumChannels-1:0]                 mem_bvalid_i,
-  output logic       [NumChannels-1:0]                 mem_bready_o,
-  input  logic       [NumChannels-1:0][MemIdWidth-1:0] mem_bid_i,
-  input  axi_resp_e  [NumChannels-1:0]                 mem_bresp_i,
-  output logic       [NumChannels-1:0]                 mem_arvalid_o,
-  input  logic       [NumChannels-1:0]                 mem_arready_i,
-  output logic       [NumChannels-1:0][MemIdWidth-1:0] mem_arid_o,
-  output axi_ax_t    [NumChannels-1:0]                 mem_ar_o,
-  input  logic       [NumChannels-1:0]                 mem_rvalid_i,
-  output logic       [NumChannels-1:0]                 mem_rready_o,
-  input  logic       [NumChannels-1:0][MemIdWidth-1:0] mem_rid_i,
-  input  axi_r_t     [NumChannels-1:0]                 mem_r_i,
+    // HOST MEMORY MASTERS
+    output logic      [NumChannels-1:0]                 mem_awvalid_o,
+    input  logic      [NumChannels-1:0]                 mem_awready_i,
+    output logic      [NumChannels-1:0][MemIdWidth-1:0] mem_awid_o,
+    output axi_ax_t   [NumChannels-1:0]                 mem_aw_o,
+    output logic      [NumChannels-1:0]                 mem_wvalid_o,
+    input  logic      [NumChannels-1:0]                 mem_wready_i,
+    output axi_w_t    [NumChannels-1:0]                 mem_w_o,
+    input  logic      [NumChannels-1:0]                 mem_bvalid_i,
+    output logic      [NumChannels-1:0]                 mem_bready_o,
+    input  logic      [NumChannels-1:0][MemIdWidth-1:0] mem_bid_i,
+    input  axi_resp_e [NumChannels-1:0]                 mem_bresp_i,
+    output logic      [NumChannels-1:0]                 mem_arvalid_o,
+    input  logic      [NumChannels-1:0]                 mem_arready_i,
+    output logic      [NumChannels-1:0][MemIdWidth-1:0] mem_arid_o,
+    output axi_ax_t   [NumChannels-1:0]                 mem_ar_o,
+    input  logic      [NumChannels-1:0]                 mem_rvalid_i,
+    output logic      [NumChannels-1:0]                 mem_rready_o,
+    input  logic      [NumChannels-1:0][MemIdWidth-1:0] mem_rid_i,
+    input  axi_r_t    [NumChannels-1:0]                 mem_r_i,
 
-  // CPU SLAVE
-  input  logic                                   cpu_awvalid_i,
-  output logic                                   cpu_awready_o,
-  input  logic       [CpuIdWidth-1:0]            cpu_awid_i,
-  input  axi_ax_t                                cpu_aw_i,
-  input  logic                                   cpu_wvalid_i,
-  output logic                                   cpu_wready_o,
-  input  axi_w_t                                 cpu_w_i,
-  output logic                                   cpu_bvalid_o,
-  input  logic                                   cpu_bready_i,
-  output logic       [CpuIdWidth-1:0]            cpu_bid_o,
-  output axi_resp_e                              cpu_bresp_o,
-  input  logic                                   cpu_arvalid_i,
-  output logic                                   cpu_arready_o,
-  input  logic       [CpuIdWidth-1:0]            cpu_arid_i,
-  input  axi_ax_t                                cpu_ar_i,
-  output logic                                   cpu_rvalid_o,
-  input  logic                                   cpu_rready_i,
-  output logic       [CpuIdWidth-1:0]            cpu_rid_o,
-  output axi_r_t                                 cpu_r_o,
+    // CPU SLAVE
+    input  logic                       cpu_awvalid_i,
+    output logic                       cpu_awready_o,
+    input  logic      [CpuIdWidth-1:0] cpu_awid_i,
+    input  axi_ax_t                    cpu_aw_i,
+    input  logic                       cpu_wvalid_i,
+    output logic                       cpu_wready_o,
+    input  axi_w_t                     cpu_w_i,
+    output logic                       cpu_bvalid_o,
+    input  logic                       cpu_bready_i,
+    output logic      [CpuIdWidth-1:0] cpu_bid_o,
+    output axi_resp_e                  cpu_bresp_o,
+    input  logic                       cpu_arvalid_i,
+    output logic                       cpu_arready_o,
+    input  logic      [CpuIdWidth-1:0] cpu_arid_i,
+    input  axi_ax_t                    cpu_ar_i,
+    output logic                       cpu_rvalid_o,
+    input  logic                       cpu_rready_i,
+    output logic      [CpuIdWidth-1:0] cpu_rid_o,
+    output axi_r_t                     cpu_r_o,
 
-  // MSI DOORBELL MASTER
-  output logic                                   dbl_awvalid_o,
-  input  logic                                   dbl_awready_i,
-  output axi_ax_t                                dbl_aw_o,
-  output pcie_id_t                               dbl_awuser_o,
-  output logic                                   dbl_wvalid_o,
-  input  logic                                   dbl_wready_i,
-  output axi_w32_t                               dbl_w_o,
-  input  logic                                   dbl_bvalid_i,
-  output logic                                   dbl_bready_o,
-  input  axi_resp_e                              dbl_bresp_i,
+    // MSI DOORBELL MASTER
+    output logic      dbl_awvalid_o,
+    input  logic      dbl_awready_i,
+    output axi_ax_t   dbl_aw_o,
+    output pcie_id_t  dbl_awuser_o,
+    output logic      dbl_wvalid_o,
+    input  logic      dbl_wready_i,
+    output axi_w32_t  dbl_w_o,
+    input  logic      dbl_bvalid_i,
+    output logic      dbl_bready_o,
+    input  axi_resp_e dbl_bresp_i,
 
-  // REGISTERS AND INTERRUPTS
-  input  apb_req_t                               apb_i,
-  output apb_rsp_t                               apb_o,
-  output logic                                   irq_error_o,
-  output logic                                   irq_contain_o,
-  output logic                                   irq_event_o,
-  output logic       [3:0]                       intx_o
+    // REGISTERS AND INTERRUPTS
+    input  apb_req_t       apb_i,
+    output apb_rsp_t       apb_o,
+    output logic           irq_error_o,
+    output logic           irq_contain_o,
+    output logic           irq_event_o,
+    output logic     [3:0] intx_o
 );
 
   // RESET
   logic rst_n;
 
   cal_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // CONFIGURATION AND PORT STATE
-  cal_cfg_t cfg;
-  port_ctl_t [NumPorts-1:0] port_ctl;
-  regbus_req_t regbus_req;
-  regbus_rsp_t cam_regbus_rsp;
-  regbus_rsp_t err_regbus_rsp;
-  regbus_rsp_t time_regbus_rsp;
-  cfgbus_req_t cfgbus_req;
-  cfgbus_rsp_t cfgbus_rsp;
-  logic tick_250ns;
+  cal_cfg_t                                       cfg;
+  port_ctl_t     [NumPorts-1:0]                   port_ctl;
+  regbus_req_t                                    regbus_req;
+  regbus_rsp_t                                    cam_regbus_rsp;
+  regbus_rsp_t                                    err_regbus_rsp;
+  regbus_rsp_t                                    time_regbus_rsp;
+  cfgbus_req_t                                    cfgbus_req;
+  cfgbus_rsp_t                                    cfgbus_rsp;
+  logic                                           tick_250ns;
 
   // RECEIVE, ROUTE AND ISSUE
-  logic          [NumPorts-1:0]                rx_route_valid;
-  logic          [NumPorts-1:0]                rx_route_ready;
-  rx_route_req_t [NumPorts-1:0]                rx_route_req;
-  logic          [NumPorts-1:0]                route_wb_valid;
-  rx_route_wb_t  [NumPorts-1:0]                route_wb;
-  logic          [NumPorts-1:0][2:0]           rx_head_valid;
-  rx_entry_t     [NumPorts-1:0][2:0]           rx_head;
-  logic          [NumPorts-1:0][2:0]           rx_pop;
-  rx_data_rd_t   [NumPorts-1:0]                rx_p_rd;
-  logic          [NumPorts-1:0][DataWidth-1:0] rx_p_data;
-  rx_data_rd_t   [NumPorts-1:0]                rx_cpl_rd;
-  logic          [NumPorts-1:0][DataWidth-1:0] rx_cpl_data;
-  logic          [NumPorts-1:0][1:0]           rx_cam_inuse;
-  err_report_t   [NumPorts-1:0]                rx_err;
-  logic          [NumPorts-1:0]                rx_syn_valid;
-  logic          [NumPorts-1:0]                rx_syn_ready;
-  syn_cpl_t      [NumPorts-1:0]                rx_syn;
+  logic          [NumPorts-1:0]                   rx_route_valid;
+  logic          [NumPorts-1:0]                   rx_route_ready;
+  rx_route_req_t [NumPorts-1:0]                   rx_route_req;
+  logic          [NumPorts-1:0]                   route_wb_valid;
+  rx_route_wb_t  [NumPorts-1:0]                   route_wb;
+  logic          [NumPorts-1:0][             2:0] rx_head_valid;
+  rx_entry_t     [NumPorts-1:0][             2:0] rx_head;
+  logic          [NumPorts-1:0][             2:0] rx_pop;
+  rx_data_rd_t   [NumPorts-1:0]                   rx_p_rd;
+  logic          [NumPorts-1:0][   DataWidth-1:0] rx_p_data;
+  rx_data_rd_t   [NumPorts-1:0]                   rx_cpl_rd;
+  logic          [NumPorts-1:0][   DataWidth-1:0] rx_cpl_data;
+  logic          [NumPorts-1:0][             1:0] rx_cam_inuse;
+  err_report_t   [NumPorts-1:0]                   rx_err;
+  logic          [NumPorts-1:0]                   rx_syn_valid;
+  logic          [NumPorts-1:0]                   rx_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                   rx_syn;
 
   // DIVIDERS
-  logic [NumPorts-1:0]                 div_valid;
-  logic [NumPorts-1:0][PageWidth-1:0]  div_page;
-  logic [NumPorts-1:0]                 div_chan_valid;
-  logic [NumPorts-1:0][2:0]            div_chan;
-  logic [NumPorts-1:0]                 div_quot_valid;
-  logic [NumPorts-1:0][PageWidth-1:0]  div_quot;
-  logic                                ns_div_valid;
-  logic [63:0]                         ns_div_cycles;
-  logic                                ns_div_out_valid;
-  logic [66:0]                         ns_div_ns;
+  logic          [NumPorts-1:0]                   div_valid;
+  logic          [NumPorts-1:0][   PageWidth-1:0] div_page;
+  logic          [NumPorts-1:0]                   div_chan_valid;
+  logic          [NumPorts-1:0][             2:0] div_chan;
+  logic          [NumPorts-1:0]                   div_quot_valid;
+  logic          [NumPorts-1:0][   PageWidth-1:0] div_quot;
+  logic                                           ns_div_valid;
+  logic          [        63:0]                   ns_div_cycles;
+  logic                                           ns_div_out_valid;
+  logic          [        66:0]                   ns_div_ns;
 
   // PEER CAM
-  cam_req_t [NumPorts-1:0] cam_req;
-  logic     [NumPorts-1:0] cam_gnt;
-  cam_rsp_t [NumPorts-1:0] cam_rsp;
-  logic                    cam_version;
+  cam_req_t      [NumPorts-1:0]                   cam_req;
+  logic          [NumPorts-1:0]                   cam_gnt;
+  cam_rsp_t      [NumPorts-1:0]                   cam_rsp;
+  logic                                           cam_version;
 
   // HOST WRITES AND MSI
-  logic        [NumPorts-1:0]                   host_wr_valid;
-  logic        [NumPorts-1:0]                   host_wr_ready;
-  host_wr_t    [NumPorts-1:0]                   host_wr;
-  rx_data_rd_t [NumPorts-1:0]                   dwr_data_rd;
-  logic        [NumPorts-1:0][DataWidth-1:0]    dwr_data;
-  logic        [NumPorts-1:0]                   msi_valid;
-  logic        [NumPorts-1:0]                   msi_ready;
-  msi_req_t    [NumPorts-1:0]                   msi;
-  logic        [NumPorts-1:0][NumWriteDest-1:0] wr_done;
-  err_report_t                                  dwr_err;
-  event_t                                       msi_event;
+  logic          [NumPorts-1:0]                   host_wr_valid;
+  logic          [NumPorts-1:0]                   host_wr_ready;
+  host_wr_t      [NumPorts-1:0]                   host_wr;
+  rx_data_rd_t   [NumPorts-1:0]                   dwr_data_rd;
+  logic          [NumPorts-1:0][   DataWidth-1:0] dwr_data;
+  logic          [NumPorts-1:0]                   msi_valid;
+  logic          [NumPorts-1:0]                   msi_ready;
+  msi_req_t      [NumPorts-1:0]                   msi;
+  logic          [NumPorts-1:0][NumWriteDest-1:0] wr_done;
+  err_report_t                                    dwr_err;
+  event_t                                         msi_event;
 
   // HOST AND PEER READS
-  logic          [NumPorts-1:0] rd_req_valid;
-  logic          [NumPorts-1:0] rd_req_ready;
-  rd_req_t       [NumPorts-1:0] rd_req;
-  logic          [NumPorts-1:0] peer_chk_valid;
-  logic          [NumPorts-1:0] peer_chk_ready;
-  peer_cpl_chk_t [NumPorts-1:0] peer_chk;
-  logic          [NumPorts-1:0] peer_rsp_valid;
-  peer_cpl_rsp_t [NumPorts-1:0] peer_rsp;
-  logic          [NumPorts-1:0] drd_push_valid;
-  logic          [NumPorts-1:0] drd_push_ready;
-  egr_beat_t     [NumPorts-1:0] drd_push;
-  logic                         drd_syn_valid;
-  logic                         drd_syn_ready;
-  syn_cpl_t                     drd_syn;
-  err_report_t                  drd_err;
+  logic          [NumPorts-1:0]                   rd_req_valid;
+  logic          [NumPorts-1:0]                   rd_req_ready;
+  rd_req_t       [NumPorts-1:0]                   rd_req;
+  logic          [NumPorts-1:0]                   peer_chk_valid;
+  logic          [NumPorts-1:0]                   peer_chk_ready;
+  peer_cpl_chk_t [NumPorts-1:0]                   peer_chk;
+  logic          [NumPorts-1:0]                   peer_rsp_valid;
+  peer_cpl_rsp_t [NumPorts-1:0]                   peer_rsp;
+  logic          [NumPorts-1:0]                   drd_push_valid;
+  logic          [NumPorts-1:0]                   drd_push_ready;
+  egr_beat_t     [NumPorts-1:0]                   drd_push;
+  logic                                           drd_syn_valid;
+  logic                                           drd_syn_ready;
+  syn_cpl_t                                       drd_syn;
+  err_report_t                                    drd_err;
 
   // CPU PATH
-  logic        [NumPorts-1:0] cpu_cpl_valid;
-  logic        [NumPorts-1:0] cpu_cpl_ready;
-  egr_beat_t   [NumPorts-1:0] cpu_cpl;
-  logic                       outb_push_valid;
-  logic                       outb_push_ready;
-  egr_beat_t                  outb_push;
-  err_report_t                outb_err;
+  logic          [NumPorts-1:0]                   cpu_cpl_valid;
+  logic          [NumPorts-1:0]                   cpu_cpl_ready;
+  egr_beat_t     [NumPorts-1:0]                   cpu_cpl;
+  logic                                           outb_push_valid;
+  logic                                           outb_push_ready;
+  egr_beat_t                                      outb_push;
+  err_report_t                                    outb_err;
 
   // ORDER, ERRORS AND EGRESS
-  err_report_t  [NumPorts-1:0]      order_err;
-  logic         [NumPorts-1:0]      order_syn_valid;
-  logic         [NumPorts-1:0]      order_syn_ready;
-  syn_cpl_t     [NumPorts-1:0]      order_syn;
-  logic         [NumPorts-1:0]      intx_valid;
-  intx_update_t [NumPorts-1:0]      intx_update;
-  logic         [NumPorts-1:0]      err_syn_valid;
-  logic         [NumPorts-1:0]      err_syn_ready;
-  syn_cpl_t     [NumPorts-1:0]      err_syn;
-  event_t                           err_event;
-  logic         [NumPorts-1:0][2:0] egr_head_valid;
-  egr_entry_t   [NumPorts-1:0][2:0] egr_head;
-  logic         [NumPorts-1:0][2:0] egr_pop;
-  egr_data_rd_t [NumPorts-1:0]      egr_rd;
-  logic         [NumPorts-1:0][DataWidth-1:0] egr_data;
-  logic         [NumPorts-1:0]      tx_progress;
-  logic         [NumPorts-1:0]      tx_waiting;
+  err_report_t   [NumPorts-1:0]                   order_err;
+  logic          [NumPorts-1:0]                   order_syn_valid;
+  logic          [NumPorts-1:0]                   order_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                   order_syn;
+  logic          [NumPorts-1:0]                   intx_valid;
+  intx_update_t  [NumPorts-1:0]                   intx_update;
+  logic          [NumPorts-1:0]                   err_syn_valid;
+  logic          [NumPorts-1:0]                   err_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                   err_syn;
+  event_t                                         err_event;
+  logic          [NumPorts-1:0][             2:0] egr_head_valid;
+  egr_entry_t    [NumPorts-1:0][             2:0] egr_head;
+  logic          [NumPorts-1:0][             2:0] egr_pop;
+  egr_data_rd_t  [NumPorts-1:0]                   egr_rd;
+  logic          [NumPorts-1:0][   DataWidth-1:0] egr_data;
+  logic          [NumPorts-1:0]                   tx_progress;
+  logic          [NumPorts-1:0]                   tx_waiting;
 
   // PER-PORT RECEIVE, ROUTE AND TRANSMIT
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
     cal_rx #(
-      .Build    (Build),
-      .PortIndex(port)
+        .Build    (Build),
+        .PortIndex(port)
     ) u_rx (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .link_rx_i        (link_rx_i[port]),
-      .link_up_i        (link_up_i[port]),
-      .fc_return_o      (link_fc_return_o[port]),
-      .cfg_i            (cfg),
-      .ctl_i            (port_ctl[port]),
-      .route_valid_o    (rx_route_valid[port]),
-      .route_ready_i    (rx_route_ready[port]),
-      .route_req_o      (rx_route_req[port]),
-      .route_wb_valid_i (route_wb_valid[port]),
-      .route_wb_i       (route_wb[port]),
-      .head_valid_o     (rx_head_valid[port]),
-      .head_o           (rx_head[port]),
-      .pop_i            (rx_pop[port]),
-      .p_rd_i           (rx_p_rd[port]),
-      .p_data_o         (rx_p_data[port]),
-      .cpl_rd_i         (rx_cpl_rd[port]),
-      .cpl_data_o       (rx_cpl_data[port]),
-      .cam_inuse_o      (rx_cam_inuse[port]),
-      .err_o            (rx_err[port]),
-      .syn_valid_o      (rx_syn_valid[port]),
-      .syn_ready_i      (rx_syn_ready[port]),
-      .syn_o            (rx_syn[port])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .link_rx_i       (link_rx_i[port]),
+        .link_up_i       (link_up_i[port]),
+        .fc_return_o     (link_fc_return_o[port]),
+        .cfg_i           (cfg),
+        .ctl_i           (port_ctl[port]),
+        .route_valid_o   (rx_route_valid[port]),
+        .route_ready_i   (rx_route_ready[port]),
+        .route_req_o     (rx_route_req[port]),
+        .route_wb_valid_i(route_wb_valid[port]),
+        .route_wb_i      (route_wb[port]),
+        .head_valid_o    (rx_head_valid[port]),
+        .head_o          (rx_head[port]),
+        .pop_i           (rx_pop[port]),
+        .p_rd_i          (rx_p_rd[port]),
+        .p_data_o        (rx_p_data[port]),
+        .cpl_rd_i        (rx_cpl_rd[port]),
+        .cpl_data_o      (rx_cpl_data[port]),
+        .cam_inuse_o     (rx_cam_inuse[port]),
+        .err_o           (rx_err[port]),
+        .syn_valid_o     (rx_syn_valid[port]),
+        .syn_ready_i     (rx_syn_ready[port]),
+        .syn_o           (rx_syn[port])
     );
 
     cal_route #(
-      .Build    (Build),
-      .PortIndex(port)
+        .Build    (Build),
+        .PortIndex(port)
     ) u_route (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_n),
-      .cfg_i           (cfg),
-      .ctl_i           (port_ctl[port]),
-      .req_valid_i     (rx_route_valid[port]),
-      .req_ready_o     (rx_route_ready[port]),
-      .req_i           (rx_route_req[port]),
-      .wb_valid_o      (route_wb_valid[port]),
-      .wb_o            (route_wb[port]),
-      .div_valid_o     (div_valid[port]),
-      .div_page_o      (div_page[port]),
-      .div_chan_valid_i(div_chan_valid[port]),
-      .div_chan_i      (div_chan[port]),
-      .div_quot_valid_i(div_quot_valid[port]),
-      .div_quot_i      (div_quot[port]),
-      .cam_req_o       (cam_req[port]),
-      .cam_gnt_i       (cam_gnt[port]),
-      .cam_rsp_i       (cam_rsp[port]),
-      .cam_version_i   (cam_version)
+        .clk_i           (clk_i),
+        .rst_ni          (rst_n),
+        .cfg_i           (cfg),
+        .ctl_i           (port_ctl[port]),
+        .req_valid_i     (rx_route_valid[port]),
+        .req_ready_o     (rx_route_ready[port]),
+        .req_i           (rx_route_req[port]),
+        .wb_valid_o      (route_wb_valid[port]),
+        .wb_o            (route_wb[port]),
+        .div_valid_o     (div_valid[port]),
+        .div_page_o      (div_page[port]),
+        .div_chan_valid_i(div_chan_valid[port]),
+        .div_chan_i      (div_chan[port]),
+        .div_quot_valid_i(div_quot_valid[port]),
+        .div_quot_i      (div_quot[port]),
+        .cam_req_o       (cam_req[port]),
+        .cam_gnt_i       (cam_gnt[port]),
+        .cam_rsp_i       (cam_rsp[port]),
+        .cam_version_i   (cam_version)
     );
 
     cal_cdiv_chan #(
-      .NumChannels(NumChannels)
+        .NumChannels(NumChannels)
     ) u_cdiv_chan (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .valid_i     (div_valid[port]),
-      .page_i      (div_page[port]),
-      .chan_valid_o(div_chan_valid[port]),
-      .chan_o      (div_chan[port]),
-      .quot_valid_o(div_quot_valid[port]),
-      .quot_o      (div_quot[port])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_n),
+        .valid_i     (div_valid[port]),
+        .page_i      (div_page[port]),
+        .chan_valid_o(div_chan_valid[port]),
+        .chan_o      (div_chan[port]),
+        .quot_valid_o(div_quot_valid[port]),
+        .quot_o      (div_quot[port])
     );
 
     cal_tx #(
-      .Build    (Build),
-      .PortIndex(port)
+        .Build    (Build),
+        .PortIndex(port)
     ) u_tx (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cfg_i          (cfg),
-      .ctl_i          (port_ctl[port]),
-      .link_up_i      (link_up_i[port]),
-      .fc_limit_i     (link_fc_limit_i[port]),
-      .head_valid_i   (egr_head_valid[port]),
-      .head_i         (egr_head[port]),
-      .pop_o          (egr_pop[port]),
-      .data_rd_o      (egr_rd[port]),
-      .data_i         (egr_data[port]),
-      .link_tx_o      (link_tx_o[port]),
-      .link_tx_ready_i(link_tx_ready_i[port]),
-      .progress_o     (tx_progress[port]),
-      .waiting_o      (tx_waiting[port])
+        .clk_i          (clk_i),
+        .rst_ni         (rst_n),
+        .cfg_i          (cfg),
+        .ctl_i          (port_ctl[port]),
+        .link_up_i      (link_up_i[port]),
+        .fc_limit_i     (link_fc_limit_i[port]),
+        .head_valid_i   (egr_head_valid[port]),
+        .head_i         (egr_head[port]),
+        .pop_o          (egr_pop[port]),
+        .data_rd_o      (egr_rd[port]),
+        .data_i         (egr_data[port]),
+        .link_tx_o      (link_tx_o[port]),
+        .link_tx_ready_i(link_tx_ready_i[port]),
+        .progress_o     (tx_progress[port]),
+        .waiting_o      (tx_waiting[port])
     );
   end
 
   // PEER CAM
   cal_p2pcam #(
-    .Build(Build)
+      .Build(Build)
   ) u_p2pcam (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .req_i      (cam_req),
-    .gnt_o      (cam_gnt),
-    .rsp_o      (cam_rsp),
-    .version_o  (cam_version),
-    .inuse_i    (rx_cam_inuse),
-    .reg_req_i  (regbus_req),
-    .reg_rsp_o  (cam_regbus_rsp)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .req_i    (cam_req),
+      .gnt_o    (cam_gnt),
+      .rsp_o    (cam_rsp),
+      .version_o(cam_version),
+      .inuse_i  (rx_cam_inuse),
+      .reg_req_i(regbus_req),
+      .reg_rsp_o(cam_regbus_rsp)
   );
 
   // ORDERING AND EGRESS QUEUES
   cal_order #(
-    .Build(Build)
+      .Build(Build)
   ) u_order (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_n),
-    .cfg_i            (cfg),
-    .ctl_i            (port_ctl),
-    .rx_head_valid_i  (rx_head_valid),
-    .rx_head_i        (rx_head),
-    .rx_pop_o         (rx_pop),
-    .rx_p_rd_o        (rx_p_rd),
-    .rx_p_data_i      (rx_p_data),
-    .rx_cpl_rd_o      (rx_cpl_rd),
-    .rx_cpl_data_i    (rx_cpl_data),
-    .host_wr_valid_o  (host_wr_valid),
-    .host_wr_ready_i  (host_wr_ready),
-    .host_wr_o        (host_wr),
-    .dwr_data_rd_i    (dwr_data_rd),
-    .dwr_data_o       (dwr_data),
-    .msi_valid_o      (msi_valid),
-    .msi_ready_i      (msi_ready),
-    .msi_o            (msi),
-    .wr_done_i        (wr_done),
-    .rd_req_valid_o   (rd_req_valid),
-    .rd_req_ready_i   (rd_req_ready),
-    .rd_req_o         (rd_req),
-    .peer_chk_valid_o (peer_chk_valid),
-    .peer_chk_ready_i (peer_chk_ready),
-    .peer_chk_o       (peer_chk),
-    .peer_rsp_valid_i (peer_rsp_valid),
-    .peer_rsp_i       (peer_rsp),
-    .cpu_cpl_valid_o  (cpu_cpl_valid),
-    .cpu_cpl_ready_i  (cpu_cpl_ready),
-    .cpu_cpl_o        (cpu_cpl),
-    .err_o            (order_err),
-    .syn_valid_o      (order_syn_valid),
-    .syn_ready_i      (order_syn_ready),
-    .syn_o            (order_syn),
-    .intx_valid_o     (intx_valid),
-    .intx_o           (intx_update),
-    .outb_push_valid_i(outb_push_valid),
-    .outb_push_ready_o(outb_push_ready),
-    .outb_push_i      (outb_push),
-    .drd_push_valid_i (drd_push_valid),
-    .drd_push_ready_o (drd_push_ready),
-    .drd_push_i       (drd_push),
-    .err_syn_valid_i  (err_syn_valid),
-    .err_syn_ready_o  (err_syn_ready),
-    .err_syn_i        (err_syn),
-    .egr_head_valid_o (egr_head_valid),
-    .egr_head_o       (egr_head),
-    .egr_pop_i        (egr_pop),
-    .egr_rd_i         (egr_rd),
-    .egr_data_o       (egr_data)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .ctl_i            (port_ctl),
+      .rx_head_valid_i  (rx_head_valid),
+      .rx_head_i        (rx_head),
+      .rx_pop_o         (rx_pop),
+      .rx_p_rd_o        (rx_p_rd),
+      .rx_p_data_i      (rx_p_data),
+      .rx_cpl_rd_o      (rx_cpl_rd),
+      .rx_cpl_data_i    (rx_cpl_data),
+      .host_wr_valid_o  (host_wr_valid),
+      .host_wr_ready_i  (host_wr_ready),
+      .host_wr_o        (host_wr),
+      .dwr_data_rd_i    (dwr_data_rd),
+      .dwr_data_o       (dwr_data),
+      .msi_valid_o      (msi_valid),
+      .msi_ready_i      (msi_ready),
+      .msi_o            (msi),
+      .wr_done_i        (wr_done),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_ready_i   (rd_req_ready),
+      .rd_req_o         (rd_req),
+      .peer_chk_valid_o (peer_chk_valid),
+      .peer_chk_ready_i (peer_chk_ready),
+      .peer_chk_o       (peer_chk),
+      .peer_rsp_valid_i (peer_rsp_valid),
+      .peer_rsp_i       (peer_rsp),
+      .cpu_cpl_valid_o  (cpu_cpl_valid),
+      .cpu_cpl_ready_i  (cpu_cpl_ready),
+      .cpu_cpl_o        (cpu_cpl),
+      .err_o            (order_err),
+      .syn_valid_o      (order_syn_valid),
+      .syn_ready_i      (order_syn_ready),
+      .syn_o            (order_syn),
+      .intx_valid_o     (intx_valid),
+      .intx_o           (intx_update),
+      .outb_push_valid_i(outb_push_valid),
+      .outb_push_ready_o(outb_push_ready),
+      .outb_push_i      (outb_push),
+      .drd_push_valid_i (drd_push_valid),
+      .drd_push_ready_o (drd_push_ready),
+      .drd_push_i       (drd_push),
+      .err_syn_valid_i  (err_syn_valid),
+      .err_syn_ready_o  (err_syn_ready),
+      .err_syn_i        (err_syn),
+      .egr_head_valid_o (egr_head_valid),
+      .egr_head_o       (egr_head),
+      .egr_pop_i        (egr_pop),
+      .egr_rd_i         (egr_rd),
+      .egr_data_o       (egr_data)
   );
 
   // HOST WRITES
   cal_dwr #(
-    .Build(Build)
+      .Build(Build)
   ) u_dwr (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .cfg_i          (cfg),
-    .ctl_i          (port_ctl),
-    .host_wr_valid_i(host_wr_valid),
-    .host_wr_ready_o(host_wr_ready),
-    .host_wr_i      (host_wr),
-    .data_rd_o      (dwr_data_rd),
-    .data_i         (dwr_data),
-    .msi_valid_i    (msi_valid),
-    .msi_ready_o    (msi_ready),
-    .msi_i          (msi),
-    .wr_done_o      (wr_done),
-    .mem_awvalid_o  (mem_awvalid_o),
-    .mem_awready_i  (mem_awready_i),
-    .mem_awid_o     (mem_awid_o),
-    .mem_aw_o       (mem_aw_o),
-    .mem_wvalid_o   (mem_wvalid_o),
-    .mem_wready_i   (mem_wready_i),
-    .mem_w_o        (mem_w_o),
-    .mem_bvalid_i   (mem_bvalid_i),
-    .mem_bready_o   (mem_bready_o),
-    .mem_bid_i      (mem_bid_i),
-    .mem_bresp_i    (mem_bresp_i),
-    .dbl_awvalid_o  (dbl_awvalid_o),
-    .dbl_awready_i  (dbl_awready_i),
-    .dbl_aw_o       (dbl_aw_o),
-    .dbl_awuser_o   (dbl_awuser_o),
-    .dbl_wvalid_o   (dbl_wvalid_o),
-    .dbl_wready_i   (dbl_wready_i),
-    .dbl_w_o        (dbl_w_o),
-    .dbl_bvalid_i   (dbl_bvalid_i),
-    .dbl_bready_o   (dbl_bready_o),
-    .dbl_bresp_i    (dbl_bresp_i),
-    .err_o          (dwr_err),
-    .msi_event_o    (msi_event)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .ctl_i          (port_ctl),
+      .host_wr_valid_i(host_wr_valid),
+      .host_wr_ready_o(host_wr_ready),
+      .host_wr_i      (host_wr),
+      .data_rd_o      (dwr_data_rd),
+      .data_i         (dwr_data),
+      .msi_valid_i    (msi_valid),
+      .msi_ready_o    (msi_ready),
+      .msi_i          (msi),
+      .wr_done_o      (wr_done),
+      .mem_awvalid_o  (mem_awvalid_o),
+      .mem_awready_i  (mem_awready_i),
+      .mem_awid_o     (mem_awid_o),
+      .mem_aw_o       (mem_aw_o),
+      .mem_wvalid_o   (mem_wvalid_o),
+      .mem_wready_i   (mem_wready_i),
+      .mem_w_o        (mem_w_o),
+      .mem_bvalid_i   (mem_bvalid_i),
+      .mem_bready_o   (mem_bready_o),
+      .mem_bid_i      (mem_bid_i),
+      .mem_bresp_i    (mem_bresp_i),
+      .dbl_awvalid_o  (dbl_awvalid_o),
+      .dbl_awready_i  (dbl_awready_i),
+      .dbl_aw_o       (dbl_aw_o),
+      .dbl_awuser_o   (dbl_awuser_o),
+      .dbl_wvalid_o   (dbl_wvalid_o),
+      .dbl_wready_i   (dbl_wready_i),
+      .dbl_w_o        (dbl_w_o),
+      .dbl_bvalid_i   (dbl_bvalid_i),
+      .dbl_bready_o   (dbl_bready_o),
+      .dbl_bresp_i    (dbl_bresp_i),
+      .err_o          (dwr_err),
+      .msi_event_o    (msi_event)
   );
 
   // HOST READS
   cal_drd #(
-    .Build(Build)
+      .Build(Build)
   ) u_drd (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .cfg_i           (cfg),
-    .ctl_i           (port_ctl),
-    .tick_i          (tick_250ns),
-    .rd_req_valid_i  (rd_req_valid),
-    .rd_req_ready_o  (rd_req_ready),
-    .rd_req_i        (rd_req),
-    .peer_chk_valid_i(peer_chk_valid),
-    .peer_chk_ready_o(peer_chk_ready),
-    .peer_chk_i      (peer_chk),
-    .peer_rsp_valid_o(peer_rsp_valid),
-    .peer_rsp_o      (peer_rsp),
-    .mem_arvalid_o   (mem_arvalid_o),
-    .mem_arready_i   (mem_arready_i),
-    .mem_arid_o      (mem_arid_o),
-    .mem_ar_o        (mem_ar_o),
-    .mem_rvalid_i    (mem_rvalid_i),
-    .mem_rready_o    (mem_rready_o),
-    .mem_rid_i       (mem_rid_i),
-    .mem_r_i         (mem_r_i),
-    .push_valid_o    (drd_push_valid),
-    .push_ready_i    (drd_push_ready),
-    .push_o          (drd_push),
-    .syn_valid_o     (drd_syn_valid),
-    .syn_ready_i     (drd_syn_ready),
-    .syn_o           (drd_syn),
-    .err_o           (drd_err)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .ctl_i           (port_ctl),
+      .tick_i          (tick_250ns),
+      .rd_req_valid_i  (rd_req_valid),
+      .rd_req_ready_o  (rd_req_ready),
+      .rd_req_i        (rd_req),
+      .peer_chk_valid_i(peer_chk_valid),
+      .peer_chk_ready_o(peer_chk_ready),
+      .peer_chk_i      (peer_chk),
+      .peer_rsp_valid_o(peer_rsp_valid),
+      .peer_rsp_o      (peer_rsp),
+      .mem_arvalid_o   (mem_arvalid_o),
+      .mem_arready_i   (mem_arready_i),
+      .mem_arid_o      (mem_arid_o),
+      .mem_ar_o        (mem_ar_o),
+      .mem_rvalid_i    (mem_rvalid_i),
+      .mem_rready_o    (mem_rready_o),
+      .mem_rid_i       (mem_rid_i),
+      .mem_r_i         (mem_r_i),
+      .push_valid_o    (drd_push_valid),
+      .push_ready_i    (drd_push_ready),
+      .push_o          (drd_push),
+      .syn_valid_o     (drd_syn_valid),
+      .syn_ready_i     (drd_syn_ready),
+      .syn_o           (drd_syn),
+      .err_o           (drd_err)
   );
 
   // CPU PATH
   cal_outb #(
-    .Build     (Build),
-    .CpuIdWidth(CpuIdWidth)
+      .Build     (Build),
+      .CpuIdWidth(CpuIdWidth)
   ) u_outb (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .cfg_i         (cfg),
-    .ctl_i         (port_ctl),
-    .tick_i        (tick_250ns),
-    .cpu_awvalid_i (cpu_awvalid_i),
-    .cpu_awready_o (cpu_awready_o),
-    .cpu_awid_i    (cpu_awid_i),
-    .cpu_aw_i      (cpu_aw_i),
-    .cpu_wvalid_i  (cpu_wvalid_i),
-    .cpu_wready_o  (cpu_wready_o),
-    .cpu_w_i       (cpu_w_i),
-    .cpu_bvalid_o  (cpu_bvalid_o),
-    .cpu_bready_i  (cpu_bready_i),
-    .cpu_bid_o     (cpu_bid_o),
-    .cpu_bresp_o   (cpu_bresp_o),
-    .cpu_arvalid_i (cpu_arvalid_i),
-    .cpu_arready_o (cpu_arready_o),
-    .cpu_arid_i    (cpu_arid_i),
-    .cpu_ar_i      (cpu_ar_i),
-    .cpu_rvalid_o  (cpu_rvalid_o),
-    .cpu_rready_i  (cpu_rready_i),
-    .cpu_rid_o     (cpu_rid_o),
-    .cpu_r_o       (cpu_r_o),
-    .push_valid_o  (outb_push_valid),
-    .push_ready_i  (outb_push_ready),
-    .push_o        (outb_push),
-    .cpl_valid_i   (cpu_cpl_valid),
-    .cpl_ready_o   (cpu_cpl_ready),
-    .cpl_i         (cpu_cpl),
-    .cfgbus_req_o  (cfgbus_req),
-    .cfgbus_rsp_i  (cfgbus_rsp),
-    .err_o         (outb_err)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .cfg_i        (cfg),
+      .ctl_i        (port_ctl),
+      .tick_i       (tick_250ns),
+      .cpu_awvalid_i(cpu_awvalid_i),
+      .cpu_awready_o(cpu_awready_o),
+      .cpu_awid_i   (cpu_awid_i),
+      .cpu_aw_i     (cpu_aw_i),
+      .cpu_wvalid_i (cpu_wvalid_i),
+      .cpu_wready_o (cpu_wready_o),
+      .cpu_w_i      (cpu_w_i),
+      .cpu_bvalid_o (cpu_bvalid_o),
+      .cpu_bready_i (cpu_bready_i),
+      .cpu_bid_o    (cpu_bid_o),
+      .cpu_bresp_o  (cpu_bresp_o),
+      .cpu_arvalid_i(cpu_arvalid_i),
+      .cpu_arready_o(cpu_arready_o),
+      .cpu_arid_i   (cpu_arid_i),
+      .cpu_ar_i     (cpu_ar_i),
+      .cpu_rvalid_o (cpu_rvalid_o),
+      .cpu_rready_i (cpu_rready_i),
+      .cpu_rid_o    (cpu_rid_o),
+      .cpu_r_o      (cpu_r_o),
+      .push_valid_o (outb_push_valid),
+      .push_ready_i (outb_push_ready),
+      .push_o       (outb_push),
+      .cpl_valid_i  (cpu_cpl_valid),
+      .cpl_ready_o  (cpu_cpl_ready),
+      .cpl_i        (cpu_cpl),
+      .cfgbus_req_o (cfgbus_req),
+      .cfgbus_rsp_i (cfgbus_rsp),
+      .err_o        (outb_err)
   );
 
   // ERRORS AND CONTAINMENT
   cal_err #(
-    .Build(Build)
+      .Build(Build)
   ) u_err (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .cfg_i          (cfg),
-    .link_up_i      (link_up_i),
-    .link_disable_o (link_disable_o),
-    .ctl_o          (port_ctl),
-    .rx_err_i       (rx_err),
-    .order_err_i    (order_err),
-    .dwr_err_i      (dwr_err),
-    .drd_err_i      (drd_err),
-    .outb_err_i     (outb_err),
-    .rx_syn_valid_i (rx_syn_valid),
-    .rx_syn_ready_o (rx_syn_ready),
-    .rx_syn_i       (rx_syn),
-    .order_syn_valid_i(order_syn_valid),
-    .order_syn_ready_o(order_syn_ready),
-    .order_syn_i    (order_syn),
-    .drd_syn_valid_i(drd_syn_valid),
-    .drd_syn_ready_o(drd_syn_ready),
-    .drd_syn_i      (drd_syn),
-    .syn_valid_o    (err_syn_valid),
-    .syn_ready_i    (err_syn_ready),
-    .syn_o          (err_syn),
-    .intx_valid_i   (intx_valid),
-    .intx_i         (intx_update),
-    .intx_o         (intx_o),
-    .tx_progress_i  (tx_progress),
-    .tx_waiting_i   (tx_waiting),
-    .event_o        (err_event),
-    .reg_req_i      (regbus_req),
-    .reg_rsp_o      (err_regbus_rsp),
-    .irq_error_o    (irq_error_o),
-    .irq_contain_o  (irq_contain_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .link_up_i        (link_up_i),
+      .link_disable_o   (link_disable_o),
+      .ctl_o            (port_ctl),
+      .rx_err_i         (rx_err),
+      .order_err_i      (order_err),
+      .dwr_err_i        (dwr_err),
+      .drd_err_i        (drd_err),
+      .outb_err_i       (outb_err),
+      .rx_syn_valid_i   (rx_syn_valid),
+      .rx_syn_ready_o   (rx_syn_ready),
+      .rx_syn_i         (rx_syn),
+      .order_syn_valid_i(order_syn_valid),
+      .order_syn_ready_o(order_syn_ready),
+      .order_syn_i      (order_syn),
+      .drd_syn_valid_i  (drd_syn_valid),
+      .drd_syn_ready_o  (drd_syn_ready),
+      .drd_syn_i        (drd_syn),
+      .syn_valid_o      (err_syn_valid),
+      .syn_ready_i      (err_syn_ready),
+      .syn_o            (err_syn),
+      .intx_valid_i     (intx_valid),
+      .intx_i           (intx_update),
+      .intx_o           (intx_o),
+      .tx_progress_i    (tx_progress),
+      .tx_waiting_i     (tx_waiting),
+      .event_o          (err_event),
+      .reg_req_i        (regbus_req),
+      .reg_rsp_o        (err_regbus_rsp),
+      .irq_error_o      (irq_error_o),
+      .irq_contain_o    (irq_contain_o)
   );
 
   // TIME AND EVENT LOG
   cal_time u_time (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_n),
-    .err_event_i  (err_event),
-    .msi_event_i  (msi_event),
-    .div_valid_o  (ns_div_valid),
-    .div_cycles_o (ns_div_cycles),
-    .div_valid_i  (ns_div_out_valid),
-    .div_ns_i     (ns_div_ns),
-    .tick_250ns_o (tick_250ns),
-    .reg_req_i    (regbus_req),
-    .reg_rsp_o    (time_regbus_rsp),
-    .irq_event_o  (irq_event_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .err_event_i (err_event),
+      .msi_event_i (msi_event),
+      .div_valid_o (ns_div_valid),
+      .div_cycles_o(ns_div_cycles),
+      .div_valid_i (ns_div_out_valid),
+      .div_ns_i    (ns_div_ns),
+      .tick_250ns_o(tick_250ns),
+      .reg_req_i   (regbus_req),
+      .reg_rsp_o   (time_regbus_rsp),
+      .irq_event_o (irq_event_o)
   );
 
   cal_cdiv_ns u_cdiv_ns (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_n),
-    .valid_i (ns_div_valid),
-    .cycles_i(ns_div_cycles),
-    .valid_o (ns_div_out_valid),
-    .ns_o    (ns_div_ns)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .valid_i (ns_div_valid),
+      .cycles_i(ns_div_cycles),
+      .valid_o (ns_div_out_valid),
+      .ns_o    (ns_div_ns)
   );
 
   // REGISTERS
   cal_regs #(
-    .Build(Build)
+      .Build(Build)
   ) u_regs (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .apb_i          (apb_i),
-    .apb_o          (apb_o),
-    .cfg_o          (cfg),
-    .reg_req_o      (regbus_req),
-    .cam_rsp_i      (cam_regbus_rsp),
-    .err_rsp_i      (err_regbus_rsp),
-    .time_rsp_i     (time_regbus_rsp),
-    .cfgbus_req_i   (cfgbus_req),
-    .cfgbus_rsp_o   (cfgbus_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .apb_i       (apb_i),
+      .apb_o       (apb_o),
+      .cfg_o       (cfg),
+      .reg_req_o   (regbus_req),
+      .cam_rsp_i   (cam_regbus_rsp),
+      .err_rsp_i   (err_regbus_rsp),
+      .time_rsp_i  (time_regbus_rsp),
+      .cfgbus_req_i(cfgbus_req),
+      .cfgbus_rsp_o(cfgbus_rsp)
   );
 
 endmodule

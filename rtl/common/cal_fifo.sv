@@ -2,20 +2,20 @@
 `include "cal_assert.svh"
 
 module cal_fifo #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned CountWidth = $clog2(Depth + 1)
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  flush_i,
-  input  logic                  push_i,
-  input  logic [Width-1:0]      push_data_i,
-  output logic                  full_o,
-  input  logic                  pop_i,
-  output logic [Width-1:0]      pop_data_o,
-  output logic                  empty_o,
-  output logic [CountWidth-1:0] count_o
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  flush_i,
+    input  logic                  push_i,
+    input  logic [     Width-1:0] push_data_i,
+    output logic                  full_o,
+    input  logic                  pop_i,
+    output logic [     Width-1:0] pop_data_o,
+    output logic                  empty_o,
+    output logic [CountWidth-1:0] count_o
 );
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;

@@ -2,17 +2,17 @@
 `include "cal_assert.svh"
 
 module cal_ram_1r1w #(
-  parameter int unsigned Width = 64,
-  parameter int unsigned Depth = 64,
-  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned Width = 64,
+    parameter int unsigned Depth = 64,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                 clk_i,
-  input  logic                 we_i,
-  input  logic [AddrWidth-1:0] waddr_i,
-  input  logic [Width-1:0]     wdata_i,
-  input  logic                 re_i,
-  input  logic [AddrWidth-1:0] raddr_i,
-  output logic [Width-1:0]     rdata_o
+    input  logic                 clk_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] waddr_i,
+    input  logic [    Width-1:0] wdata_i,
+    input  logic                 re_i,
+    input  logic [AddrWidth-1:0] raddr_i,
+    output logic [    Width-1:0] rdata_o
 );
 
   localparam int unsigned FlopLimitBits = 4096;
@@ -63,27 +63,27 @@ module cal_ram_1r1w #(
       for (genvar column = 0; column < Columns; column++) begin : gen_column
         if (TileDepth == 128) begin : gen_128
           fakeregfile_128x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (TileAddrWidth'(raddr_i)),
-            .rdata_out(rdata_rows[row][column*TileWidth+:TileWidth]),
-            .wen_in   (row_we),
-            .waddr_in (TileAddrWidth'(waddr_i)),
-            .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}})
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (TileAddrWidth'(raddr_i)),
+              .rdata_out(rdata_rows[row][column*TileWidth+:TileWidth]),
+              .wen_in   (row_we),
+              .waddr_in (TileAddrWidth'(waddr_i)),
+              .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
+              .wmask_in ({TileWidth{1'b1}})
           );
         end else begin : gen_64
           fakeregfile_64x64 u_macro (
-            .rclk     (clk_i),
-            .wclk     (clk_i),
-            .ren_in   (row_re),
-            .raddr_in (TileAddrWidth'(raddr_i)),
-            .rdata_out(rdata_rows[row][column*TileWidth+:TileWidth]),
-            .wen_in   (row_we),
-            .waddr_in (TileAddrWidth'(waddr_i)),
-            .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
-            .wmask_in ({TileWidth{1'b1}})
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (TileAddrWidth'(raddr_i)),
+              .rdata_out(rdata_rows[row][column*TileWidth+:TileWidth]),
+              .wen_in   (row_we),
+              .waddr_in (TileAddrWidth'(waddr_i)),
+              .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
+              .wmask_in ({TileWidth{1'b1}})
           );
         end
       end

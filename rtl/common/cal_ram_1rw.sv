@@ -1,15 +1,15 @@
 // Single-port RAM wrapper. Read data appears one cycle after a read.
 module cal_ram_1rw #(
-  parameter int unsigned Width = 256,
-  parameter int unsigned Depth = 256,
-  localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    parameter int unsigned Width = 256,
+    parameter int unsigned Depth = 256,
+    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic                 clk_i,
-  input  logic                 en_i,
-  input  logic                 we_i,
-  input  logic [AddrWidth-1:0] addr_i,
-  input  logic [Width-1:0]     wdata_i,
-  output logic [Width-1:0]     rdata_o
+    input  logic                 clk_i,
+    input  logic                 en_i,
+    input  logic                 we_i,
+    input  logic [AddrWidth-1:0] addr_i,
+    input  logic [    Width-1:0] wdata_i,
+    output logic [    Width-1:0] rdata_o
 );
 
   localparam int unsigned FlopLimitBits = 4096;
@@ -56,21 +56,21 @@ module cal_ram_1rw #(
       for (genvar column = 0; column < Columns; column++) begin : gen_column
         if (TileDepth == 256) begin : gen_256
           fakeram7_256x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_en),
-            .we_in  (we_i),
-            .addr_in(TileAddrWidth'(addr_i)),
-            .wd_in  (wdata_wide[column*TileWidth+:TileWidth]),
-            .rd_out (rdata_rows[row][column*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(TileAddrWidth'(addr_i)),
+              .wd_in  (wdata_wide[column*TileWidth+:TileWidth]),
+              .rd_out (rdata_rows[row][column*TileWidth+:TileWidth])
           );
         end else begin : gen_64
           fakeram7_64x256 u_macro (
-            .clk    (clk_i),
-            .ce_in  (row_en),
-            .we_in  (we_i),
-            .addr_in(TileAddrWidth'(addr_i)),
-            .wd_in  (wdata_wide[column*TileWidth+:TileWidth]),
-            .rd_out (rdata_rows[row][column*TileWidth+:TileWidth])
+              .clk    (clk_i),
+              .ce_in  (row_en),
+              .we_in  (we_i),
+              .addr_in(TileAddrWidth'(addr_i)),
+              .wd_in  (wdata_wide[column*TileWidth+:TileWidth]),
+              .rd_out (rdata_rows[row][column*TileWidth+:TileWidth])
           );
         end
       end

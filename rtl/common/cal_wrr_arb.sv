@@ -3,18 +3,18 @@
 `include "cal_assert.svh"
 
 module cal_wrr_arb #(
-  parameter int unsigned NumReq = 4,
-  parameter int unsigned WeightWidth = 4,
-  localparam int unsigned IdxWidth = (NumReq > 1) ? $clog2(NumReq) : 1
+    parameter int unsigned NumReq = 4,
+    parameter int unsigned WeightWidth = 4,
+    localparam int unsigned IdxWidth = (NumReq > 1) ? $clog2(NumReq) : 1
 ) (
-  input  logic                                clk_i,
-  input  logic                                rst_ni,
-  input  logic [NumReq-1:0]                   req_i,
-  input  logic [NumReq-1:0][WeightWidth-1:0]  weight_i,
-  input  logic                                advance_i,   // grant taken this cycle
-  output logic [NumReq-1:0]                   grant_o,
-  output logic [IdxWidth-1:0]                 grant_idx_o,
-  output logic                                grant_valid_o
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic [  NumReq-1:0]                  req_i,
+    input  logic [  NumReq-1:0][WeightWidth-1:0] weight_i,
+    input  logic                                 advance_i,     // grant taken this cycle
+    output logic [  NumReq-1:0]                  grant_o,
+    output logic [IdxWidth-1:0]                  grant_idx_o,
+    output logic                                 grant_valid_o
 );
 
   logic [IdxWidth-1:0] last_q;
@@ -43,7 +43,7 @@ module cal_wrr_arb #(
     end
   end
 
-  assign grant_idx_o = stay ? last_q : pick;
+  assign grant_idx_o   = stay ? last_q : pick;
   assign grant_valid_o = stay || pick_valid;
 
   always_comb begin
@@ -56,13 +56,13 @@ module cal_wrr_arb #(
   // WEIGHT CREDIT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= '0;
+      last_q   <= '0;
       credit_q <= '0;
     end else if (advance_i && grant_valid_o) begin
       if (stay) begin
         credit_q <= credit_q - 1'b1;
       end else begin
-        last_q <= pick;
+        last_q   <= pick;
         credit_q <= (weight_i[pick] == '0) ? '0 : weight_i[pick] - 1'b1;
       end
     end

@@ -1,17 +1,17 @@
 // Simulation model of the PDK's 128x64 register-file macro.
 module fakeregfile_128x64 (
-  input  logic        rclk,
-  input  logic        wclk,
-  input  logic        ren_in,
-  input  logic [6:0]  raddr_in,
-  output logic [63:0] rdata_out,
-  input  logic        wen_in,
-  input  logic [6:0]  waddr_in,
-  input  logic [63:0] wdata_in,
-  input  logic [63:0] wmask_in
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
 );
 
-  logic [63:0] storage [128];
+  logic [63:0] storage[128];
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin

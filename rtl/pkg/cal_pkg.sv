@@ -89,40 +89,40 @@ package cal_pkg;
 
   // Fmt and type together, as {fmt, type}
   typedef enum logic [7:0] {
-    TlpMemRd32      = 8'h00,
-    TlpMemRd64      = 8'h20,
-    TlpMemRdLk32    = 8'h01,
-    TlpMemRdLk64    = 8'h21,
-    TlpMemWr32      = 8'h40,
-    TlpMemWr64      = 8'h60,
-    TlpIoRd         = 8'h02,
-    TlpIoWr         = 8'h42,
-    TlpCfgRd0       = 8'h04,
-    TlpCfgWr0       = 8'h44,
-    TlpCfgRd1       = 8'h05,
-    TlpCfgWr1       = 8'h45,
-    TlpMsgToRc      = 8'h30,
-    TlpMsgAddr      = 8'h31,
-    TlpMsgId        = 8'h32,
-    TlpMsgBcast     = 8'h33,
-    TlpMsgLocal     = 8'h34,
-    TlpMsgGather    = 8'h35,
-    TlpMsgDToRc     = 8'h70,
-    TlpMsgDAddr     = 8'h71,
-    TlpMsgDId       = 8'h72,
-    TlpMsgDBcast    = 8'h73,
-    TlpMsgDLocal    = 8'h74,
-    TlpMsgDGather   = 8'h75,
-    TlpCpl          = 8'h0A,
-    TlpCplD         = 8'h4A,
-    TlpCplLk        = 8'h0B,
-    TlpCplDLk       = 8'h4B,
-    TlpFetchAdd32   = 8'h4C,
-    TlpFetchAdd64   = 8'h6C,
-    TlpSwap32       = 8'h4D,
-    TlpSwap64       = 8'h6D,
-    TlpCas32        = 8'h4E,
-    TlpCas64        = 8'h6E
+    TlpMemRd32    = 8'h00,
+    TlpMemRd64    = 8'h20,
+    TlpMemRdLk32  = 8'h01,
+    TlpMemRdLk64  = 8'h21,
+    TlpMemWr32    = 8'h40,
+    TlpMemWr64    = 8'h60,
+    TlpIoRd       = 8'h02,
+    TlpIoWr       = 8'h42,
+    TlpCfgRd0     = 8'h04,
+    TlpCfgWr0     = 8'h44,
+    TlpCfgRd1     = 8'h05,
+    TlpCfgWr1     = 8'h45,
+    TlpMsgToRc    = 8'h30,
+    TlpMsgAddr    = 8'h31,
+    TlpMsgId      = 8'h32,
+    TlpMsgBcast   = 8'h33,
+    TlpMsgLocal   = 8'h34,
+    TlpMsgGather  = 8'h35,
+    TlpMsgDToRc   = 8'h70,
+    TlpMsgDAddr   = 8'h71,
+    TlpMsgDId     = 8'h72,
+    TlpMsgDBcast  = 8'h73,
+    TlpMsgDLocal  = 8'h74,
+    TlpMsgDGather = 8'h75,
+    TlpCpl        = 8'h0A,
+    TlpCplD       = 8'h4A,
+    TlpCplLk      = 8'h0B,
+    TlpCplDLk     = 8'h4B,
+    TlpFetchAdd32 = 8'h4C,
+    TlpFetchAdd64 = 8'h6C,
+    TlpSwap32     = 8'h4D,
+    TlpSwap64     = 8'h6D,
+    TlpCas32      = 8'h4E,
+    TlpCas64      = 8'h6E
   } tlp_fmt_type_e;
 
   typedef enum logic [7:0] {
@@ -171,18 +171,18 @@ package cal_pkg;
   // HEADER DWORDS
   // Bit layouts follow cocotbext-pcie's Tlp.pack_header, each dword read big-endian.
   typedef struct packed {
-    tlp_fmt_e   fmt;
-    logic [4:0] tlp_type;
-    logic       tag9;
-    logic [2:0] tc;
-    logic       tag8;
-    logic       attr_ido;
-    logic       ln;
-    logic       th;
-    logic       td;
-    logic       ep;
-    logic [1:0] attr;      // bit 1 relaxed ordering, bit 0 no snoop
-    logic [1:0] at;
+    tlp_fmt_e               fmt;
+    logic [4:0]             tlp_type;
+    logic                   tag9;
+    logic [2:0]             tc;
+    logic                   tag8;
+    logic                   attr_ido;
+    logic                   ln;
+    logic                   th;
+    logic                   td;
+    logic                   ep;
+    logic [1:0]             attr;      // bit 1 relaxed ordering, bit 0 no snoop
+    logic [1:0]             at;
     logic [LengthWidth-1:0] length;
   } tlp_dw0_t;
 
@@ -200,9 +200,9 @@ package cal_pkg;
   } tlp_msg_dw1_t;
 
   typedef struct packed {
-    pcie_id_t    completer_id;
-    cpl_status_e status;
-    logic        bcm;
+    pcie_id_t                  completer_id;
+    cpl_status_e               status;
+    logic                      bcm;
     logic [ByteCountWidth-1:0] byte_count;
   } tlp_cpl_dw1_t;
 
@@ -336,24 +336,24 @@ package cal_pkg;
 
   // ERRORS
   typedef enum logic [4:0] {
-    ErrNone         = 5'd0,
-    ErrMalformed    = 5'd1,
-    ErrOverflow     = 5'd2,
-    ErrPoisoned     = 5'd3,
-    ErrSrcValid     = 5'd4,
-    ErrUnsupported  = 5'd5,
-    ErrCamDeny      = 5'd6,
-    ErrUnexpCpl     = 5'd7,
-    ErrCplTimeout   = 5'd8,
-    ErrAxiB         = 5'd9,
-    ErrAxiR         = 5'd10,
-    ErrMsgCor       = 5'd11,
-    ErrMsgNonFatal  = 5'd12,
-    ErrMsgFatal     = 5'd13,
-    ErrLinkDown     = 5'd14,
-    ErrEgressStall  = 5'd15,
-    ErrCplAbort     = 5'd16,
-    ErrCplUr        = 5'd17
+    ErrNone        = 5'd0,
+    ErrMalformed   = 5'd1,
+    ErrOverflow    = 5'd2,
+    ErrPoisoned    = 5'd3,
+    ErrSrcValid    = 5'd4,
+    ErrUnsupported = 5'd5,
+    ErrCamDeny     = 5'd6,
+    ErrUnexpCpl    = 5'd7,
+    ErrCplTimeout  = 5'd8,
+    ErrAxiB        = 5'd9,
+    ErrAxiR        = 5'd10,
+    ErrMsgCor      = 5'd11,
+    ErrMsgNonFatal = 5'd12,
+    ErrMsgFatal    = 5'd13,
+    ErrLinkDown    = 5'd14,
+    ErrEgressStall = 5'd15,
+    ErrCplAbort    = 5'd16,
+    ErrCplUr       = 5'd17
   } err_type_e;
 
   localparam int unsigned NumErrTypes = 18;
@@ -396,18 +396,18 @@ package cal_pkg;
   typedef struct packed {
     route_dest_e             dest;
     logic [ChanIdxWidth-1:0] chan;
-    logic [AddrWidth-1:0]    chan_addr;     // {page / channels, address[11:0]}
-    logic [PortIdxWidth-1:0] egress_port;   // peer target, or the requester's port of a completion
-    logic                    cam_version;   // table version of the decision
-    err_type_e               err;           // reason for RouteUr and RouteDrop
+    logic [AddrWidth-1:0]    chan_addr;    // {page / channels, address[11:0]}
+    logic [PortIdxWidth-1:0] egress_port;  // peer target, or the requester's port of a completion
+    logic                    cam_version;  // table version of the decision
+    err_type_e               err;          // reason for RouteUr and RouteDrop
   } route_t;
 
   // One receive queue head, as cal_rx presents it to the issue logic
   typedef struct packed {
     tlp_hdr_t                  hdr;
     route_t                    route;
-    logic [RxDataPtrWidth-1:0] data_ptr;   // first beat in the class data RAM
-    logic [StampWidth-1:0]     p_stamp;    // posted commits ahead of this entry
+    logic [RxDataPtrWidth-1:0] data_ptr;  // first beat in the class data RAM
+    logic [StampWidth-1:0]     p_stamp;   // posted commits ahead of this entry
   } rx_entry_t;
 
   // Receive data RAM read: data returns one cycle after en
@@ -481,7 +481,7 @@ package cal_pkg;
 
   // A completion without data made inside the block
   typedef struct packed {
-    logic [PortIdxWidth-1:0]   port;        // egress port of the requester
+    logic [PortIdxWidth-1:0]   port;          // egress port of the requester
     pcie_id_t                  requester_id;
     logic [7:0]                tag;
     logic [2:0]                tc;
@@ -516,9 +516,7 @@ package cal_pkg;
     logic [3:0]              be;
   } cfgbus_req_t;
 
-  typedef struct packed {
-    logic [31:0] rdata;
-  } cfgbus_rsp_t;
+  typedef struct packed {logic [31:0] rdata;} cfgbus_rsp_t;
 
   // EVENTS
   typedef enum logic [1:0] {
@@ -556,30 +554,30 @@ package cal_pkg;
 
   typedef struct packed {
     // Type 1 header
-    logic                 mem_space_en;
-    logic                 bus_master_en;
-    logic [7:0]           pri_bus;
-    logic [7:0]           sec_bus;
-    logic [7:0]           sub_bus;
-    logic [31:20]         mem_base;
-    logic [31:20]         mem_limit;
-    logic [63:20]         pref_base;
-    logic [63:20]         pref_limit;
+    logic         mem_space_en;
+    logic         bus_master_en;
+    logic [7:0]   pri_bus;
+    logic [7:0]   sec_bus;
+    logic [7:0]   sub_bus;
+    logic [31:20] mem_base;
+    logic [31:20] mem_limit;
+    logic [63:20] pref_base;
+    logic [63:20] pref_limit;
     // APB block
-    mps_e                 mps;
-    logic                 src_valid_en;
-    contain_en_t          contain_en;
-    logic [3:0]           wrr_weight;
+    mps_e         mps;
+    logic         src_valid_en;
+    contain_en_t  contain_en;
+    logic [3:0]   wrr_weight;
   } port_cfg_t;
 
   typedef struct packed {
-    logic [AddrWidth-1:PageShift] host_base;    // first page of the host window
-    logic [AddrWidth-1:PageShift] host_limit;   // last page of the host window
+    logic [AddrWidth-1:PageShift] host_base;           // first page of the host window
+    logic [AddrWidth-1:PageShift] host_limit;          // last page of the host window
     logic [AddrWidth-1:PageShift] msi_base;
-    logic [15:0]                  msi_pages;    // window size in 4 KB pages
+    logic [15:0]                  msi_pages;           // window size in 4 KB pages
     logic [AddrWidth-1:0]         doorbell_base;
     logic [AddrWidth-1:28]        ecam_base;
-    logic [TimeoutWidth-1:0]      cpl_timeout;  // in 250 ns ticks
+    logic [TimeoutWidth-1:0]      cpl_timeout;         // in 250 ns ticks
     logic [23:0]                  egress_stall_limit;  // in cycles
     port_cfg_t [MaxPorts-1:0]     port;
   } cal_cfg_t;
@@ -589,15 +587,15 @@ package cal_pkg;
   localparam int unsigned RxSlotWidth = 6;
 
   typedef struct packed {
-    tlp_hdr_t                 hdr;
-    tlp_class_e               cls;
-    logic [RxSlotWidth-1:0]   slot;
+    tlp_hdr_t               hdr;
+    tlp_class_e             cls;
+    logic [RxSlotWidth-1:0] slot;
   } rx_route_req_t;
 
   typedef struct packed {
-    tlp_class_e               cls;
-    logic [RxSlotWidth-1:0]   slot;
-    route_t                   route;
+    tlp_class_e             cls;
+    logic [RxSlotWidth-1:0] slot;
+    route_t                 route;
   } rx_route_wb_t;
 
   // HOST WRITES
@@ -609,8 +607,8 @@ package cal_pkg;
   typedef struct packed {
     logic [PortIdxWidth-1:0]   port;
     logic [ChanIdxWidth-1:0]   chan;
-    logic [AddrWidth-1:0]      chan_addr;   // dword-aligned channel address of the first dword
-    logic [LengthWidth-1:0]    length;      // dwords, 0 means 1024
+    logic [AddrWidth-1:0]      chan_addr;  // dword-aligned channel address of the first dword
+    logic [LengthWidth-1:0]    length;     // dwords, 0 means 1024
     logic [3:0]                first_be;
     logic [3:0]                last_be;
     logic                      ro;
@@ -626,7 +624,7 @@ package cal_pkg;
 
   typedef struct packed {
     logic       assert_level;
-    logic [1:0] pin;                        // 0 INTA .. 3 INTD
+    logic [1:0] pin;           // 0 INTA .. 3 INTD
   } intx_update_t;
 
   // EGRESS QUEUE HEAD
@@ -638,11 +636,11 @@ package cal_pkg;
   localparam int unsigned EgrSeqWidth = 12;
 
   typedef struct packed {
-    tlp_hdr_t                 hdr;
-    logic                     read_cpl;
-    logic                     eligible;     // order stamp satisfied
-    logic [EgrSeqWidth-1:0]   seq;          // arrival order across the classes
-    logic [EgrPtrWidth-1:0]   data_ptr;
+    tlp_hdr_t               hdr;
+    logic                   read_cpl;
+    logic                   eligible;  // order stamp satisfied
+    logic [EgrSeqWidth-1:0] seq;       // arrival order across the classes
+    logic [EgrPtrWidth-1:0] data_ptr;
   } egr_entry_t;
 
   typedef struct packed {
