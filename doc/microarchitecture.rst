@@ -78,6 +78,14 @@ set when it closes the slot. Only accepted completions are forwarded.
 Completions for the root port's own requester ID go to ``cal_outb`` on
 ``cpu_cpl`` as a stream of ``egr_beat_t`` beats.
 
+Peer CAM
+--------
+
+``cal_p2pcam`` grants up to two ports a cycle and answers on ``rsp_o``
+exactly two cycles after ``gnt_o``. The commit status ignores ``inuse_i``
+for 8 cycles after a commit, which covers the route-to-queue delay of a
+lookup taken just before the commit.
+
 Egress pushes
 -------------
 
@@ -89,7 +97,8 @@ requests on ``outb_push``), from ``cal_drd`` (host read data on
 a CplD template for the whole request (byte count, lower address, length)
 followed by the data beats, and ``cal_tx`` splits it at the 64-byte read
 completion boundary. ``cal_tx`` sees the class heads as ``egr_entry_t`` and
-reads payload through ``data_rd_o`` with one cycle of latency.
+reads payload through ``data_rd_o`` with one cycle of latency. Pushes to a
+port that is not normal are accepted and dropped.
 
 Synthesized completions
 -----------------------

@@ -20,6 +20,9 @@ rtl/cdiv/cal_cdiv_ns.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 rtl/p2pcam/cal_p2pcam.sv
+rtl/order/cal_order_egress_queue.sv
+rtl/order/cal_order_egress_port.sv
+rtl/order/cal_order_egress.sv
 rtl/order/cal_order.sv
 rtl/tx/cal_tx.sv
 rtl/dwr/cal_dwr.sv

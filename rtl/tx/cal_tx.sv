@@ -1,31 +1,533 @@
-// Interface stub of cal_tx; its function is not built yet, and every output is held inactive.
+// Transmit unit of one port: credit checks, head choice, completion splitting and beat output.
+`include "cal_assert.svh"
+
 module cal_tx
   import cal_pkg::*;
 #(
-  parameter build_e Build = BuildLarge,
-  parameter int unsigned PortIndex = 0
+    // Build is unused here; every port runs the same logic in both builds
+    /* verilator lint_off UNUSEDPARAM */
+    parameter build_e Build = BuildLarge,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned PortIndex = 0
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  cal_cfg_t cfg_i,
-  input  port_ctl_t ctl_i,
-  input  logic link_up_i,
-  input  fc_limit_t fc_limit_i,
-  input  logic [2:0] head_valid_i,
-  input  egr_entry_t [2:0] head_i,
-  output logic [2:0] pop_o,
-  output egr_data_rd_t data_rd_o,
-  input  logic [DataWidth-1:0] data_i,
-  output tlp_beat_t link_tx_o,
-  input  logic link_tx_ready_i,
-  output logic progress_o,
-  output logic waiting_o
+    input  logic                         clk_i,
+    // Assertions sample rst_ni in disable iff; every flop resets asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the port's maximum payload size is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cal_cfg_t                     cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  port_ctl_t                    ctl_i,
+    input  logic                         link_up_i,
+    input  fc_limit_t                    fc_limit_i,
+    input  logic         [          2:0] head_valid_i,
+    input  egr_entry_t   [          2:0] head_i,
+    output logic         [          2:0] pop_o,
+    output egr_data_rd_t                 data_rd_o,
+    input  logic         [DataWidth-1:0] data_i,
+    output tlp_beat_t                    link_tx_o,
+    input  logic                         link_tx_ready_i,
+    output logic                         progress_o,
+    output logic                         waiting_o
 );
 
-  assign pop_o = '0;
-  assign data_rd_o = '0;
-  assign link_tx_o = '0;
-  assign progress_o = '0;
-  assign waiting_o = '0;
+  localparam int unsigned NumClasses = 3;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned DwWidth = 11;  // up to 1024 dwords
+  localparam int unsigned BeatWidth = 8;  // up to 128 beats
+  localparam int unsigned ShiftWidth = 3;  // dword position inside a beat
+  localparam int unsigned HdrCreditWidth = 8;
+  localparam int unsigned DataCreditWidth = 12;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+
+  // CREDIT RULE
+  // A TLP may go when (limit - (consumed + need)) mod 2^n <= 2^(n-1).
+  function automatic logic hdr_credit_ok(logic [HdrCreditWidth-1:0] limit,
+                                         logic [HdrCreditWidth-1:0] consumed);
+    logic [HdrCreditWidth-1:0] margin;
+    margin = limit - (consumed + 1'b1);
+    return margin <= HdrCreditWidth'(1 << (HdrCreditWidth - 1));
+  endfunction
+
+  function automatic logic data_credit_ok(logic [DataCreditWidth-1:0] limit,
+                                          logic [DataCreditWidth-1:0] consumed,
+                                          logic [DataCreditWidth-1:0] need);
+    logic [DataCreditWidth-1:0] margin;
+    margin = limit - (consumed + need);
+    return margin <= DataCreditWidth'(1 << (DataCreditWidth - 1));
+  endfunction
+
+  // BUFFER ADDRESSES
+  // Posted data wraps inside beats 0-63, the other classes inside 32-beat regions
+  // marked by address bit 6.
+  function automatic logic [EgrPtrWidth-1:0] buffer_addr(logic [EgrPtrWidth-1:0] base,
+                                                         logic [5:0] beats);
+    logic [EgrPtrWidth-1:0] addr;
+    if (base[6]) begin
+      addr = {base[6:5], base[4:0] + beats[4:0]};
+    end else begin
+      addr = {1'b0, base[5:0] + beats};
+    end
+    return addr;
+  endfunction
+
+  function automatic logic [BeatDwords-1:0] dword_mask(logic [DwWidth-1:0] dwords);
+    logic [BeatDwords-1:0] mask;
+    for (int unsigned lane = 0; lane < BeatDwords; lane++) begin
+      mask[lane] = (dwords > DwWidth'(lane));
+    end
+    return mask;
+  endfunction
+
+  // STATE
+  logic discard;
+  fc_counts_t consumed_q;
+  logic desc_started_q;
+  logic [DwWidth-1:0] desc_offset_q;
+  logic [ByteCountWidth-1:0] desc_bytes_q;
+  logic [6:0] desc_addr_q;
+
+  assign discard = !link_up_i || (ctl_i.state != PortNormal) || ctl_i.flush;
+
+  // MAXIMUM PAYLOAD
+  logic [DwWidth-1:0] mps_dwords;
+
+  always_comb begin
+    unique case (cfg_i.port[PortIndex].mps)
+      Mps256:  mps_dwords = DwWidth'(64);
+      Mps512:  mps_dwords = DwWidth'(128);
+      default: mps_dwords = DwWidth'(32);
+    endcase
+  end
+
+  // NEXT TLP OF EACH HEAD
+  // A read descriptor at the completion head gives its next completion. Every
+  // completion but the last ends on a 64-byte boundary and at most MPS from its
+  // start, so only the first is shorter than MPS.
+  tlp_hdr_t [NumClasses-1:0] tlp_hdr;
+  logic [NumClasses-1:0][DwWidth-1:0] tlp_dwords;
+  logic [NumClasses-1:0][DwWidth-1:0] tlp_offset;
+  logic [NumClasses-1:0] tlp_last;
+  logic [NumClasses-1:0][DwWidth-1:0] head_dwords;
+
+  // Descriptor split
+  tlp_cpl_dw1_t template_dw1;
+  tlp_cpl_dw2_t template_dw2;
+  tlp_cpl_dw1_t desc_dw1;
+  tlp_cpl_dw2_t desc_dw2;
+  logic [6:0] desc_lower_addr;
+  logic [ByteCountWidth-1:0] desc_bytes_left;
+  logic [DwWidth-1:0] desc_offset;
+  logic [DwWidth-1:0] desc_remaining;
+  logic [DwWidth-1:0] desc_room;
+  logic [DwWidth-1:0] desc_dwords;
+  logic desc_last;
+  logic [ByteCountWidth-1:0] cpl_bytes;
+  logic [6:0] cpl_addr;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      logic [DwWidth-1:0] length;
+      length = (head_i[cls].hdr[0][LengthWidth-1:0] == '0)
+          ? DwWidth'(1024) : DwWidth'(head_i[cls].hdr[0][LengthWidth-1:0]);
+      head_dwords[cls] = hdr_has_data(head_i[cls].hdr) ? length : '0;
+    end
+  end
+
+  assign template_dw1 = head_i[ClassCpl].hdr[1];
+  assign template_dw2 = head_i[ClassCpl].hdr[2];
+  assign desc_lower_addr = desc_started_q ? desc_addr_q : template_dw2.lower_addr;
+  assign desc_bytes_left = desc_started_q ? desc_bytes_q : template_dw1.byte_count;
+  assign desc_offset = desc_started_q ? desc_offset_q : '0;
+  assign desc_remaining = head_dwords[ClassCpl] - desc_offset;
+  assign desc_room = mps_dwords - DwWidth'(desc_lower_addr[5:2]);
+  assign desc_dwords = (desc_room < desc_remaining) ? desc_room : desc_remaining;
+  assign desc_last = (desc_dwords == desc_remaining);
+  assign cpl_bytes = desc_last ? desc_bytes_left
+      : ByteCountWidth'({desc_dwords, 2'b00}) - ByteCountWidth'(desc_lower_addr[1:0]);
+  assign cpl_addr = desc_lower_addr + 7'(cpl_bytes);
+
+  always_comb begin
+    desc_dw1 = template_dw1;
+    desc_dw2 = template_dw2;
+    desc_dw1.byte_count = desc_bytes_left;
+    desc_dw2.lower_addr = desc_lower_addr;
+  end
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      tlp_hdr[cls] = head_i[cls].hdr;
+      tlp_dwords[cls] = head_dwords[cls];
+      tlp_offset[cls] = '0;
+      tlp_last[cls] = 1'b1;
+    end
+    if (head_i[ClassCpl].read_cpl) begin
+      tlp_hdr[ClassCpl][0][LengthWidth-1:0] = LengthWidth'(desc_dwords);
+      tlp_hdr[ClassCpl][1] = desc_dw1;
+      tlp_hdr[ClassCpl][2] = desc_dw2;
+      tlp_dwords[ClassCpl] = desc_dwords;
+      tlp_offset[ClassCpl] = desc_offset;
+      tlp_last[ClassCpl] = desc_last;
+    end
+  end
+
+  // CREDIT CHECK PER HEAD
+  logic [NumClasses-1:0] credit_ok;
+  logic [NumClasses-1:0][DataCreditWidth-1:0] data_need;
+
+  always_comb begin
+    logic [NumClasses-1:0][HdrCreditWidth-1:0] hdr_limit;
+    logic [NumClasses-1:0][HdrCreditWidth-1:0] hdr_used;
+    logic [NumClasses-1:0][DataCreditWidth-1:0] data_limit;
+    logic [NumClasses-1:0][DataCreditWidth-1:0] data_used;
+    logic [NumClasses-1:0] hdr_infinite;
+    logic [NumClasses-1:0] data_infinite;
+
+    hdr_limit = {fc_limit_i.limit.cplh, fc_limit_i.limit.nph, fc_limit_i.limit.ph};
+    hdr_used = {consumed_q.cplh, consumed_q.nph, consumed_q.ph};
+    data_limit = {fc_limit_i.limit.cpld, fc_limit_i.limit.npd, fc_limit_i.limit.pd};
+    data_used = {consumed_q.cpld, consumed_q.npd, consumed_q.pd};
+    hdr_infinite = {
+      fc_limit_i.infinite[FcCplh], fc_limit_i.infinite[FcNph], fc_limit_i.infinite[FcPh]
+    };
+    data_infinite = {
+      fc_limit_i.infinite[FcCpld], fc_limit_i.infinite[FcNpd], fc_limit_i.infinite[FcPd]
+    };
+
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      data_need[cls] = DataCreditWidth'((tlp_dwords[cls] + DwWidth'(3)) >> 2);
+      credit_ok[cls] = (hdr_infinite[cls] || hdr_credit_ok(hdr_limit[cls], hdr_used[cls])) &&
+          ((tlp_dwords[cls] == '0) || data_infinite[cls] ||
+           data_credit_ok(data_limit[cls], data_used[cls], data_need[cls]));
+    end
+  end
+
+  // OLDEST ELIGIBLE HEAD WITH CREDITS
+  // A posted write passes an older request or completion only when that one
+  // lacks credits, because the older one then drops out of the candidates.
+  logic [NumClasses-1:0] candidate;
+  logic [NumClasses-1:0] choose;
+  logic choose_valid;
+  tlp_class_e chosen;
+
+  function automatic logic older(logic [EgrSeqWidth-1:0] first, logic [EgrSeqWidth-1:0] second);
+    logic [EgrSeqWidth-1:0] diff;
+    diff = first - second;
+    return diff[EgrSeqWidth-1];
+  endfunction
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      candidate[cls] = head_valid_i[cls] && head_i[cls].eligible && credit_ok[cls];
+    end
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      choose[cls] = candidate[cls];
+      for (int unsigned other = 0; other < NumClasses; other++) begin
+        if (other != cls && candidate[other] && !older(head_i[cls].seq, head_i[other].seq)) begin
+          choose[cls] = 1'b0;
+        end
+      end
+    end
+    choose_valid = |choose;
+    chosen = ClassPosted;
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      if (choose[cls]) begin
+        chosen = tlp_class_e'(cls);
+      end
+    end
+  end
+
+  // COMMAND GENERATION
+  // One command a cycle: an optional prefetch read that only loads the realigner,
+  // then one read and one output beat per payload beat.
+  logic                           busy_q;
+  logic       [  EgrPtrWidth-1:0] cmd_addr_q;
+  logic       [    BeatWidth-1:0] cmd_beats_q;  // output beats still to issue
+  logic       [      DwWidth-1:0] cmd_dwords_q;  // payload dwords still to issue
+  logic                           cmd_sop_q;
+  logic       [   ShiftWidth-1:0] cmd_shift_q;
+  tlp_hdr_t                       cmd_hdr_q;
+  logic                           cmd_pop_q;
+  tlp_class_e                     cmd_cls_q;
+
+  logic       [OutCountWidth-1:0] out_count;
+  logic                           pipe_emit_q;
+  logic                           room;
+  logic                           start;
+
+  assign room  = (out_count + OutCountWidth'(pipe_emit_q)) < OutCountWidth'(OutDepth);
+  assign start = !discard && !busy_q && room && choose_valid;
+
+  // Chosen TLP
+  tlp_hdr_t start_hdr;
+  logic [DwWidth-1:0] start_dwords;
+  // Offsets stay below 129 dwords, so the top bits are never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DwWidth-1:0] start_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ShiftWidth-1:0] start_shift;
+  logic [BeatWidth-1:0] start_beats;
+  logic [EgrPtrWidth-1:0] start_addr;
+  logic start_prefetch;
+
+  assign start_hdr = tlp_hdr[chosen];
+  assign start_dwords = tlp_dwords[chosen];
+  assign start_offset = tlp_offset[chosen];
+  assign start_shift = start_offset[ShiftWidth-1:0];
+  assign start_beats = BeatWidth'((start_dwords + DwWidth'(BeatDwords - 1)) >> 3);
+  assign start_addr = buffer_addr(head_i[chosen].data_ptr, start_offset[8:3]);
+  assign start_prefetch = (start_dwords != '0) && (start_shift != '0);
+
+  // Command of this cycle
+  logic cmd_valid;
+  logic cmd_read;
+  logic cmd_emit;
+  logic [EgrPtrWidth-1:0] cmd_addr;
+  logic cmd_sop;
+  logic cmd_eop;
+  logic [BeatDwords-1:0] cmd_dw_valid;
+  tlp_hdr_t cmd_hdr;
+  logic [ShiftWidth-1:0] cmd_shift;
+  logic cmd_last;
+
+  always_comb begin
+    cmd_valid = 1'b0;
+    cmd_read = 1'b0;
+    cmd_emit = 1'b0;
+    cmd_addr = cmd_addr_q;
+    cmd_sop = 1'b0;
+    cmd_eop = 1'b0;
+    cmd_dw_valid = '0;
+    cmd_hdr = cmd_hdr_q;
+    cmd_shift = cmd_shift_q;
+    cmd_last = 1'b0;
+    if (!discard && busy_q && room) begin
+      cmd_valid = 1'b1;
+      cmd_read = 1'b1;
+      cmd_emit = 1'b1;
+      cmd_sop = cmd_sop_q;
+      cmd_eop = (cmd_beats_q == BeatWidth'(1));
+      cmd_dw_valid = dword_mask(cmd_dwords_q);
+      cmd_last = cmd_eop;
+    end else if (start) begin
+      cmd_valid = 1'b1;
+      cmd_addr = start_addr;
+      cmd_hdr = start_hdr;
+      cmd_shift = start_shift;
+      cmd_read = (start_dwords != '0);
+      cmd_emit = !start_prefetch;
+      cmd_sop = 1'b1;
+      cmd_eop = (start_beats <= BeatWidth'(1)) && !start_prefetch;
+      cmd_dw_valid = dword_mask(start_dwords);
+      cmd_last = cmd_eop;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      cmd_addr_q <= '0;
+      cmd_beats_q <= '0;
+      cmd_dwords_q <= '0;
+      cmd_sop_q <= 1'b0;
+      cmd_shift_q <= '0;
+      cmd_hdr_q <= '0;
+      cmd_pop_q <= 1'b0;
+      cmd_cls_q <= ClassPosted;
+    end else if (discard) begin
+      busy_q <= 1'b0;
+      cmd_pop_q <= 1'b0;
+    end else if (busy_q) begin
+      if (cmd_valid) begin
+        cmd_addr_q <= buffer_addr(cmd_addr_q, 6'd1);
+        cmd_beats_q <= cmd_beats_q - 1'b1;
+        cmd_dwords_q <= (cmd_dwords_q > DwWidth'(BeatDwords))
+            ? cmd_dwords_q - DwWidth'(BeatDwords) : '0;
+        cmd_sop_q <= 1'b0;
+        if (cmd_last) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end else if (start && !cmd_last) begin
+      busy_q <= 1'b1;
+      cmd_addr_q <= buffer_addr(start_addr, 6'd1);
+      cmd_hdr_q <= start_hdr;
+      cmd_shift_q <= start_shift;
+      cmd_pop_q <= tlp_last[chosen];
+      cmd_cls_q <= chosen;
+      if (start_prefetch) begin
+        cmd_beats_q <= start_beats;
+        cmd_dwords_q <= start_dwords;
+        cmd_sop_q <= 1'b1;
+      end else begin
+        cmd_beats_q <= start_beats - 1'b1;
+        cmd_dwords_q <= start_dwords - DwWidth'(BeatDwords);
+        cmd_sop_q <= 1'b0;
+      end
+    end
+  end
+
+  // POPS
+  // A head leaves its queue with its last read, so the buffer space is freed only
+  // after every beat was read.
+  always_comb begin
+    pop_o = '0;
+    if (discard) begin
+      pop_o = head_valid_i;
+    end else if (busy_q) begin
+      if (cmd_valid && cmd_last && cmd_pop_q) begin
+        pop_o[cmd_cls_q] = 1'b1;
+      end
+    end else if (start && cmd_last && tlp_last[chosen]) begin
+      pop_o[chosen] = 1'b1;
+    end
+  end
+
+  assign data_rd_o.en   = cmd_valid && cmd_read;
+  assign data_rd_o.addr = cmd_addr;
+
+  // CREDITS CONSUMED AND DESCRIPTOR PROGRESS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      consumed_q <= '0;
+    end else if (!link_up_i) begin
+      consumed_q <= '0;
+    end else if (start) begin
+      unique case (chosen)
+        ClassPosted: begin
+          consumed_q.ph <= consumed_q.ph + 1'b1;
+          consumed_q.pd <= consumed_q.pd + data_need[ClassPosted];
+        end
+        ClassNonPosted: begin
+          consumed_q.nph <= consumed_q.nph + 1'b1;
+          consumed_q.npd <= consumed_q.npd + data_need[ClassNonPosted];
+        end
+        default: begin
+          consumed_q.cplh <= consumed_q.cplh + 1'b1;
+          consumed_q.cpld <= consumed_q.cpld + data_need[ClassCpl];
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_started_q <= 1'b0;
+      desc_offset_q <= '0;
+      desc_bytes_q <= '0;
+      desc_addr_q <= '0;
+    end else if (discard) begin
+      desc_started_q <= 1'b0;
+    end else if (start && (chosen == ClassCpl) && head_i[ClassCpl].read_cpl) begin
+      desc_started_q <= !tlp_last[ClassCpl];
+      desc_offset_q <= tlp_offset[ClassCpl] + tlp_dwords[ClassCpl];
+      desc_bytes_q <= tlp_hdr[ClassCpl][1][ByteCountWidth-1:0] - cpl_bytes;
+      desc_addr_q <= cpl_addr;
+    end
+  end
+
+  // READ DATA STAGE
+  logic pipe_read_q;
+  logic pipe_sop_q;
+  logic pipe_eop_q;
+  logic [BeatDwords-1:0] pipe_dw_valid_q;
+  tlp_hdr_t pipe_hdr_q;
+  logic [ShiftWidth-1:0] pipe_shift_q;
+  logic [DataWidth-1:0] prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_emit_q <= 1'b0;
+      pipe_read_q <= 1'b0;
+      pipe_sop_q <= 1'b0;
+      pipe_eop_q <= 1'b0;
+      pipe_dw_valid_q <= '0;
+      pipe_hdr_q <= '0;
+      pipe_shift_q <= '0;
+    end else begin
+      pipe_emit_q <= cmd_valid && cmd_emit;
+      pipe_read_q <= cmd_valid && cmd_read;
+      pipe_sop_q <= cmd_sop;
+      pipe_eop_q <= cmd_eop;
+      pipe_dw_valid_q <= cmd_dw_valid;
+      pipe_hdr_q <= cmd_hdr;
+      pipe_shift_q <= cmd_shift;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pipe_read_q) begin
+      prev_q <= data_i;
+    end
+  end
+
+  // Realign so that the completion's first dword sits in lane 0
+  logic [DataWidth-1:0] aligned;
+  tlp_beat_t out_beat;
+
+  always_comb begin
+    logic [2*DataWidth-1:0] pair;
+    pair = {data_i, prev_q};
+    if (!pipe_read_q) begin
+      aligned = '0;
+    end else if (pipe_shift_q == '0) begin
+      aligned = data_i;
+    end else begin
+      aligned = pair[32*pipe_shift_q+:DataWidth];
+    end
+    out_beat = '0;
+    out_beat.valid = 1'b1;
+    out_beat.sop = pipe_sop_q;
+    out_beat.eop = pipe_eop_q;
+    out_beat.dw_valid = pipe_dw_valid_q;
+    out_beat.hdr = pipe_sop_q ? pipe_hdr_q : '0;
+    for (int unsigned lane = 0; lane < BeatDwords; lane++) begin
+      out_beat.data[32*lane+:32] = pipe_dw_valid_q[lane] ? aligned[32*lane+:32] : 32'h0;
+    end
+  end
+
+  // OUTPUT QUEUE
+  logic out_empty;
+  logic out_full;
+  logic out_pop;
+  tlp_beat_t out_head;
+
+  assign out_pop = !out_empty && link_tx_ready_i;
+
+  cal_fifo #(
+      .Width($bits(tlp_beat_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (discard),
+      .push_i     (pipe_emit_q && !discard),
+      .push_data_i(out_beat),
+      .full_o     (out_full),
+      .pop_i      (out_pop),
+      .pop_data_o (out_head),
+      .empty_o    (out_empty),
+      .count_o    (out_count)
+  );
+
+  always_comb begin
+    link_tx_o = out_head;
+    link_tx_o.valid = !out_empty;
+  end
+
+  assign progress_o = out_pop && out_head.eop;
+  assign waiting_o  = !discard && ((|head_valid_i) || busy_q || pipe_emit_q || !out_empty);
+
+  // ASSERTIONS
+  `CAL_ASSERT(tx_out_no_overflow, pipe_emit_q && !discard |-> !out_full)
+  `CAL_ASSERT(tx_pop_valid, (pop_o & ~head_valid_i) == '0)
+  `CAL_ASSERT(tx_one_pop, discard || $onehot0(pop_o))
+  `CAL_ASSERT(
+      tx_desc_size,
+      head_valid_i[ClassCpl] && head_i[ClassCpl].read_cpl |-> head_i[ClassCpl].hdr[0][LengthWidth-1:0] <= LengthWidth'(128))
+  `CAL_ASSERT_HANDSHAKE(tx_link_handshake, link_tx_o.valid, link_tx_ready_i, link_tx_o)
+  `CAL_ASSERT_KNOWN(tx_link_valid_known, link_tx_o.valid)
 
 endmodule

@@ -1,0 +1,346 @@
+Peer CAM, egress queues and transmit
+====================================
+
+These notes cover ``cal_p2pcam``, ``cal_order_egress`` (with its per-port
+``cal_order_egress_port`` and class queue ``cal_order_egress_queue``) and
+``cal_tx``.
+
+Peer CAM
+--------
+
+The CAM holds 64 entries in the large build and 16 in the small one, all in
+flops. Each entry has a requester ID and mask (a mask bit of 1 means the ID bit
+is compared), a first and a last 4 KB page (36-bit page numbers, both
+inclusive), an egress port, a read permit, a write permit and a valid bit.
+
+Lookup pipeline
+~~~~~~~~~~~~~~~
+
+Two lookups are served each cycle. Every port's ``cam_req_t`` is held until
+``gnt_o`` for that port is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - stage
+     - work
+   * - 0
+     - grant
+     - up to two requests are granted, round robin from the port after the last
+       one granted; the route unit decodes its windows in the same cycle
+   * - 1
+     - compare
+     - every active entry is compared against requester ID and page; the match
+       vector, the permit bit for the access type and the egress port of every
+       entry are registered together with the table version
+   * - 2
+     - encode
+     - the lowest matching index decides; ``rsp_o[port]`` is driven from this
+       stage, so it is valid exactly two cycles after the grant
+
+A response with ``hit`` clear means no entry matched. With ``hit`` set,
+``permit`` is the decisive entry's permit for the access type, so a lower
+entry that denies hides a higher one that permits.
+
+Update protocol
+~~~~~~~~~~~~~~~
+
+Software writes the shadow table over the register bus and then writes 1 to
+bit 0 of ``CAM_CTRL``. The commit copies the whole shadow table into the
+active table at one clock edge and toggles the version (``version_o`` and
+``CAM_CTRL`` bit 8). A lookup reads the active table only in its compare stage
+and carries everything it needs from there, so it always sees exactly one
+version, and ``rsp.version`` names it.
+
+``CAM_CTRL`` bit 0 (busy) is set by the commit. It clears once no receive
+queue holds an entry looked up under the previous version (``inuse_i[port][v]``
+for the old ``v`` is low on every port). For the first 8 cycles after a commit
+busy stays set regardless of ``inuse_i``, because lookups granted just before
+the commit may not have reached a receive queue yet. A commit written while
+busy is set is ignored. Software must poll busy before the next commit.
+
+Registers
+~~~~~~~~~
+
+The unit answers the register bus one cycle after ``valid`` for addresses
+0x2000 to 0x2FFF and ignores every other address. Undefined offsets inside the
+region answer with ``error`` set. Writes honour the byte strobes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - contents
+   * - 0x2000
+     - CAM_CTRL
+     - write bit 0 = 1 to commit; read bit 0 busy, bit 8 active version
+   * - 0x2004
+     - CAM_ENTRIES
+     - number of entries (read only)
+   * - 0x2100 + 0x20·i + 0x00
+     - RID
+     - [15:0] requester ID, [31:16] mask
+   * - + 0x04
+     - BASE_LO
+     - [31:12] address bits 31:12 of the first page
+   * - + 0x08
+     - BASE_HI
+     - [15:0] address bits 47:32 of the first page
+   * - + 0x0C
+     - LIMIT_LO
+     - [31:12] address bits 31:12 of the last page
+   * - + 0x10
+     - LIMIT_HI
+     - [15:0] address bits 47:32 of the last page
+   * - + 0x14
+     - CTRL
+     - [0] valid, [1] read permit, [2] write permit, [10:8] egress port
+
+Reset clears both tables, so every entry is invalid.
+
+Egress queues
+-------------
+
+Each egress port has one write path into its 4 KB data buffer
+(``cal_ram_1r1w``, 128 beats of 256 bits) and three class queues of headers in
+flops (16 posted, 8 non-posted, 16 completion entries). The buffer is split by
+class so that posted fan-in can never take the space that completions need.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - buffer beats
+     - address
+   * - posted
+     - 64
+     - 0 to 63
+   * - non-posted
+     - 32
+     - 64 to 95
+   * - completion
+     - 32
+     - 96 to 127
+
+Sources and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The sources of a port are every ingress port (by ``dest_port``), ``cal_outb``
+(by ``dest_port``), the port's ``cal_drd`` read descriptors and the port's
+synthesized completions. The port is arbitrated per TLP. Only a source whose
+start beat is valid and whose whole TLP fits (a free header slot and enough
+free beats in its class region) takes part. Synthesized completions win over
+every other source. The rest share the port by weighted round robin, with the
+ingress port weights from the configuration and a weight of one for
+``cal_outb`` and ``cal_drd``. The winner keeps the write path until its last
+beat, so a TLP is always contiguous, and its beats are taken at one a cycle
+as the source presents them. Ready is never dropped inside a TLP, so a peer
+write's last beat is taken in the cycle it is offered.
+
+The header is captured at the start beat and the entry joins its class queue
+with the last beat. A queue entry therefore always has all of its data in the
+buffer, which also gives the rule that a completion starts only with all of
+its data present. A queue is a FIFO in flops, so an entry pushed into an empty
+queue is the head in the next cycle without a separate bypass path.
+
+Order stamps
+~~~~~~~~~~~~
+
+Each port counts posted entries enqueued (``posted_enq``) and posted entries
+popped by ``cal_tx`` (``posted_sent``), both modulo 256. A non-posted entry or
+a completion is stamped with ``posted_enq`` when it is enqueued, which for a
+``cal_drd`` completion is the push of its descriptor. Its ``eligible`` bit is
+set once ``posted_sent`` equals the stamp and then stays set. The pop count
+moves by at most one a cycle and never runs ahead of the enqueue count, so the
+equality compare cannot miss. A completion with RO set and every posted entry
+are eligible from the start. Arrival order across the three classes is given
+by ``seq``, a 12-bit count of enqueued TLPs.
+
+Flush and containment
+~~~~~~~~~~~~~~~~~~~~~
+
+``ctl_i[port].flush`` empties the port's queues, frees its buffer and resets
+its counts. While the port is not normal, pushes to it are accepted and
+dropped. A TLP already being pushed when the flush arrives is accepted to its
+last beat and dropped.
+
+Transmit
+--------
+
+Credits
+~~~~~~~
+
+``cal_tx`` keeps the credits consumed per class, 8-bit header and 12-bit data
+counters, and clears them while the link is down. A TLP may be sent when, for
+its header and (if it carries data) its data field,
+
+``(limit - (consumed + need)) mod 2^n <= 2^(n-1)``
+
+with ``n`` the field width. A field flagged infinite always passes. The data
+need is the payload in 16-byte units, rounded up.
+
+Choice
+~~~~~~
+
+A head is a candidate when it is valid, eligible and has credits. The oldest
+candidate by ``seq`` is sent. A posted write therefore passes an older request
+or completion only when that one lacks credits or is still waiting for its
+stamp, and a stream of posted writes cannot starve the other classes. At most
+one TLP is started a cycle.
+
+While ``link_up_i`` is low, or the port is not normal, every valid head is
+popped and dropped each cycle, and the output queue and any partly sent TLP
+are discarded.
+
+Completion splitting
+~~~~~~~~~~~~~~~~~~~~
+
+A read descriptor stays at the completion head until its last completion
+starts. For each completion ``cal_tx`` takes the lower address ``a`` of its
+first byte, the bytes still owed and the dword offset into the descriptor data.
+The completion holds ``min(MPS/4 - a[5:2], dwords left)`` dwords. Every
+completion but the last therefore ends on a 64-byte boundary and is at most
+MPS, and only the first can be shorter than MPS. Byte count is the bytes still
+owed including this completion, and the lower address is ``a[6:0]``. After the
+first completion ``a`` is 64-byte aligned, so the payload is realigned by a
+constant dword shift from two consecutive buffer beats.
+
+Example for a read of 500 bytes at address 0x1000_0034 with MPS 128 bytes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - completion
+     - length (dwords)
+     - byte count
+     - lower address
+     - bytes carried
+   * - 1
+     - 19
+     - 500
+     - 0x34
+     - 76
+   * - 2
+     - 32
+     - 424
+     - 0x00
+     - 128
+   * - 3
+     - 32
+     - 296
+     - 0x00
+     - 128
+   * - 4
+     - 32
+     - 168
+     - 0x00
+     - 128
+   * - 5
+     - 10
+     - 40
+     - 0x00
+     - 40
+
+Output
+~~~~~~
+
+A started TLP issues one command a cycle: one buffer read per output beat, plus
+one leading read when the payload must be realigned. Read data returns a cycle
+later, is realigned and enters a four-beat output FIFO whose head drives
+``link_tx_o``. Commands stop while the FIFO could overflow. ``progress_o``
+pulses when the last beat of a TLP is taken by the link, and ``waiting_o`` is
+high while the port holds any TLP, queued or in flight, except while it
+discards.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step
+   * - t
+     - last beat of the TLP accepted by the egress port, written to the buffer,
+       entry enqueued
+   * - t + 1
+     - entry is the class head, ``cal_tx`` chooses it and reads its first beat
+   * - t + 2
+     - read data realigned and written to the output FIFO
+   * - t + 3
+     - first beat on ``link_tx_o``
+
+The unit test measures 3 cycles from the last beat pushed to the first beat
+out for a one-dword write, a 256-byte write and a read completion, with the
+link ready and credits available. This is one cycle more than the two that
+a head beat held in flops beside each queue head would give.
+
+Verification
+------------
+
+Two unit tests cover these units. Both run in Verilator and in the simulator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``dv/unit/p2pcam``
+     - random tables and lookups from all ports against a reference that takes
+       the lowest matching index; response latency; every response matches
+       the table of the version it reports, with entries rewritten and
+       committed while lookups are in flight; lower deny over higher permit;
+       busy held while ``inuse_i`` shows the old version; a commit while busy
+       is ignored; shadow read-back; error on undefined offsets
+   * - ``dv/unit/tx``
+     - ``cal_order_egress`` with eight ``cal_tx``: every TLP arrives once with
+       its header and data; posted writes in order; no request or completion
+       (without RO) before the posted writes of its stamp; credits never
+       exceeded (checked in plain integers against what the partner granted),
+       with finite, held and infinite credits and random link ready; a
+       completion and a request behind a credit-stalled posted write (DR-1);
+       completion splits for MPS 128, 256 and 512 bytes at every lower address
+       from 0 to 127 against a model of the rule (a sample of lengths per
+       address by default, every length from 1 byte to 512 with
+       ``+full_sweep``); posted fan-in from four ingress ports into one port
+       with requests and completions for it, whose longest wait is printed and
+       bounded (DR-2); the bypass latency, printed and bounded at 3 cycles;
+       link down and a flush of one port with TLPs queued behind held credits,
+       after which new traffic to the port must pass
+
+Not covered by these tests: a link down or flush that strikes in the middle of
+a TLP being pushed or sent, the weighted arbitration ratios, and the cycle
+count between a lookup response and the receive queue's ``inuse_i`` that the
+8-cycle busy guard assumes (that needs the top-level test).
+
+Results
+~~~~~~~
+
+``make test`` runs both unit tests with seeds 1 and 2, and ``make test-alt``
+runs them in the simulator. The figures below are printed by ``dv/unit/tx``
+under ``make test`` with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - target
+     - result
+   * - last beat pushed to first beat out, one-dword write, unloaded
+     - about 2 to 3 cycles of the 10-cycle ingress-to-egress budget
+     - 3 cycles
+   * - the same for a 256-byte write and for a read completion
+     - as above
+     - 3 cycles
+   * - longest wait of a request or completion under posted fan-in (link ready
+       60% of cycles)
+     - bounded, 600 cycles in the test
+     - 169 cycles (request), 159 cycles (completion)
+
+The exhaustive split sweep is not part of ``make test``. It was run by hand on
+the Verilator image of ``dv/unit/tx`` with ``+seed=7 +full_sweep`` and passed,
+checking 522,752 read descriptors (every length from 1 byte to 512 at every
+lower address from 0 to 127, on ports with MPS 128, 256 and 512 bytes) and
+992,770 completions.

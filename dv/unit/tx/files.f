@@ -1,0 +1,12 @@
++incdir+rtl/common
+rtl/pkg/cal_pkg.sv
+rtl/common/cal_fifo.sv
+rtl/common/cal_wrr_arb.sv
+rtl/common/cal_ram_1r1w.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/order/cal_order_egress_queue.sv
+rtl/order/cal_order_egress_port.sv
+rtl/order/cal_order_egress.sv
+rtl/tx/cal_tx.sv
+dv/unit/tx/tb_tx.sv

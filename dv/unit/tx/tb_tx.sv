@@ -1,0 +1,1076 @@
+// Unit test of the egress queues and the transmit units: sources, order stamps, credits and completion splits.
+
+module tb_tx;
+  import cal_pkg::*;
+
+  localparam build_e Build = BuildLarge;
+  localparam int unsigned NumPorts = build_ports(Build);
+  localparam int unsigned WatchdogCycles = 3000000;
+  localparam int unsigned MaxErrors = 10;
+  localparam int unsigned LatencyBudget = 3;  // push to first beat out, unloaded
+  localparam int unsigned FanInBound = 600;  // NP and Cpl wait under posted fan-in
+
+  // Source indices of the testbench drivers
+  localparam int unsigned OutbSource = NumPorts;
+  localparam int unsigned DrdFirst = NumPorts + 1;
+  localparam int unsigned NumDrivers = 2 * NumPorts + 1;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: test still running after %0d cycles", cycle);
+      $fatal(1, "tb_tx watchdog");
+    end
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $error("%s", msg);
+    if (errors >= MaxErrors) begin
+      $fatal(1, "tb_tx: too many errors");
+    end
+  endtask
+
+  // RANDOM SOURCE
+  logic [63:0] rng_state;
+
+  function automatic logic [63:0] next_random();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned range);
+    return int'(next_random() % 64'(range));
+  endfunction
+
+  // TLP RECORD
+  class tlp_c;
+    tlp_hdr_t hdr;
+    tlp_class_e cls;
+    int unsigned dest;
+    logic [31:0] dwords[$];
+    bit exempt;
+    bit descriptor;
+    int unsigned stamp;
+    int unsigned push_cycle;
+    int unsigned last_cycle;
+    int unsigned id;
+  endclass
+
+  function automatic int unsigned data_dwords(tlp_hdr_t hdr);
+    if (!hdr_has_data(hdr)) begin
+      return 0;
+    end
+    return (hdr[0][9:0] == 0) ? 1024 : int'(hdr[0][9:0]);
+  endfunction
+
+  function automatic tlp_class_e class_of(tlp_hdr_t hdr);
+    logic [4:0] kind;
+    kind = hdr[0][28:24];
+    if (kind[4:3] == 2'b10) begin
+      return ClassPosted;
+    end
+    if (kind == 5'b00000) begin
+      return hdr_has_data(hdr) ? ClassPosted : ClassNonPosted;
+    end
+    if (kind == 5'b01010 || kind == 5'b01011) begin
+      return ClassCpl;
+    end
+    return ClassNonPosted;
+  endfunction
+
+  // HEADER BUILDERS
+  int unsigned next_id;
+
+  function automatic tlp_c new_tlp(int unsigned dest);
+    tlp_c tlp;
+    tlp = new();
+    tlp.dest = dest;
+    tlp.id = next_id;
+    next_id++;
+    return tlp;
+  endfunction
+
+  function automatic void fill_payload(tlp_c tlp, int unsigned count);
+    tlp.dwords.delete();
+    for (int unsigned index = 0; index < count; index++) begin
+      tlp.dwords.push_back(32'(next_random()));
+    end
+  endfunction
+
+  function automatic tlp_c mem_write(int unsigned dest, int unsigned length);
+    tlp_c tlp;
+    tlp_dw0_t dw0;
+    tlp_req_dw1_t dw1;
+    tlp = new_tlp(dest);
+    dw0 = '0;
+    dw0.fmt = pick(2) ? FmtData4Dw : FmtData3Dw;
+    dw0.length = LengthWidth'(length);
+    dw0.attr = 2'(pick(4));
+    dw1 = '0;
+    dw1.requester_id = 16'(pick(65536));
+    dw1.tag = 8'(tlp.id);
+    dw1.first_be = 4'hF;
+    dw1.last_be = (length > 1) ? 4'hF : 4'h0;
+    tlp.hdr = '0;
+    tlp.hdr[0] = dw0;
+    tlp.hdr[1] = dw1;
+    tlp.hdr[2] = {20'(tlp.id), 12'h000};
+    if (dw0.fmt == FmtData4Dw) begin
+      tlp.hdr[3] = {20'(pick(1 << 20)), 12'h000};
+    end
+    tlp.cls = ClassPosted;
+    tlp.exempt = 1'b1;
+    fill_payload(tlp, length);
+    return tlp;
+  endfunction
+
+  function automatic tlp_c nonposted(int unsigned dest);
+    tlp_c tlp;
+    tlp_dw0_t dw0;
+    tlp_req_dw1_t dw1;
+    int unsigned kind;
+    tlp = new_tlp(dest);
+    kind = pick(3);
+    dw0 = '0;
+    dw1 = '0;
+    dw1.requester_id = 16'(pick(65536));
+    dw1.tag = 8'(tlp.id);
+    dw1.first_be = 4'hF;
+    unique case (kind)
+      0: begin
+        dw0.fmt = FmtNoData4Dw;
+        dw0.length = LengthWidth'(1 + pick(128));
+        dw1.last_be = (dw0.length > 1) ? 4'hF : 4'h0;
+      end
+      1: begin
+        dw0.fmt = FmtNoData3Dw;
+        dw0.tlp_type = 5'b00100;
+        dw0.length = 1;
+      end
+      default: begin
+        dw0.fmt = FmtData3Dw;
+        dw0.tlp_type = 5'b00101;
+        dw0.length = 1;
+      end
+    endcase
+    tlp.hdr = '0;
+    tlp.hdr[0] = dw0;
+    tlp.hdr[1] = dw1;
+    tlp.hdr[2] = {20'(tlp.id), 12'h000};
+    if (dw0.fmt == FmtNoData4Dw) begin
+      tlp.hdr[3] = {20'(pick(1 << 20)), 12'h000};
+    end
+    tlp.cls = ClassNonPosted;
+    tlp.exempt = 1'b0;
+    fill_payload(tlp, data_dwords(tlp.hdr));
+    return tlp;
+  endfunction
+
+  function automatic tlp_c peer_completion(int unsigned dest, int unsigned length);
+    tlp_c tlp;
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    tlp = new_tlp(dest);
+    dw0 = '0;
+    dw0.fmt = FmtData3Dw;
+    dw0.tlp_type = 5'b01010;
+    dw0.length = LengthWidth'(length);
+    dw0.attr = 2'(pick(4));
+    dw1 = '0;
+    dw1.completer_id = 16'(pick(65536));
+    dw1.byte_count = 12'(4 * length);
+    dw2 = '0;
+    dw2.requester_id = 16'(pick(65536));
+    dw2.tag = 8'(tlp.id);
+    tlp.hdr = '0;
+    tlp.hdr[0] = dw0;
+    tlp.hdr[1] = dw1;
+    tlp.hdr[2] = dw2;
+    tlp.cls = ClassCpl;
+    tlp.exempt = dw0.attr[1];
+    fill_payload(tlp, length);
+    return tlp;
+  endfunction
+
+  // A read descriptor for bytes [address, address + count)
+  function automatic tlp_c descriptor(int unsigned dest, logic [47:0] address, int unsigned count,
+                                      bit relaxed);
+    tlp_c tlp;
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    int unsigned length;
+    tlp = new_tlp(dest);
+    length = (int'(address[1:0]) + count + 3) / 4;
+    dw0 = '0;
+    dw0.fmt = FmtData3Dw;
+    dw0.tlp_type = 5'b01010;
+    dw0.length = LengthWidth'(length);
+    dw0.attr = {relaxed, 1'b0};
+    dw0.tc = 3'(pick(8));
+    dw1 = '0;
+    dw1.completer_id = 16'h0100;
+    dw1.byte_count = 12'(count);
+    dw2 = '0;
+    dw2.requester_id = 16'(pick(65536));
+    dw2.tag = 8'(tlp.id);
+    dw2.lower_addr = address[6:0];
+    tlp.hdr = '0;
+    tlp.hdr[0] = dw0;
+    tlp.hdr[1] = dw1;
+    tlp.hdr[2] = dw2;
+    tlp.cls = ClassCpl;
+    tlp.exempt = relaxed;
+    tlp.descriptor = 1'b1;
+    fill_payload(tlp, length);
+    return tlp;
+  endfunction
+
+  // Completions expected for a descriptor: each but the last ends at the highest
+  // 64-byte boundary within MPS of its start.
+  function automatic void split_descriptor(tlp_c desc, int unsigned mps_bytes, ref tlp_c parts[$]);
+    int unsigned  address;
+    int unsigned  count;
+    int unsigned  first_dw;
+    int unsigned  end_byte;
+    int unsigned  end_dw;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    address = int'(desc.hdr[2][6:0]) + 4096;
+    count = (desc.hdr[1][11:0] == 0) ? 4096 : int'(desc.hdr[1][11:0]);
+    first_dw = address / 4;
+    end_byte = address + count;
+    end_dw = (end_byte + 3) / 4;
+    while (count > 0) begin
+      tlp_c part;
+      int unsigned start_dw;
+      int unsigned stop_dw;
+      int unsigned stop_byte;
+      int unsigned bytes;
+      start_dw = address / 4;
+      stop_byte = ((start_dw * 4 + mps_bytes) / 64) * 64;
+      stop_dw = (stop_byte / 4 < end_dw) ? stop_byte / 4 : end_dw;
+      bytes = ((stop_dw * 4 < end_byte) ? stop_dw * 4 : end_byte) - address;
+      part = new();
+      part.dest = desc.dest;
+      part.id = desc.id;
+      part.cls = ClassCpl;
+      part.exempt = desc.exempt;
+      part.hdr = desc.hdr;
+      part.hdr[0][9:0] = 10'(stop_dw - start_dw);
+      dw1 = desc.hdr[1];
+      dw1.byte_count = 12'(count);
+      dw2 = desc.hdr[2];
+      dw2.lower_addr = 7'(address);
+      part.hdr[1] = dw1;
+      part.hdr[2] = dw2;
+      for (int unsigned index = start_dw; index < stop_dw; index++) begin
+        part.dwords.push_back(desc.dwords[index-first_dw]);
+      end
+      if (bytes != count && ((address + bytes) % 64 != 0 || (stop_dw - start_dw) * 4 > mps_bytes)) begin
+        $fatal(1, "testbench split model broke its own rule");
+      end
+      parts.push_back(part);
+      count -= bytes;
+      address += bytes;
+    end
+  endfunction
+
+  function automatic syn_cpl_t synthesized(int unsigned dest, output tlp_c tlp);
+    syn_cpl_t syn;
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    syn = '0;
+    syn.port = PortIdxWidth'(dest);
+    syn.requester_id = 16'(pick(65536));
+    syn.tag = 8'(next_id);
+    syn.tc = 3'(pick(8));
+    syn.attr = 3'(pick(8));
+    syn.status = pick(2) ? CplUr : CplCa;
+    syn.byte_count = 12'(pick(4096));
+    syn.lower_addr = 7'(pick(128));
+    tlp = new_tlp(dest);
+    dw0 = '0;
+    dw0.fmt = FmtNoData3Dw;
+    dw0.tlp_type = 5'b01010;
+    dw0.tc = syn.tc;
+    dw0.attr_ido = syn.attr[2];
+    dw0.attr = syn.attr[1:0];
+    dw1 = '0;
+    dw1.completer_id = {8'h00, 5'(dest), 3'h0};
+    dw1.status = syn.status;
+    dw1.byte_count = syn.byte_count;
+    dw2 = '0;
+    dw2.requester_id = syn.requester_id;
+    dw2.tag = syn.tag;
+    dw2.lower_addr = syn.lower_addr;
+    tlp.hdr = '0;
+    tlp.hdr[0] = dw0;
+    tlp.hdr[1] = dw1;
+    tlp.hdr[2] = dw2;
+    tlp.cls = ClassCpl;
+    tlp.exempt = syn.attr[1];
+    return syn;
+  endfunction
+
+  // DEVICES UNDER TEST
+  cal_cfg_t cfg;
+  port_ctl_t [NumPorts-1:0] ctl;
+  logic [NumPorts-1:0] ing_valid;
+  logic [NumPorts-1:0] ing_ready;
+  egr_beat_t [NumPorts-1:0] ing_beat;
+  logic outb_valid;
+  logic outb_ready;
+  egr_beat_t outb_beat;
+  logic [NumPorts-1:0] drd_valid;
+  logic [NumPorts-1:0] drd_ready;
+  egr_beat_t [NumPorts-1:0] drd_beat;
+  logic [NumPorts-1:0] syn_valid;
+  logic [NumPorts-1:0] syn_ready;
+  syn_cpl_t [NumPorts-1:0] syn;
+  logic [NumPorts-1:0][2:0] head_valid;
+  egr_entry_t [NumPorts-1:0][2:0] head;
+  logic [NumPorts-1:0][2:0] pop;
+  egr_data_rd_t [NumPorts-1:0] data_rd;
+  logic [NumPorts-1:0][DataWidth-1:0] data;
+  logic [NumPorts-1:0] link_up;
+  fc_limit_t [NumPorts-1:0] fc_limit;
+  tlp_beat_t [NumPorts-1:0] link_tx;
+  logic [NumPorts-1:0] link_ready;
+  logic [NumPorts-1:0] progress;
+  logic [NumPorts-1:0] waiting;
+
+  cal_order_egress #(
+      .Build(Build)
+  ) u_egress (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .cfg_i            (cfg),
+      .ctl_i            (ctl),
+      .ing_push_valid_i (ing_valid),
+      .ing_push_ready_o (ing_ready),
+      .ing_push_i       (ing_beat),
+      .outb_push_valid_i(outb_valid),
+      .outb_push_ready_o(outb_ready),
+      .outb_push_i      (outb_beat),
+      .drd_push_valid_i (drd_valid),
+      .drd_push_ready_o (drd_ready),
+      .drd_push_i       (drd_beat),
+      .err_syn_valid_i  (syn_valid),
+      .err_syn_ready_o  (syn_ready),
+      .err_syn_i        (syn),
+      .egr_head_valid_o (head_valid),
+      .egr_head_o       (head),
+      .egr_pop_i        (pop),
+      .egr_rd_i         (data_rd),
+      .egr_data_o       (data)
+  );
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_tx
+    cal_tx #(
+        .Build    (Build),
+        .PortIndex(port)
+    ) u_tx (
+        .clk_i          (clk),
+        .rst_ni         (rst_n),
+        .cfg_i          (cfg),
+        .ctl_i          (ctl[port]),
+        .link_up_i      (link_up[port]),
+        .fc_limit_i     (fc_limit[port]),
+        .head_valid_i   (head_valid[port]),
+        .head_i         (head[port]),
+        .pop_o          (pop[port]),
+        .data_rd_o      (data_rd[port]),
+        .data_i         (data[port]),
+        .link_tx_o      (link_tx[port]),
+        .link_tx_ready_i(link_ready[port]),
+        .progress_o     (progress[port]),
+        .waiting_o      (waiting[port])
+    );
+  end
+
+  // SOURCE DRIVERS
+  // Drivers 0..NumPorts-1 are the ingress ports, then the outbound path, then the
+  // read data path of each egress port. Synthesized completions have their own.
+  tlp_c send_queue[NumDrivers][$];
+  int unsigned beat_index[NumDrivers];
+  int unsigned gap_percent;
+  tlp_c syn_queue[NumPorts][$];
+  syn_cpl_t syn_payload[NumPorts][$];
+
+  // Expected output per egress port and class, in queue order
+  tlp_c expected[NumPorts][3][$];
+  int unsigned posted_in[NumPorts];
+  int unsigned posted_out[NumPorts];
+  int unsigned mps_bytes[NumPorts];
+
+  function automatic egr_beat_t make_beat(tlp_c tlp, int unsigned index);
+    egr_beat_t   beat;
+    int unsigned total;
+    int unsigned beats;
+    total = tlp.dwords.size();
+    beats = (total == 0) ? 1 : (total + 7) / 8;
+    beat = '0;
+    beat.dest_port = PortIdxWidth'(tlp.dest);
+    beat.cls = tlp.cls;
+    beat.sop = (index == 0);
+    beat.eop = (index == beats - 1);
+    beat.hdr = (index == 0) ? tlp.hdr : '0;
+    for (int unsigned lane = 0; lane < BeatDwords; lane++) begin
+      if (index * 8 + lane < total) begin
+        beat.dw_valid[lane] = 1'b1;
+        beat.data[32*lane+:32] = tlp.dwords[index*8+lane];
+      end
+    end
+    return beat;
+  endfunction
+
+  // Queue order: record what the port must send once the last beat is taken
+  function automatic void accepted(tlp_c tlp);
+    tlp.stamp = posted_in[tlp.dest];
+    tlp.push_cycle = cycle;
+    if (tlp.descriptor) begin
+      tlp_c parts[$];
+      split_descriptor(tlp, mps_bytes[tlp.dest], parts);
+      foreach (parts[index]) begin
+        parts[index].stamp = tlp.stamp;
+        parts[index].push_cycle = cycle;
+        expected[tlp.dest][ClassCpl].push_back(parts[index]);
+      end
+    end else begin
+      expected[tlp.dest][tlp.cls].push_back(tlp);
+    end
+    if (tlp.cls == ClassPosted) begin
+      posted_in[tlp.dest]++;
+    end
+  endfunction
+
+  logic [NumDrivers-1:0] drv_valid;
+  logic [NumDrivers-1:0] drv_ready;
+  egr_beat_t [NumDrivers-1:0] drv_beat;
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      ing_valid[port] = drv_valid[port];
+      ing_beat[port] = drv_beat[port];
+      drv_ready[port] = ing_ready[port];
+      drd_valid[port] = drv_valid[DrdFirst+port];
+      drd_beat[port] = drv_beat[DrdFirst+port];
+      drv_ready[DrdFirst+port] = drd_ready[port];
+    end
+    outb_valid = drv_valid[OutbSource];
+    outb_beat = drv_beat[OutbSource];
+    drv_ready[OutbSource] = outb_ready;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drv_valid <= '0;
+      drv_beat <= '0;
+      syn_valid <= '0;
+      syn <= '0;
+      for (int driver = 0; driver < NumDrivers; driver++) begin
+        beat_index[driver] = 0;
+      end
+    end else begin
+      for (int driver = 0; driver < NumDrivers; driver++) begin
+        if (drv_valid[driver] && drv_ready[driver]) begin
+          if (drv_beat[driver].eop) begin
+            accepted(send_queue[driver].pop_front());
+            beat_index[driver] = 0;
+          end else begin
+            beat_index[driver]++;
+          end
+        end
+        if (!drv_valid[driver] || drv_ready[driver]) begin
+          if (send_queue[driver].size() != 0 && pick(100) >= gap_percent) begin
+            drv_valid[driver] <= 1'b1;
+            drv_beat[driver]  <= make_beat(send_queue[driver][0], beat_index[driver]);
+          end else begin
+            drv_valid[driver] <= 1'b0;
+            drv_beat[driver]  <= '0;
+          end
+        end
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        if (syn_valid[port] && syn_ready[port]) begin
+          accepted(syn_queue[port].pop_front());
+          void'(syn_payload[port].pop_front());
+        end
+        if (!syn_valid[port] || syn_ready[port]) begin
+          if (syn_payload[port].size() != 0 && pick(100) >= gap_percent) begin
+            syn_valid[port] <= 1'b1;
+            syn[port] <= syn_payload[port][0];
+          end else begin
+            syn_valid[port] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // LINK PARTNER
+  // Credits are returned when a TLP has been received, unless held.
+  int unsigned hdr_limit[NumPorts][3];
+  int unsigned data_limit[NumPorts][3];
+  int unsigned hdr_used[NumPorts][3];
+  int unsigned data_used[NumPorts][3];
+  bit [5:0] infinite[NumPorts];
+  bit credit_hold[NumPorts][3];
+  int unsigned ready_percent[NumPorts];
+  int unsigned hold_hdr_return[NumPorts][3];
+  int unsigned hold_data_return[NumPorts][3];
+
+  always_comb begin
+    for (int port = 0; port < NumPorts; port++) begin
+      fc_limit[port].infinite   = infinite[port];
+      fc_limit[port].limit.ph   = 8'(hdr_limit[port][ClassPosted]);
+      fc_limit[port].limit.pd   = 12'(data_limit[port][ClassPosted]);
+      fc_limit[port].limit.nph  = 8'(hdr_limit[port][ClassNonPosted]);
+      fc_limit[port].limit.npd  = 12'(data_limit[port][ClassNonPosted]);
+      fc_limit[port].limit.cplh = 8'(hdr_limit[port][ClassCpl]);
+      fc_limit[port].limit.cpld = 12'(data_limit[port][ClassCpl]);
+    end
+  end
+
+  function automatic bit class_infinite(int port, tlp_class_e cls, bit data_field);
+    return infinite[port][2*int'(cls)+int'(data_field)];
+  endfunction
+
+  // LINK SINK AND SCOREBOARD
+  tlp_hdr_t rx_hdr[NumPorts];
+  logic [31:0] rx_dwords[NumPorts][$];
+  bit rx_open[NumPorts];
+  int unsigned rx_first_cycle[NumPorts];
+  int unsigned sent[NumPorts];
+  int unsigned completions_sent;
+  int unsigned max_wait[3];
+  bit measure_wait;
+  int unsigned first_beat_cycle[NumPorts];
+  bit first_beat_seen[NumPorts];
+
+  task automatic check_tlp(int port);
+    tlp_class_e cls;
+    tlp_c want;
+    int unsigned dwords;
+    int unsigned hdr_need;
+    int unsigned data_need;
+    cls = class_of(rx_hdr[port]);
+    if (expected[port][cls].size() == 0) begin
+      fail($sformatf("port %0d: unexpected %s TLP %h", port, cls.name(), rx_hdr[port]));
+      return;
+    end
+    want = expected[port][cls].pop_front();
+    if (rx_hdr[port] != want.hdr) begin
+      fail($sformatf(
+           "port %0d: %s header %h, expected %h (id %0d)",
+           port,
+           cls.name(),
+           rx_hdr[port],
+           want.hdr,
+           want.id
+           ));
+    end
+    dwords = data_dwords(rx_hdr[port]);
+    if (rx_dwords[port].size() != dwords || rx_dwords[port].size() != want.dwords.size()) begin
+      fail($sformatf(
+           "port %0d: %0d payload dwords, header says %0d, expected %0d",
+           port,
+           rx_dwords[port].size(),
+           dwords,
+           want.dwords.size()
+           ));
+    end else begin
+      foreach (want.dwords[index]) begin
+        if (rx_dwords[port][index] != want.dwords[index]) begin
+          fail($sformatf(
+               "port %0d: id %0d dword %0d is %h, expected %h",
+               port,
+               want.id,
+               index,
+               rx_dwords[port][index],
+               want.dwords[index]
+               ));
+          break;
+        end
+      end
+    end
+
+    // Order: a request or completion leaves only after the posted writes ahead of it
+    if (cls == ClassPosted) begin
+      posted_out[port]++;
+    end else if (!want.exempt && posted_out[port] < want.stamp) begin
+      fail($sformatf(
+           "port %0d: %s id %0d passed a posted write (%0d of %0d sent)",
+           port,
+           cls.name(),
+           want.id,
+           posted_out[port],
+           want.stamp
+           ));
+    end
+
+    // Credits, checked in plain integers against what the partner granted
+    hdr_need  = 1;
+    data_need = (dwords + 3) / 4;
+    if (!class_infinite(
+            port, cls, 1'b0
+        ) && hdr_used[port][cls] + hdr_need > hdr_limit[port][cls]) begin
+      fail($sformatf("port %0d: %s header credit overrun", port, cls.name()));
+    end
+    if (dwords != 0 && !class_infinite(
+            port, cls, 1'b1
+        ) && data_used[port][cls] + data_need > data_limit[port][cls]) begin
+      fail($sformatf("port %0d: %s data credit overrun", port, cls.name()));
+    end
+    hdr_used[port][cls] += hdr_need;
+    data_used[port][cls] += data_need;
+    if (!credit_hold[port][cls]) begin
+      hdr_limit[port][cls] += hdr_need + hold_hdr_return[port][cls];
+      data_limit[port][cls] += data_need + hold_data_return[port][cls];
+      hold_hdr_return[port][cls]  = 0;
+      hold_data_return[port][cls] = 0;
+    end else begin
+      hold_hdr_return[port][cls] += hdr_need;
+      hold_data_return[port][cls] += data_need;
+    end
+
+    if (measure_wait && cls != ClassPosted) begin
+      int unsigned wait_cycles;
+      wait_cycles = rx_first_cycle[port] - want.push_cycle;
+      if (wait_cycles > max_wait[cls]) begin
+        max_wait[cls] = wait_cycles;
+      end
+    end
+    if (cls == ClassCpl) begin
+      completions_sent++;
+    end
+    sent[port]++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_ready <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (link_tx[port].valid && !first_beat_seen[port]) begin
+          first_beat_seen[port]  = 1'b1;
+          first_beat_cycle[port] = cycle;
+        end
+        if (link_tx[port].valid && link_ready[port]) begin
+          if (link_tx[port].sop) begin
+            if (rx_open[port]) begin
+              fail($sformatf("port %0d: start beat inside a TLP", port));
+            end
+            rx_open[port] = 1'b1;
+            rx_hdr[port]  = link_tx[port].hdr;
+            rx_dwords[port].delete();
+            rx_first_cycle[port] = cycle;
+          end else if (!rx_open[port]) begin
+            fail($sformatf("port %0d: beat outside a TLP", port));
+          end
+          for (int lane = 0; lane < BeatDwords; lane++) begin
+            if (link_tx[port].dw_valid[lane]) begin
+              rx_dwords[port].push_back(link_tx[port].data[32*lane+:32]);
+            end
+          end
+          if (link_tx[port].eop) begin
+            rx_open[port] = 1'b0;
+            check_tlp(port);
+          end
+        end
+        link_ready[port] <= pick(100) < ready_percent[port];
+      end
+    end
+  end
+
+  // HELPERS
+  task automatic wait_drained(int unsigned limit);
+    int unsigned waited;
+    bit busy;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      busy = 1'b0;
+      for (int driver = 0; driver < NumDrivers; driver++) begin
+        busy |= send_queue[driver].size() != 0;
+      end
+      for (int port = 0; port < NumPorts; port++) begin
+        busy |= syn_payload[port].size() != 0;
+        for (int cls = 0; cls < 3; cls++) begin
+          busy |= expected[port][cls].size() != 0;
+        end
+      end
+    end while (busy && waited < limit);
+    if (busy) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < 3; cls++) begin
+          if (expected[port][cls].size() != 0) begin
+            fail($sformatf(
+                 "port %0d: %0d TLPs of class %0d never sent (id %0d first)",
+                 port,
+                 expected[port][cls].size(),
+                 cls,
+                 expected[port][cls][0].id
+                 ));
+          end
+        end
+      end
+      $fatal(1, "tb_tx: traffic did not drain");
+    end
+  endtask
+
+  task automatic wait_sources(int unsigned limit);
+    int unsigned waited;
+    bit busy;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      busy = 1'b0;
+      for (int driver = 0; driver < NumDrivers; driver++) begin
+        busy |= send_queue[driver].size() != 0;
+      end
+    end while (busy && waited < limit);
+    if (busy) begin
+      $fatal(1, "tb_tx: sources did not finish pushing");
+    end
+  endtask
+
+  task automatic set_credits(int port, int unsigned hdr, int unsigned data_credits);
+    for (int cls = 0; cls < 3; cls++) begin
+      hdr_limit[port][cls]   = hdr_used[port][cls] + hdr;
+      data_limit[port][cls]  = data_used[port][cls] + data_credits;
+      credit_hold[port][cls] = 1'b0;
+    end
+  endtask
+
+  task automatic release_hold(int port, tlp_class_e cls);
+    credit_hold[port][cls] = 1'b0;
+    hdr_limit[port][cls] += hold_hdr_return[port][cls];
+    data_limit[port][cls] += hold_data_return[port][cls];
+    hold_hdr_return[port][cls]  = 0;
+    hold_data_return[port][cls] = 0;
+  endtask
+
+  function automatic logic [47:0] read_address(int unsigned offset);
+    return {36'(next_random()), 12'(offset)};
+  endfunction
+
+  // LATENCY OF AN UNLOADED PORT
+  task automatic measure_latency(int unsigned source, int unsigned dest, tlp_c tlp,
+                                 output int unsigned latency);
+    int unsigned last_in;
+    first_beat_seen[dest] = 1'b0;
+    send_queue[source].push_back(tlp);
+    while (expected[dest][tlp.cls].size() == 0) begin
+      @(posedge clk);
+    end
+    last_in = expected[dest][tlp.cls][$].push_cycle;
+    while (!first_beat_seen[dest]) begin
+      @(posedge clk);
+    end
+    latency = first_beat_cycle[dest] - last_in;
+    wait_drained(1000);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int unsigned seed;
+    int unsigned latency;
+    int unsigned latency_multi;
+    int unsigned latency_cpl;
+    int unsigned splits;
+    bit full_sweep;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    full_sweep = $test$plusargs("full_sweep");
+    rng_state  = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
+    $display("tb_tx: seed %0d", seed);
+
+    cycle = 0;
+    errors = 0;
+    next_id = 0;
+    rst_n = 1'b0;
+    gap_percent = 0;
+    measure_wait = 1'b0;
+    cfg = '0;
+    ctl = '0;
+    link_up = '1;
+    for (int port = 0; port < NumPorts; port++) begin
+      cfg.port[port].wrr_weight = 4'd1;
+      cfg.port[port].mps = Mps256;
+      mps_bytes[port] = 256;
+      ready_percent[port] = 100;
+      infinite[port] = '1;
+      posted_in[port] = 0;
+      posted_out[port] = 0;
+      sent[port] = 0;
+      rx_open[port] = 1'b0;
+      first_beat_seen[port] = 1'b0;
+      for (int cls = 0; cls < 3; cls++) begin
+        hdr_used[port][cls] = 0;
+        data_used[port][cls] = 0;
+        hold_hdr_return[port][cls] = 0;
+        hold_data_return[port][cls] = 0;
+      end
+      set_credits(port, 32, 512);
+    end
+    for (int cls = 0; cls < 3; cls++) begin
+      max_wait[cls] = 0;
+    end
+    completions_sent = 0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // Bypass latency: last beat pushed to first beat on the link
+    measure_latency(3, 4, mem_write(4, 1), latency);
+    measure_latency(3, 4, mem_write(4, 64), latency_multi);
+    measure_latency(DrdFirst + 4, 4, descriptor(4, read_address(0), 64, 1'b0), latency_cpl);
+    $display(
+        "tb_tx: bypass latency, 1-dword write %0d cycles, 256-byte write %0d cycles, read completion %0d cycles",
+        latency, latency_multi, latency_cpl);
+    if (latency > LatencyBudget || latency_multi > LatencyBudget) begin
+      fail($sformatf("bypass latency above %0d cycles", LatencyBudget));
+    end
+
+    // Finite credits from here on
+    for (int port = 0; port < NumPorts; port++) begin
+      infinite[port] = '0;
+      set_credits(port, 16, 256);
+    end
+
+    // DR-1: a completion behind a credit-stalled posted write leaves after it
+    begin
+      int unsigned sent_before;
+      credit_hold[1][ClassPosted] = 1'b1;
+      hdr_limit[1][ClassPosted]   = hdr_used[1][ClassPosted];
+      send_queue[OutbSource].push_back(mem_write(1, 4));
+      repeat (20) @(posedge clk);
+      send_queue[DrdFirst+1].push_back(descriptor(1, read_address(8), 200, 1'b0));
+      send_queue[OutbSource].push_back(nonposted(1));
+      sent_before = sent[1];
+      repeat (300) @(posedge clk);
+      if (sent[1] != sent_before) begin
+        fail("port 1 sent a TLP while its posted write had no credits");
+      end
+      release_hold(1, ClassPosted);
+      hdr_limit[1][ClassPosted] += 4;
+      wait_drained(2000);
+      $display("tb_tx: completion and request held behind a credit-stalled posted write");
+    end
+
+    // Completion splits for every alignment, per MPS
+    for (int port = 0; port < NumPorts; port++) begin
+      mps_e mps;
+      mps = mps_e'(port % 3);
+      cfg.port[port].mps = mps;
+      mps_bytes[port] = 128 << (port % 3);
+      ready_percent[port] = 60 + pick(41);
+      infinite[port] = (port % 2) ? 6'b110000 : 6'b000000;
+    end
+    gap_percent = 10;
+    splits = 0;
+    for (int unsigned offset = 0; offset < 128; offset++) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        int unsigned counts[$];
+        counts.delete();
+        if (full_sweep) begin
+          for (int unsigned count = 1; count <= 512 - offset % 4; count++) begin
+            counts.push_back(count);
+          end
+        end else begin
+          for (int unsigned count = 1; count <= 8; count++) begin
+            counts.push_back(count);
+          end
+          counts.push_back(60 + pick(8));
+          counts.push_back(124 + pick(8));
+          counts.push_back(252 + pick(8));
+          counts.push_back(512 - offset % 4 - pick(4));
+          counts.push_back(1 + pick(512 - offset % 4));
+          counts.push_back(1 + pick(512 - offset % 4));
+        end
+        if ((offset + port) % NumPorts == 0 || full_sweep) begin
+          foreach (counts[index]) begin
+            send_queue[DrdFirst+port].push_back(
+                descriptor(port, read_address(offset), counts[index], pick(4) == 0));
+            splits++;
+          end
+        end else if (offset % 16 == port) begin
+          foreach (counts[index]) begin
+            send_queue[DrdFirst+port].push_back(
+                descriptor(port, read_address(offset), counts[index], pick(4) == 0));
+            splits++;
+          end
+        end
+      end
+      if (offset % 16 == 15) begin
+        wait_drained(200000);
+      end
+    end
+    wait_drained(200000);
+    $display("tb_tx: %0d read descriptors split, %0d completions checked", splits,
+             completions_sent);
+
+    // Mixed traffic from every source with ready and credit stalls
+    for (int unsigned phase = 0; phase < 6; phase++) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        ready_percent[port] = 40 + pick(61);
+        infinite[port] = (phase % 3 == 2) ? 6'(next_random()) : '0;
+        for (int cls = 0; cls < 3; cls++) begin
+          credit_hold[port][cls] = pick(4) == 0;
+        end
+      end
+      gap_percent = pick(40);
+      for (int unsigned count = 0; count < 400; count++) begin
+        int unsigned source;
+        int unsigned dest;
+        int unsigned kind;
+        source = pick(NumPorts + 1);
+        dest   = pick(4);
+        kind   = pick(10);
+        if (kind < 5) begin
+          send_queue[source].push_back(mem_write(dest, 1 + pick(source == OutbSource ? 8 : 128)));
+        end else if (kind < 7) begin
+          send_queue[source].push_back(nonposted(dest));
+        end else if (kind < 8 && source != OutbSource) begin
+          send_queue[source].push_back(peer_completion(dest, 1 + pick(64)));
+        end else if (kind < 9) begin
+          send_queue[DrdFirst+dest].push_back(
+              descriptor(dest, read_address(pick(128)), 1 + pick(500), pick(4) == 0));
+        end else begin
+          tlp_c tlp;
+          syn_payload[dest].push_back(synthesized(dest, tlp));
+          syn_queue[dest].push_back(tlp);
+        end
+      end
+      repeat (2000) @(posedge clk);
+      for (int port = 0; port < NumPorts; port++) begin
+        for (int cls = 0; cls < 3; cls++) begin
+          release_hold(port, tlp_class_e'(cls));
+        end
+      end
+      wait_drained(400000);
+    end
+    $display("tb_tx: mixed traffic drained, %0d TLPs sent", sent.sum());
+
+    // Link down and flush: queued TLPs of the port are dropped, later ones pass
+    for (int unsigned round = 0; round < 2; round++) begin
+      int unsigned port;
+      port = 5;
+      ready_percent[port] = 80;
+      for (int cls = 0; cls < 3; cls++) begin
+        credit_hold[port][cls] = 1'b1;
+        hdr_limit[port][cls]   = hdr_used[port][cls];
+      end
+      // Stay inside the queue and buffer sizes so that every push is taken
+      for (int unsigned count = 0; count < 6; count++) begin
+        send_queue[pick(NumPorts)].push_back(mem_write(port, 1 + pick(32)));
+        send_queue[OutbSource].push_back(nonposted(port));
+        send_queue[DrdFirst+port].push_back(descriptor(
+                                            port, read_address(pick(64)), 1 + pick(64), 1'b0));
+      end
+      wait_sources(20000);
+      repeat (20) @(posedge clk);
+      if (round == 0) begin
+        link_up[port] <= 1'b0;
+      end else begin
+        ctl[port].flush <= 1'b1;
+        ctl[port].state <= PortContained;
+        @(posedge clk);
+        ctl[port].flush <= 1'b0;
+      end
+      repeat (50) @(posedge clk);
+      if (head_valid[port] != '0) begin
+        fail($sformatf(
+             "port %0d: queue heads left after %s", port, (round == 0) ? "link down" : "flush"));
+      end
+      // The partner starts its credits again only after a link down
+      for (int cls = 0; cls < 3; cls++) begin
+        expected[port][cls].delete();
+        if (round == 0) begin
+          hdr_used[port][cls]  = 0;
+          data_used[port][cls] = 0;
+        end
+        hold_hdr_return[port][cls]  = 0;
+        hold_data_return[port][cls] = 0;
+      end
+      posted_out[port] = posted_in[port];
+      rx_open[port] = 1'b0;
+      set_credits(port, 16, 256);
+      link_up[port]   <= 1'b1;
+      ctl[port].state <= PortNormal;
+      repeat (5) @(posedge clk);
+      for (int unsigned count = 0; count < 40; count++) begin
+        send_queue[pick(NumPorts+1)].push_back(mem_write(port, 1 + pick(32)));
+        send_queue[OutbSource].push_back(nonposted(port));
+        send_queue[DrdFirst+port].push_back(descriptor(
+                                            port, read_address(pick(128)), 1 + pick(256), 1'b0));
+      end
+      wait_drained(100000);
+    end
+    $display("tb_tx: link down and flush dropped the queued TLPs, later traffic passed");
+
+    // DR-2: posted fan-in into port 2 at several times its link rate (ready 60%), with reads and
+    // completions for the same port still getting out
+    gap_percent = 0;
+    measure_wait = 1'b1;
+    ready_percent[2] = 60;
+    infinite[2] = '0;
+    for (int unsigned count = 0; count < 200; count++) begin
+      for (int source = 4; source < 8; source++) begin
+        send_queue[source].push_back(mem_write(2, 64));
+      end
+      if (count % 10 == 0) begin
+        tlp_c tlp;
+        send_queue[OutbSource].push_back(nonposted(2));
+        send_queue[DrdFirst+2].push_back(descriptor(2, read_address(pick(64)), 256, 1'b0));
+        syn_payload[2].push_back(synthesized(2, tlp));
+        syn_queue[2].push_back(tlp);
+      end
+    end
+    begin
+      int unsigned start_cycle;
+      int unsigned start_sent;
+      start_cycle = cycle;
+      start_sent  = sent[2];
+      wait_drained(400000);
+      $display("tb_tx: fan-in phase sent %0d TLPs on port 2 in %0d cycles", sent[2] - start_sent,
+               cycle - start_cycle);
+    end
+    measure_wait = 1'b0;
+    $display(
+        "tb_tx: under posted fan-in the longest wait was %0d cycles for a request and %0d for a completion",
+        max_wait[ClassNonPosted], max_wait[ClassCpl]);
+    if (max_wait[ClassNonPosted] > FanInBound || max_wait[ClassCpl] > FanInBound) begin
+      fail($sformatf("request or completion waited over %0d cycles under fan-in", FanInBound));
+    end
+
+    if (errors != 0) begin
+      $fatal(1, "tb_tx: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

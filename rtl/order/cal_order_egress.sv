@@ -1,0 +1,167 @@
+// Egress queues: steers every push source to its egress port and builds synthesized completions.
+`include "cal_assert.svh"
+
+module cal_order_egress
+  import cal_pkg::*;
+#(
+    parameter build_e Build = BuildLarge,
+    localparam int unsigned NumPorts = build_ports(Build)
+) (
+    input  logic                                       clk_i,
+    // Assertions sample rst_ni in disable iff; every flop resets asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the per-port source weights are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cal_cfg_t                                   cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  port_ctl_t    [NumPorts-1:0]                ctl_i,
+    input  logic         [NumPorts-1:0]                ing_push_valid_i,
+    output logic         [NumPorts-1:0]                ing_push_ready_o,
+    input  egr_beat_t    [NumPorts-1:0]                ing_push_i,
+    input  logic                                       outb_push_valid_i,
+    output logic                                       outb_push_ready_o,
+    input  egr_beat_t                                  outb_push_i,
+    input  logic         [NumPorts-1:0]                drd_push_valid_i,
+    output logic         [NumPorts-1:0]                drd_push_ready_o,
+    input  egr_beat_t    [NumPorts-1:0]                drd_push_i,
+    input  logic         [NumPorts-1:0]                err_syn_valid_i,
+    output logic         [NumPorts-1:0]                err_syn_ready_o,
+    input  syn_cpl_t     [NumPorts-1:0]                err_syn_i,
+    output logic         [NumPorts-1:0][          2:0] egr_head_valid_o,
+    output egr_entry_t   [NumPorts-1:0][          2:0] egr_head_o,
+    input  logic         [NumPorts-1:0][          2:0] egr_pop_i,
+    input  egr_data_rd_t [NumPorts-1:0]                egr_rd_i,
+    output logic         [NumPorts-1:0][DataWidth-1:0] egr_data_o
+);
+
+  localparam int unsigned NumSources = NumPorts + 3;
+  localparam int unsigned OutbSource = NumPorts;
+  localparam int unsigned DrdSource = NumPorts + 1;
+  localparam int unsigned SynSource = NumPorts + 2;
+  localparam logic [3:0] LocalWeight = 4'd1;
+  localparam logic [4:0] CplType = 5'b01010;
+
+  // SYNTHESIZED COMPLETION HEADER
+  // The completer is the root port itself, device number = port on bus 0.
+  function automatic tlp_hdr_t syn_header(syn_cpl_t syn);
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    tlp_hdr_t hdr;
+    dw0 = '0;
+    dw0.fmt = FmtNoData3Dw;
+    dw0.tlp_type = CplType;
+    dw0.tc = syn.tc;
+    dw0.attr_ido = syn.attr[2];
+    dw0.attr = syn.attr[1:0];
+    dw1 = '0;
+    dw1.completer_id = '{bus: 8'h00, dev: 5'(syn.port), func: 3'h0};
+    dw1.status = syn.status;
+    dw1.byte_count = syn.byte_count;
+    dw2 = '0;
+    dw2.requester_id = syn.requester_id;
+    dw2.tag = syn.tag;
+    dw2.lower_addr = syn.lower_addr;
+    hdr = '0;
+    hdr[0] = dw0;
+    hdr[1] = dw1;
+    hdr[2] = dw2;
+    return hdr;
+  endfunction
+
+  // PER-PORT SOURCE VECTORS
+  logic [NumPorts-1:0][NumSources-1:0] port_valid;
+  logic [NumPorts-1:0][NumSources-1:0] port_ready;
+  egr_beat_t [NumPorts-1:0][NumSources-1:0] port_beat;
+  logic [NumSources-2:0][3:0] weights;
+
+  always_comb begin
+    for (int unsigned source = 0; source < NumPorts; source++) begin
+      weights[source] = cfg_i.port[source].wrr_weight;
+    end
+    weights[OutbSource] = LocalWeight;
+    weights[DrdSource]  = LocalWeight;
+  end
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned source = 0; source < NumPorts; source++) begin
+        port_valid[port][source] = ing_push_valid_i[source]
+            && (ing_push_i[source].dest_port == PortIdxWidth'(port));
+        port_beat[port][source] = ing_push_i[source];
+      end
+      port_valid[port][OutbSource] = outb_push_valid_i
+          && (outb_push_i.dest_port == PortIdxWidth'(port));
+      port_beat[port][OutbSource] = outb_push_i;
+      port_valid[port][DrdSource] = drd_push_valid_i[port];
+      port_beat[port][DrdSource] = drd_push_i[port];
+      port_valid[port][SynSource] = err_syn_valid_i[port];
+      port_beat[port][SynSource] = '0;
+      port_beat[port][SynSource].dest_port = PortIdxWidth'(port);
+      port_beat[port][SynSource].cls = ClassCpl;
+      port_beat[port][SynSource].sop = 1'b1;
+      port_beat[port][SynSource].eop = 1'b1;
+      port_beat[port][SynSource].hdr = syn_header(err_syn_i[port]);
+    end
+  end
+
+  // READY BACK TO THE SOURCES
+  always_comb begin
+    for (int unsigned source = 0; source < NumPorts; source++) begin
+      ing_push_ready_o[source] = 1'b0;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (ing_push_i[source].dest_port == PortIdxWidth'(port)) begin
+          ing_push_ready_o[source] = port_ready[port][source];
+        end
+      end
+    end
+    outb_push_ready_o = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (outb_push_i.dest_port == PortIdxWidth'(port)) begin
+        outb_push_ready_o = port_ready[port][OutbSource];
+      end
+      drd_push_ready_o[port] = port_ready[port][DrdSource];
+      err_syn_ready_o[port]  = port_ready[port][SynSource];
+    end
+  end
+
+  // EGRESS PORTS
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_port
+    cal_order_egress_port #(
+        .NumSources(NumSources)
+    ) u_port (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .ctl_i       (ctl_i[port]),
+        .weight_i    (weights),
+        .src_valid_i (port_valid[port]),
+        .src_ready_o (port_ready[port]),
+        .src_beat_i  (port_beat[port]),
+        .head_valid_o(egr_head_valid_o[port]),
+        .head_o      (egr_head_o[port]),
+        .pop_i       (egr_pop_i[port]),
+        .rd_i        (egr_rd_i[port]),
+        .data_o      (egr_data_o[port])
+    );
+  end
+
+  // ASSERTIONS
+  for (genvar source = 0; source < NumPorts; source++) begin : gen_ing_checks
+    `CAL_ASSERT(egr_ing_dest_range,
+                ing_push_valid_i[source] |-> {1'b0, ing_push_i[source].dest_port} < (PortIdxWidth + 1)'(NumPorts))
+    `CAL_ASSERT_HANDSHAKE(egr_ing_handshake, ing_push_valid_i[source], ing_push_ready_o[source],
+                          ing_push_i[source])
+  end
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_port_checks
+    `CAL_ASSERT_HANDSHAKE(egr_drd_handshake, drd_push_valid_i[port], drd_push_ready_o[port],
+                          drd_push_i[port])
+    `CAL_ASSERT_HANDSHAKE(egr_syn_handshake, err_syn_valid_i[port], err_syn_ready_o[port],
+                          err_syn_i[port])
+  end
+  `CAL_ASSERT(egr_outb_dest_range,
+              outb_push_valid_i |-> {1'b0, outb_push_i.dest_port} < (PortIdxWidth + 1)'(NumPorts))
+  `CAL_ASSERT_HANDSHAKE(egr_outb_handshake, outb_push_valid_i, outb_push_ready_o, outb_push_i)
+
+endmodule

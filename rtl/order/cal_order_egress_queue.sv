@@ -1,0 +1,103 @@
+// One egress class queue in flops, with a sticky order-stamp eligibility bit per entry.
+`include "cal_assert.svh"
+
+module cal_order_egress_queue
+  import cal_pkg::*;
+#(
+    parameter int unsigned Depth = 16,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
+) (
+    input  logic                        clk_i,
+    // Assertions sample rst_ni in disable iff; every flop resets asynchronously
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                        flush_i,
+    input  logic                        push_i,
+    input  egr_entry_t                  push_entry_i,   // eligible is ignored
+    input  logic       [           7:0] push_beats_i,
+    input  logic       [StampWidth-1:0] push_stamp_i,
+    input  logic                        push_exempt_i,  // posted, or a completion with RO
+    input  logic       [StampWidth-1:0] posted_sent_i,  // posted pops including this cycle's
+    input  logic                        pop_i,
+    output logic                        head_valid_o,
+    output egr_entry_t                  head_o,
+    output logic       [           7:0] head_beats_o,
+    output logic       [CountWidth-1:0] count_o
+);
+
+  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
+
+  // STORAGE
+  egr_entry_t [Depth-1:0] entry_q;
+  logic [Depth-1:0][7:0] beats_q;
+  logic [Depth-1:0][StampWidth-1:0] stamp_q;
+  logic [Depth-1:0] eligible_q;
+  logic [PtrWidth-1:0] write_ptr_q;
+  logic [PtrWidth-1:0] read_ptr_q;
+  logic [CountWidth-1:0] count_q;
+
+  function automatic logic [PtrWidth-1:0] next_ptr(logic [PtrWidth-1:0] ptr);
+    return (ptr == PtrWidth'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      entry_q[write_ptr_q] <= push_entry_i;
+      beats_q[write_ptr_q] <= push_beats_i;
+      stamp_q[write_ptr_q] <= push_stamp_i;
+    end
+  end
+
+  // POINTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else if (flush_i) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push_i) begin
+        write_ptr_q <= next_ptr(write_ptr_q);
+      end
+      if (pop_i) begin
+        read_ptr_q <= next_ptr(read_ptr_q);
+      end
+      count_q <= count_q + CountWidth'(push_i) - CountWidth'(pop_i);
+    end
+  end
+
+  // ELIGIBILITY
+  // The posted pop count moves by at most one a cycle, so it passes through every
+  // stamp value and an equality compare suffices. The bit stays set afterwards.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (push_i && (write_ptr_q == PtrWidth'(index))) begin
+          eligible_q[index] <= push_exempt_i || (push_stamp_i == posted_sent_i);
+        end else if (stamp_q[index] == posted_sent_i) begin
+          eligible_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // HEAD
+  always_comb begin
+    head_o = entry_q[read_ptr_q];
+    head_o.eligible = eligible_q[read_ptr_q];
+  end
+
+  assign head_valid_o = (count_q != '0);
+  assign head_beats_o = beats_q[read_ptr_q];
+  assign count_o = count_q;
+
+  `CAL_ASSERT(egr_queue_no_overflow, push_i |-> (count_q != CountWidth'(Depth)) || pop_i)
+  `CAL_ASSERT(egr_queue_no_underflow, pop_i |-> head_valid_o)
+
+endmodule
