@@ -20,11 +20,18 @@ rtl/cdiv/cal_cdiv_ns.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 rtl/p2pcam/cal_p2pcam.sv
+rtl/order/cal_order_fence.sv
+rtl/order/cal_order_issue_push.sv
+rtl/order/cal_order_issue_release.sv
+rtl/order/cal_order_ingress.sv
 rtl/order/cal_order_egress_queue.sv
 rtl/order/cal_order_egress_port.sv
 rtl/order/cal_order_egress.sv
 rtl/order/cal_order.sv
 rtl/tx/cal_tx.sv
+rtl/dwr/cal_dwr_stream.sv
+rtl/dwr/cal_dwr_chan.sv
+rtl/dwr/cal_dwr_bell.sv
 rtl/dwr/cal_dwr.sv
 rtl/drd/cal_drd.sv
 rtl/outb/cal_outb.sv

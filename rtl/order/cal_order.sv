@@ -1,87 +1,161 @@
-// Interface stub of cal_order; its function is not built yet, and every output is held inactive.
+// Ordering unit: per-port issue logic on the ingress side and the egress queues.
+`include "cal_assert.svh"
+
 module cal_order
   import cal_pkg::*;
 #(
-  parameter build_e Build = BuildLarge,
-  localparam int unsigned NumPorts = build_ports(Build)
+    parameter build_e Build = BuildLarge,
+    localparam int unsigned NumPorts = build_ports(Build)
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  cal_cfg_t cfg_i,
-  input  port_ctl_t [NumPorts-1:0] ctl_i,
-  input  logic [NumPorts-1:0][2:0] rx_head_valid_i,
-  input  rx_entry_t [NumPorts-1:0][2:0] rx_head_i,
-  output logic [NumPorts-1:0][2:0] rx_pop_o,
-  output rx_data_rd_t [NumPorts-1:0] rx_p_rd_o,
-  input  logic [NumPorts-1:0][DataWidth-1:0] rx_p_data_i,
-  output rx_data_rd_t [NumPorts-1:0] rx_cpl_rd_o,
-  input  logic [NumPorts-1:0][DataWidth-1:0] rx_cpl_data_i,
-  output logic [NumPorts-1:0] host_wr_valid_o,
-  input  logic [NumPorts-1:0] host_wr_ready_i,
-  output host_wr_t [NumPorts-1:0] host_wr_o,
-  input  rx_data_rd_t [NumPorts-1:0] dwr_data_rd_i,
-  output logic [NumPorts-1:0][DataWidth-1:0] dwr_data_o,
-  output logic [NumPorts-1:0] msi_valid_o,
-  input  logic [NumPorts-1:0] msi_ready_i,
-  output msi_req_t [NumPorts-1:0] msi_o,
-  input  logic [NumPorts-1:0][NumWriteDest-1:0] wr_done_i,
-  output logic [NumPorts-1:0] rd_req_valid_o,
-  input  logic [NumPorts-1:0] rd_req_ready_i,
-  output rd_req_t [NumPorts-1:0] rd_req_o,
-  output logic [NumPorts-1:0] peer_chk_valid_o,
-  input  logic [NumPorts-1:0] peer_chk_ready_i,
-  output peer_cpl_chk_t [NumPorts-1:0] peer_chk_o,
-  input  logic [NumPorts-1:0] peer_rsp_valid_i,
-  input  peer_cpl_rsp_t [NumPorts-1:0] peer_rsp_i,
-  output logic [NumPorts-1:0] cpu_cpl_valid_o,
-  input  logic [NumPorts-1:0] cpu_cpl_ready_i,
-  output egr_beat_t [NumPorts-1:0] cpu_cpl_o,
-  output err_report_t [NumPorts-1:0] err_o,
-  output logic [NumPorts-1:0] syn_valid_o,
-  input  logic [NumPorts-1:0] syn_ready_i,
-  output syn_cpl_t [NumPorts-1:0] syn_o,
-  output logic [NumPorts-1:0] intx_valid_o,
-  output intx_update_t [NumPorts-1:0] intx_o,
-  input  logic outb_push_valid_i,
-  output logic outb_push_ready_o,
-  input  egr_beat_t outb_push_i,
-  input  logic [NumPorts-1:0] drd_push_valid_i,
-  output logic [NumPorts-1:0] drd_push_ready_o,
-  input  egr_beat_t [NumPorts-1:0] drd_push_i,
-  input  logic [NumPorts-1:0] err_syn_valid_i,
-  output logic [NumPorts-1:0] err_syn_ready_o,
-  input  syn_cpl_t [NumPorts-1:0] err_syn_i,
-  output logic [NumPorts-1:0][2:0] egr_head_valid_o,
-  output egr_entry_t [NumPorts-1:0][2:0] egr_head_o,
-  input  logic [NumPorts-1:0][2:0] egr_pop_i,
-  input  egr_data_rd_t [NumPorts-1:0] egr_rd_i,
-  output logic [NumPorts-1:0][DataWidth-1:0] egr_data_o
+    input logic clk_i,
+    input logic rst_ni,
+    input cal_cfg_t cfg_i,
+    input port_ctl_t [NumPorts-1:0] ctl_i,
+    input logic [NumPorts-1:0][2:0] rx_head_valid_i,
+    input rx_entry_t [NumPorts-1:0][2:0] rx_head_i,
+    output logic [NumPorts-1:0][2:0] rx_pop_o,
+    output rx_data_rd_t [NumPorts-1:0] rx_p_rd_o,
+    input logic [NumPorts-1:0][DataWidth-1:0] rx_p_data_i,
+    output rx_data_rd_t [NumPorts-1:0] rx_cpl_rd_o,
+    input logic [NumPorts-1:0][DataWidth-1:0] rx_cpl_data_i,
+    output logic [NumPorts-1:0] host_wr_valid_o,
+    input logic [NumPorts-1:0] host_wr_ready_i,
+    output host_wr_t [NumPorts-1:0] host_wr_o,
+    input rx_data_rd_t [NumPorts-1:0] dwr_data_rd_i,
+    output logic [NumPorts-1:0][DataWidth-1:0] dwr_data_o,
+    output logic [NumPorts-1:0] msi_valid_o,
+    input logic [NumPorts-1:0] msi_ready_i,
+    output msi_req_t [NumPorts-1:0] msi_o,
+    input logic [NumPorts-1:0][NumWriteDest-1:0] wr_done_i,
+    output logic [NumPorts-1:0] rd_req_valid_o,
+    input logic [NumPorts-1:0] rd_req_ready_i,
+    output rd_req_t [NumPorts-1:0] rd_req_o,
+    output logic [NumPorts-1:0] peer_chk_valid_o,
+    input logic [NumPorts-1:0] peer_chk_ready_i,
+    output peer_cpl_chk_t [NumPorts-1:0] peer_chk_o,
+    input logic [NumPorts-1:0] peer_rsp_valid_i,
+    input peer_cpl_rsp_t [NumPorts-1:0] peer_rsp_i,
+    output logic [NumPorts-1:0] cpu_cpl_valid_o,
+    input logic [NumPorts-1:0] cpu_cpl_ready_i,
+    output egr_beat_t [NumPorts-1:0] cpu_cpl_o,
+    output err_report_t [NumPorts-1:0] err_o,
+    output logic [NumPorts-1:0] syn_valid_o,
+    input logic [NumPorts-1:0] syn_ready_i,
+    output syn_cpl_t [NumPorts-1:0] syn_o,
+    output logic [NumPorts-1:0] intx_valid_o,
+    output intx_update_t [NumPorts-1:0] intx_o,
+    input logic outb_push_valid_i,
+    output logic outb_push_ready_o,
+    input egr_beat_t outb_push_i,
+    input logic [NumPorts-1:0] drd_push_valid_i,
+    output logic [NumPorts-1:0] drd_push_ready_o,
+    input egr_beat_t [NumPorts-1:0] drd_push_i,
+    input logic [NumPorts-1:0] err_syn_valid_i,
+    output logic [NumPorts-1:0] err_syn_ready_o,
+    input syn_cpl_t [NumPorts-1:0] err_syn_i,
+    output logic [NumPorts-1:0][2:0] egr_head_valid_o,
+    output egr_entry_t [NumPorts-1:0][2:0] egr_head_o,
+    input logic [NumPorts-1:0][2:0] egr_pop_i,
+    input egr_data_rd_t [NumPorts-1:0] egr_rd_i,
+    output logic [NumPorts-1:0][DataWidth-1:0] egr_data_o
 );
 
-  assign rx_pop_o = '0;
-  assign rx_p_rd_o = '0;
-  assign rx_cpl_rd_o = '0;
-  assign host_wr_valid_o = '0;
-  assign host_wr_o = '0;
-  assign dwr_data_o = '0;
-  assign msi_valid_o = '0;
-  assign msi_o = '0;
-  assign rd_req_valid_o = '0;
-  assign rd_req_o = '0;
-  assign peer_chk_valid_o = '0;
-  assign peer_chk_o = '0;
-  assign cpu_cpl_valid_o = '0;
-  assign cpu_cpl_o = '0;
-  assign err_o = '0;
-  assign syn_valid_o = '0;
-  assign syn_o = '0;
-  assign intx_valid_o = '0;
-  assign intx_o = '0;
-  assign outb_push_ready_o = '0;
-  assign drd_push_ready_o = '0;
-  assign err_syn_ready_o = '0;
-  assign egr_head_valid_o = '0;
-  assign egr_head_o = '0;
-  assign egr_data_o = '0;
+  // INGRESS PORTS
+  logic [NumPorts-1:0] ing_push_valid;
+  logic [NumPorts-1:0] ing_push_ready;
+  egr_beat_t [NumPorts-1:0] ing_push;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_ingress
+    rx_data_rd_t ingress_p_rd;
+    logic p_release;
+
+    // Host write data reads take the posted RAM first, because cal_dwr cannot wait
+    assign rx_p_rd_o[p]  = dwr_data_rd_i[p].en ? dwr_data_rd_i[p] : ingress_p_rd;
+    assign dwr_data_o[p] = rx_p_data_i[p];
+
+    // The receive unit frees posted data at pop and does not take the release yet
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic p_release_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign p_release_unused = p_release;
+
+    cal_order_ingress #(
+        .NumPorts (NumPorts),
+        .PortIndex(p)
+    ) u_ingress (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .msi_base_i      (cfg_i.msi_base),
+        .ctl_i           (ctl_i[p]),
+        .head_valid_i    (rx_head_valid_i[p]),
+        .head_i          (rx_head_i[p]),
+        .pop_o           (rx_pop_o[p]),
+        .p_rd_o          (ingress_p_rd),
+        .dwr_rd_i        (dwr_data_rd_i[p]),
+        .p_release_o     (p_release),
+        .p_data_i        (rx_p_data_i[p]),
+        .cpl_rd_o        (rx_cpl_rd_o[p]),
+        .cpl_data_i      (rx_cpl_data_i[p]),
+        .host_wr_valid_o (host_wr_valid_o[p]),
+        .host_wr_ready_i (host_wr_ready_i[p]),
+        .host_wr_o       (host_wr_o[p]),
+        .msi_valid_o     (msi_valid_o[p]),
+        .msi_ready_i     (msi_ready_i[p]),
+        .msi_o           (msi_o[p]),
+        .wr_done_i       (wr_done_i[p]),
+        .rd_req_valid_o  (rd_req_valid_o[p]),
+        .rd_req_ready_i  (rd_req_ready_i[p]),
+        .rd_req_o        (rd_req_o[p]),
+        .peer_chk_valid_o(peer_chk_valid_o[p]),
+        .peer_chk_ready_i(peer_chk_ready_i[p]),
+        .peer_chk_o      (peer_chk_o[p]),
+        .peer_rsp_valid_i(peer_rsp_valid_i[p]),
+        .peer_rsp_i      (peer_rsp_i[p]),
+        .cpu_cpl_valid_o (cpu_cpl_valid_o[p]),
+        .cpu_cpl_ready_i (cpu_cpl_ready_i[p]),
+        .cpu_cpl_o       (cpu_cpl_o[p]),
+        .push_valid_o    (ing_push_valid[p]),
+        .push_ready_i    (ing_push_ready[p]),
+        .push_o          (ing_push[p]),
+        .err_o           (err_o[p]),
+        .syn_valid_o     (syn_valid_o[p]),
+        .syn_ready_i     (syn_ready_i[p]),
+        .syn_o           (syn_o[p]),
+        .intx_valid_o    (intx_valid_o[p]),
+        .intx_o          (intx_o[p])
+    );
+  end
+
+  // EGRESS QUEUES
+  cal_order_egress #(
+      .Build(Build)
+  ) u_egress (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .ctl_i            (ctl_i),
+      .ing_push_valid_i (ing_push_valid),
+      .ing_push_ready_o (ing_push_ready),
+      .ing_push_i       (ing_push),
+      .outb_push_valid_i(outb_push_valid_i),
+      .outb_push_ready_o(outb_push_ready_o),
+      .outb_push_i      (outb_push_i),
+      .drd_push_valid_i (drd_push_valid_i),
+      .drd_push_ready_o (drd_push_ready_o),
+      .drd_push_i       (drd_push_i),
+      .err_syn_valid_i  (err_syn_valid_i),
+      .err_syn_ready_o  (err_syn_ready_o),
+      .err_syn_i        (err_syn_i),
+      .egr_head_valid_o (egr_head_valid_o),
+      .egr_head_o       (egr_head_o),
+      .egr_pop_i        (egr_pop_i),
+      .egr_rd_i         (egr_rd_i),
+      .egr_data_o       (egr_data_o)
+  );
+
+  // ASSERTIONS
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_assert
+    `CAL_ASSERT(order_push_port, ing_push_valid[p] |-> (32'(ing_push[p].dest_port) < NumPorts))
+  end
 
 endmodule

@@ -1,0 +1,243 @@
+Issue logic and host writes
+===========================
+
+Each root port has its own issue logic in ``cal_order`` (``cal_order_ingress``).
+It takes the P, NP and Cpl heads of the port's receive queues, holds each head
+until its fence allows it, and sends it to one of the block's paths: host
+writes and MSIs to ``cal_dwr``, reads to ``cal_drd``, peer TLPs to the egress
+queues and CPU completions to ``cal_outb``. ``cal_dwr`` runs one engine per
+host channel and one doorbell engine. This note covers both. The egress queues
+are described with ``cal_order_egress``.
+
+Issue rules
+-----------
+
+The three classes of a port are handled by three independent handlers, so a
+posted write never waits for an NP or Cpl head. Each head waits as follows.
+
+========================  ==========================================================
+head                      proceeds when
+========================  ==========================================================
+strict posted write to d  every earlier write of the port to a destination other
+                          than d has completed
+RO posted write           no wait, but it leaves the posted queue in order
+MSI                       every earlier write of the port has completed
+INTx message              every earlier write of the port has completed
+NP request                every earlier posted entry has left the queue and every
+                          earlier write has completed
+Cpl, RO clear             as NP
+Cpl, RO set               every earlier posted entry has left the queue
+UR or dropped entry       no wait
+========================  ==========================================================
+
+The destinations are the host channels, the doorbell and each peer port. A
+host write completes at its B (``wr_done``), an MSI at its doorbell B, and a
+peer write when its last beat is accepted into the egress queue. An error B
+also completes the write. Writes to one channel keep their order through the
+single AXI ID of the port. IDO is carried into ``rd_req.attr`` and not used to
+reorder.
+
+Route outcomes
+--------------
+
+=============  ===========================  ==========================================
+class          route                        outcome
+=============  ===========================  ==========================================
+P              RouteHost                    ``host_wr`` offer to ``cal_dwr``
+P              RouteMsi                     payload dword read, then ``msi`` offer
+P              RoutePeer                    pushed to ``route.egress_port``, header
+                                            with the first data beat
+P              RouteLocal                   INTx assert or deassert on ``intx``, pin
+                                            from the message code, other messages
+                                            popped
+P              other                        dropped, ``route.err`` reported with the
+                                            header
+NP             RouteHost                    ``rd_req``
+NP             RoutePeer                    ``rd_req`` with ``peer`` set, then the
+                                            request is pushed to the target
+NP             other                        reported, then a UR ``syn_cpl_t`` on
+                                            ``syn`` (byte count 4 x length, lower
+                                            address from the address and first byte
+                                            enables)
+Cpl            RouteCpu                     streamed to ``cal_outb`` on ``cpu_cpl``
+Cpl            RoutePeer                    ``peer_chk``, then pushed on accept, or
+                                            dropped and reported as ErrUnexpCpl
+Cpl            other                        dropped and reported
+=============  ===========================  ==========================================
+
+An error report with ``err.err`` equal to ErrNone is sent as ErrUnsupported.
+Peer TLPs and CPU completions go through one push engine per port, which
+reads the posted or completion RAM at one beat a cycle and takes commands
+from the three handlers in rotating order. A TLP without data is one beat
+with ``sop`` and ``eop`` set.
+
+Completion counters
+-------------------
+
+The port keeps a pair of 8-bit counters (issued, completed) per destination in
+``cal_order_fence``. A write counts as issued when it leaves the posted queue.
+A strict write at the posted head needs no snapshot, because nothing behind
+it issues while it waits, so it compares the live counters of every other
+destination.
+
+An NP or Cpl head takes a snapshot of all issued counters in the first cycle
+in which every earlier posted entry has left the queue. In that cycle it
+proceeds if every completed counter equals its issued counter. Afterwards it
+keeps one met bit per destination, set when ``completed - snapshot`` (modulo
+256) has its top bit clear, and kept until the entry leaves. The met bits are
+sticky because later writes to a destination may carry the completed counter
+far past the snapshot while another destination still holds the entry.
+
+Wrap condition: issue to a destination stalls while 127 writes of the port
+are outstanding there, so ``issued - completed`` stays at or below 127 (half
+the counter range less one). A completed counter moves by at most two a cycle
+(a B and a flush drop), so it cannot step over the met window. Both bounds
+are assertions in ``cal_order_fence``.
+
+Stamps
+------
+
+``p_stamp`` of an NP or Cpl entry is compared with the port's count of posted
+pops (8 bits). The entry has no older posted entry left when ``pops -
+p_stamp`` (modulo 256) has its top bit clear. Posted writes may pass a waiting
+NP or Cpl head, but at most 127 of them: the posted head stalls while a head
+has been passed 127 times. Without that bound an NP entry queued behind a held
+head could find its stamp passed by more than half the range and wait until
+the count wrapped, which hangs once posted traffic stops. The posted queue
+holds 64 headers, so an entry not yet reached is at most 64 pops ahead.
+
+Posted data release
+-------------------
+
+A host write leaves the posted queue when it is offered to ``cal_dwr``, which
+reads its payload only after the grant. The issue logic therefore tracks the
+host write reads (``dwr_data_rd``) in ``cal_order_issue_release`` and raises
+``p_release`` once per popped posted entry, in pop order, after the payload of
+a host write has been read.
+Other posted entries are released at their pop, since their payload was read
+before it. At most eight granted host writes may wait for their reads.
+
+Flush
+-----
+
+From the edge where ``flush`` pulses, and while the port is not normal, every
+head is dropped: posted entries are popped, NP entries are answered with UR
+through ``syn``, completions are popped. A host write or MSI offer that was
+not taken is withdrawn and counted as completed. A read request or peer check
+that was not taken is withdrawn. Writes already granted and TLPs already in
+the push engine finish.
+
+Host write engines
+------------------
+
+Each port has a streamer (``cal_dwr_stream``) with a queue of two granted
+writes. It reads the payload beats from the port's posted RAM one a cycle and
+realigns them from dword 0 to the address lane: lane j of W beat k holds
+payload dword ``8k + j - offset``, taken from the previous payload beat when
+j is below the lane offset. WSTRB enables the lanes covered by the write, with
+the first byte enables on the first dword and the last byte enables on the
+last. The realigned beats wait in a three-entry queue, which keeps one beat a
+cycle with the one-cycle RAM latency.
+
+Each channel (``cal_dwr_chan``) grants one write a cycle. The grant loads the
+AW skid buffer (AWID = port, AWADDR = channel address of the first enabled
+byte, 32-byte beats, INCR, AWLEN from the lane offset and length) and pushes
+the port into the channel's W order queue, because AXI4 W carries no ID. W
+beats are taken from the port at the head of that queue. AW of the next
+write may therefore go out while the current write's beats stream, and a port
+whose next write is on the same channel streams without an idle cycle.
+
+Page runs
+---------
+
+The port that wins a channel owns a run there while its following writes stay
+in the same 4 KB page. While the owner offers the next write of its run, only
+the owner is granted, even if its own streamer is full. When the owner offers
+nothing, other ports are granted in weighted round robin in the idle cycles
+without ending the run. The run ends when the owner offers a write to another
+page or channel, or after 128 W beats, so that a port writing one page for
+ever cannot starve the others. The next run then goes to the weighted round
+robin winner (``cfg.port[p].wrr_weight``).
+
+B responses
+-----------
+
+Each B pulses ``wr_done[port][chan]`` one cycle later, with the port from
+BID. An SLVERR or DECERR B is held in the channel, with BREADY low, until it
+is reported on ``err_o`` as ErrAxiB, so that no error is lost when several
+channels fail in the same cycle. The error counters of ``cal_err`` count the
+reports.
+
+Doorbell
+--------
+
+The doorbell engine (``cal_dwr_bell``) picks one MSI at a time by weighted
+round robin and loads the AW and W skid buffers together: AWADDR =
+``cfg.doorbell_base`` + offset in the MSI window, one 4-byte beat, AWUSER =
+requester ID, WSTRB = 4'hF. The doorbell has no ID, so its Bs return in issue
+order, and a queue of four ports maps each B to ``wr_done[port][DoorbellDest]``.
+An MSI event (EventMsi, port, low 16 bits of the data) goes out on
+``msi_event_o`` when the MSI is taken.
+
+Unit tests
+----------
+
+``dv/unit/dwr`` drives ``cal_dwr`` in the large build from a posted RAM model
+and AXI memory models with AWREADY and WREADY stalls, a B latency of 64
+cycles plus jitter, B order shuffled across IDs, and error Bs. Expected W
+beats, strobes and AW fields are computed in the testbench with plain ``/``
+and ``%``. It runs four phases: one port streaming 64 aligned 256-byte
+writes to one channel, two ports on one channel (page runs of exactly 16
+writes), a gappy port with a second port using its idle cycles, and 300
+random writes with 24 MSIs on all ports. It checks every AW, W and doorbell
+beat, one ``wr_done`` per B and one error report per error B.
+
+``dv/unit/order`` drives one ``cal_order_ingress`` (port 2 of 8) from receive
+queue models, with host write, doorbell, read, peer check, push and CPU
+completion models that stall at random. Every B is in order per destination
+with a set latency. At the first cycle of every offer the testbench checks
+the fence against its own record of earlier writes. Directed phases cover an
+MSI behind writes on all six channels and a peer port, a strict write to a
+new channel, an RO write that must not wait with a read behind it, 700
+one-dword writes to one channel (counter wrap), 200 writes to a slow channel
+(outstanding limit), posted writes passing a blocked read, and a flush with a
+held write, two reads and a completion. A random phase of 600 entries mixes
+every route outcome. Posted data releases are checked against the pop order
+and the host write reads.
+
+Both tests were run with Verilator 5 (``--binary --timing --assert``) on
+seeds 1 to 7 and in the simulator on one seed each. Both pass. A fence
+removed in a copy of the RTL (strict write, NP snapshot, sticky met bit) made
+``dv/unit/order`` fail each time.
+
+==========================================================  ================  ===================
+measurement                                                 result            make target
+==========================================================  ================  ===================
+one port, 256-byte writes to one channel                    512 W beats in    ``make test``
+                                                            512 cycles        (unit/dwr)
+MSI behind six channels, last B pulse to leaving the queue  3 cycles          ``make test``
+                                                                              (unit/order)
+strict write to a new channel, old B pulse to leaving       2 cycles          ``make test``
+the queue                                                                     (unit/order)
+most writes outstanding on one channel                      127               ``make test``
+                                                                              (unit/order)
+posted writes passing a blocked read                        127               ``make test``
+                                                                              (unit/order)
+==========================================================  ================  ===================
+
+Known issues
+------------
+
+* The receive unit frees posted data credits at pop, not at ``p_release``,
+  and ``cal_order`` does not bring ``p_release`` to its ports yet. Until both
+  are changed, a host write that waits for its channel grant can have its
+  payload overwritten by later traffic on the same port.
+* The specification's throughput target (eight ports of strict 256-byte
+  writes at 95% of link rate) needs the top level and was not measured here.
+* The posted pass bound of 127 makes a posted write wait for a held NP or Cpl
+  head after 127 passes, which the ordering rules do not ask for.
+* The push engine leaves one idle cycle between two TLPs of a port.
+* ``dv/unit/order`` does not include ``cal_dwr`` or the egress queues. Their
+  models take every offer in order.
+* The testbenches draw their random numbers from one generator in several
+  always blocks, so the stimulus of a seed differs between simulators.

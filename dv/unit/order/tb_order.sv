@@ -1,0 +1,1033 @@
+// Unit test of the ingress issue logic: fences, route outcomes and counter wrap.
+
+module tb_order;
+  import cal_pkg::*;
+
+  localparam int unsigned NumPorts = 8;
+  localparam int unsigned PortIndex = 2;
+  localparam int unsigned NumChannels = 6;
+  localparam int unsigned NumDest = NumWriteDest + NumPorts;
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned MaxErrors = 10;
+  localparam int unsigned PostedBeats = 256;
+  localparam int unsigned CplBeats = 128;
+  localparam int unsigned MaxQueued = 24;
+  localparam int unsigned RandomEntries = 600;
+  localparam int unsigned WrapWrites = 700;
+  localparam int unsigned LimitWrites = 200;
+  localparam int unsigned MaxOutstanding = 127;
+  localparam logic [AddrWidth-1:PageShift] MsiBase = 36'h0_FEE0_0;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: test still running after %0d cycles", cycle);
+      $fatal(1, "tb_order watchdog");
+    end
+  end
+
+  task automatic fail(input string msg);
+    $error("%s", msg);
+    errors++;
+    if (errors >= MaxErrors) begin
+      $fatal(1, "tb_order: too many errors");
+    end
+  endtask
+
+  // RANDOM SOURCE
+  logic [63:0] rng_state;
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return (limit == 0) ? 0 : int'(64'(rng_state[47:16]) % 64'(limit));
+  endfunction
+
+  // DEVICE UNDER TEST
+  port_ctl_t ctl;
+  logic [2:0] head_valid;
+  rx_entry_t [2:0] head;
+  logic [2:0] pop;
+  rx_data_rd_t p_rd;
+  rx_data_rd_t dwr_rd;
+  logic p_release;
+  logic [DataWidth-1:0] p_data;
+  rx_data_rd_t cpl_rd;
+  logic [DataWidth-1:0] cpl_data;
+  logic host_wr_valid;
+  logic host_wr_ready;
+  host_wr_t host_wr;
+  logic msi_valid;
+  logic msi_ready;
+  msi_req_t msi;
+  logic [NumWriteDest-1:0] wr_done;
+  logic rd_req_valid;
+  logic rd_req_ready;
+  rd_req_t rd_req;
+  logic peer_chk_valid;
+  logic peer_chk_ready;
+  peer_cpl_chk_t peer_chk;
+  logic peer_rsp_valid;
+  peer_cpl_rsp_t peer_rsp;
+  logic cpu_cpl_valid;
+  logic cpu_cpl_ready;
+  egr_beat_t cpu_cpl;
+  logic push_valid;
+  logic push_ready;
+  egr_beat_t push;
+  err_report_t err;
+  logic syn_valid;
+  logic syn_ready;
+  syn_cpl_t syn;
+  logic intx_valid;
+  intx_update_t intx;
+
+  cal_order_ingress #(
+      .NumPorts (NumPorts),
+      .PortIndex(PortIndex)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .msi_base_i      (MsiBase),
+      .ctl_i           (ctl),
+      .head_valid_i    (head_valid),
+      .head_i          (head),
+      .pop_o           (pop),
+      .p_rd_o          (p_rd),
+      .dwr_rd_i        (dwr_rd),
+      .p_release_o     (p_release),
+      .p_data_i        (p_data),
+      .cpl_rd_o        (cpl_rd),
+      .cpl_data_i      (cpl_data),
+      .host_wr_valid_o (host_wr_valid),
+      .host_wr_ready_i (host_wr_ready),
+      .host_wr_o       (host_wr),
+      .msi_valid_o     (msi_valid),
+      .msi_ready_i     (msi_ready),
+      .msi_o           (msi),
+      .wr_done_i       (wr_done),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_o        (rd_req),
+      .peer_chk_valid_o(peer_chk_valid),
+      .peer_chk_ready_i(peer_chk_ready),
+      .peer_chk_o      (peer_chk),
+      .peer_rsp_valid_i(peer_rsp_valid),
+      .peer_rsp_i      (peer_rsp),
+      .cpu_cpl_valid_o (cpu_cpl_valid),
+      .cpu_cpl_ready_i (cpu_cpl_ready),
+      .cpu_cpl_o       (cpu_cpl),
+      .push_valid_o    (push_valid),
+      .push_ready_i    (push_ready),
+      .push_o          (push),
+      .err_o           (err),
+      .syn_valid_o     (syn_valid),
+      .syn_ready_i     (syn_ready),
+      .syn_o           (syn),
+      .intx_valid_o    (intx_valid),
+      .intx_o          (intx)
+  );
+
+  // ENTRY RECORDS
+  typedef enum int unsigned {
+    KindHostWr,
+    KindMsi,
+    KindPeerWr,
+    KindIntx,
+    KindPostedDrop,
+    KindHostRd,
+    KindPeerRd,
+    KindUrRd,
+    KindCpuCpl,
+    KindPeerCpl,
+    KindUnexpCpl
+  } kind_e;
+
+  typedef struct {
+    kind_e       kind;
+    int unsigned cls;
+    int unsigned dest;           // fence destination of a write
+    logic        ro;
+    int unsigned chan;
+    int unsigned port;           // peer target or requester port
+    int unsigned len;
+    int unsigned ptr;
+    int unsigned posted_before;
+    rx_entry_t   entry;
+    int signed   offered;        // cycle the entry left on its path, -1 before
+    int signed   completed;      // cycle a write completed for the fences, -1 before
+    int signed   read_end;       // host write beats read by then, -1 before its grant
+    logic        flushed;
+  } item_t;
+
+  item_t items[$];
+  int unsigned queue_ids[3][$];
+  int unsigned host_ids[$];
+  int unsigned msi_ids[$];
+  int unsigned push_ids[$];
+  int unsigned cpu_ids[$];
+  int unsigned rd_ids[$];
+  int unsigned chk_ids[$];
+  int unsigned syn_ids[$];
+  int unsigned err_ids[$];
+  int unsigned intx_ids[$];
+  int unsigned popped_posted[$];
+  int unsigned accepted_beats;
+  int unsigned read_beats;
+  int unsigned releases;
+  logic host_block;
+  logic read_block;
+  int unsigned posted_count;
+  int unsigned next_posted_ptr;
+  int unsigned next_cpl_ptr;
+  logic [DataWidth-1:0] posted_ram[PostedBeats];
+  logic [DataWidth-1:0] cpl_ram[CplBeats];
+
+  // Write completion model, in order per destination
+  typedef struct {
+    int unsigned id;
+    int unsigned due;
+  } done_t;
+
+  done_t done_queue[NumWriteDest][$];
+  int unsigned latency[NumWriteDest];
+  int unsigned last_due[NumWriteDest];
+  int unsigned outstanding[NumWriteDest];
+  int unsigned max_outstanding[NumWriteDest];
+  int unsigned stall_pct;
+  int unsigned jitter;
+
+  function automatic logic [31:0] payload(int unsigned id, int unsigned index);
+    return {id[15:0], index[15:0]} ^ 32'hC3A5_0F1E;
+  endfunction
+
+  function automatic tlp_hdr_t make_hdr(logic [7:0] fmt_type, int unsigned len, logic ro,
+                                        logic [31:0] dw1, logic [63:0] addr);
+    tlp_hdr_t hdr;
+    hdr = '0;
+    hdr[0][31:24] = fmt_type;
+    hdr[0][13] = ro;
+    hdr[0][LengthWidth-1:0] = LengthWidth'(len);
+    hdr[1] = dw1;
+    hdr[2] = addr[63:32];
+    hdr[3] = addr[31:0];
+    return hdr;
+  endfunction
+
+  // Builds one entry and queues it in arrival order
+  task automatic add_item(kind_e kind, int unsigned chan, int unsigned port, logic ro,
+                          int unsigned len);
+    item_t it;
+    logic [63:0] addr;
+    logic [31:0] dw1;
+    int unsigned id;
+    id = items.size();
+    it.kind = kind;
+    it.ro = ro;
+    it.chan = chan;
+    it.port = port;
+    it.len = len;
+    it.ptr = 0;
+    it.offered = -1;
+    it.completed = -1;
+    it.read_end = -1;
+    it.flushed = 1'b0;
+    it.posted_before = posted_count;
+    it.dest = chan;
+    it.entry = '0;
+    addr = 64'h0000_1234_0000 + 64'(chan) * 4096 + 64'(rand_below(64)) * 4;
+    dw1 = {16'h0100 + 16'(id % 64), 8'(id), 4'hF, 4'hF};
+    case (kind)
+      KindHostWr, KindPeerWr, KindMsi, KindPostedDrop: begin
+        it.cls = 0;
+        if (kind == KindMsi) begin
+          it.len = 1;
+          it.dest = DoorbellDest;
+          addr = {16'h0, MsiBase, 12'h0} + 64'(rand_below(256)) * 4;
+          dw1[7:4] = 4'h0;
+        end
+        if (kind == KindPeerWr) begin
+          it.dest = NumWriteDest + port;
+        end
+        it.entry.hdr = make_hdr(TlpMemWr64, it.len, ro, dw1, addr);
+        it.ptr = next_posted_ptr;
+        for (int unsigned index = 0; index < it.len; index++) begin
+          posted_ram[(it.ptr+index/8)%PostedBeats][32*(index%8)+:32] = payload(id, index);
+        end
+        next_posted_ptr = (next_posted_ptr + (it.len + 7) / 8) % PostedBeats;
+      end
+      KindIntx: begin
+        it.cls = 0;
+        it.entry.hdr =
+            make_hdr(TlpMsgLocal, 0, 1'b0, {16'h0100, 8'h0, 8'(MsgAssertIntA + 8'(chan % 8))}, '0);
+      end
+      KindHostRd, KindPeerRd, KindUrRd: begin
+        it.cls = 1;
+        it.entry.hdr = make_hdr(TlpMemRd64, it.len, ro, dw1, addr);
+      end
+      default: begin
+        tlp_cpl_dw1_t cdw1;
+        tlp_cpl_dw2_t cdw2;
+        it.cls = 2;
+        cdw1 = '0;
+        cdw1.byte_count = ByteCountWidth'(it.len * 4);
+        cdw2 = '0;
+        cdw2.requester_id = pcie_id_t'(16'h0200 + 16'(port));
+        cdw2.tag = 8'(id);
+        cdw2.lower_addr = 7'(4 * (id % 16));
+        it.entry.hdr = make_hdr(TlpCplD, it.len, ro, cdw1, {cdw2, 32'h0});
+        it.ptr = next_cpl_ptr;
+        for (int unsigned index = 0; index < it.len; index++) begin
+          cpl_ram[(it.ptr+index/8)%CplBeats][32*(index%8)+:32] = payload(id, index);
+        end
+        next_cpl_ptr = (next_cpl_ptr + (it.len + 7) / 8) % CplBeats;
+      end
+    endcase
+    it.entry.data_ptr = RxDataPtrWidth'(it.ptr);
+    it.entry.p_stamp = StampWidth'(posted_count);
+    it.entry.route.chan = ChanIdxWidth'(chan);
+    it.entry.route.chan_addr = AddrWidth'({addr[AddrWidth-1:2], 2'b00});
+    it.entry.route.egress_port = PortIdxWidth'(port);
+    case (kind)
+      KindHostWr, KindHostRd: it.entry.route.dest = RouteHost;
+      KindMsi: it.entry.route.dest = RouteMsi;
+      KindPeerWr, KindPeerRd, KindPeerCpl, KindUnexpCpl: it.entry.route.dest = RoutePeer;
+      KindIntx: it.entry.route.dest = RouteLocal;
+      KindCpuCpl: it.entry.route.dest = RouteCpu;
+      default: begin
+        it.entry.route.dest = RouteUr;
+        it.entry.route.err  = ErrCamDeny;
+      end
+    endcase
+    if (it.cls == 0) begin
+      posted_count++;
+    end
+    items.push_back(it);
+    queue_ids[it.cls].push_back(id);
+    case (kind)
+      KindHostWr: host_ids.push_back(id);
+      KindMsi: msi_ids.push_back(id);
+      KindIntx: intx_ids.push_back(id);
+      KindPostedDrop, KindUrRd, KindUnexpCpl: err_ids.push_back(id);
+      default: ;
+    endcase
+    if (kind == KindUrRd) begin
+      syn_ids.push_back(id);
+    end
+    if (kind == KindHostRd || kind == KindPeerRd) begin
+      rd_ids.push_back(id);
+    end
+    if (kind == KindPeerCpl || kind == KindUnexpCpl) begin
+      chk_ids.push_back(id);
+    end
+    if (kind == KindCpuCpl) begin
+      cpu_ids.push_back(id);
+    end
+    if (kind == KindPeerWr) begin
+      push_ids.push_back(id);
+    end
+    // Egress pushes from one port leave in issue order, which for a port's
+    // three classes is not arrival order, so pushes are matched by header.
+    while (queue_ids[0].size() + queue_ids[1].size() + queue_ids[2].size() > MaxQueued) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // FENCE CHECKS
+  // Every earlier posted write must have completed (or only issued, when
+  // issued_only is set) before cycle now, except writes to dest when skip_dest is set.
+  task automatic check_fence(int unsigned id, string what, logic issued_only, logic skip_dest);
+    for (int unsigned prior = 0; prior < id; prior++) begin
+      if (items[prior].cls == 0 && (items[prior].kind == KindHostWr
+          || items[prior].kind == KindMsi || items[prior].kind == KindPeerWr)) begin
+        if (items[prior].flushed) begin
+          continue;
+        end
+        if (skip_dest && items[prior].dest == items[id].dest) begin
+          continue;
+        end
+        if (items[prior].posted_before >= items[id].posted_before && items[id].cls != 0) begin
+          continue;
+        end
+        if (issued_only) begin
+          if (items[prior].offered < 0) begin
+            fail($sformatf("%s %0d passed unissued write %0d", what, id, prior));
+          end
+        end else if (items[prior].completed < 0 || items[prior].completed >= int'(cycle)) begin
+          fail($sformatf(
+               "%s %0d at cycle %0d passed write %0d completed at %0d",
+               what,
+               id,
+               cycle,
+               prior,
+               items[prior].completed
+               ));
+        end
+      end
+    end
+  endtask
+
+  // RECEIVE QUEUE MODEL
+  always_comb begin
+    for (int unsigned cls = 0; cls < 3; cls++) begin
+      head_valid[cls] = (queue_ids[cls].size() > 0);
+      head[cls] = head_valid[cls] ? items[queue_ids[cls][0]].entry : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    // Host write reads take the posted RAM first
+    if (dwr_rd.en) begin
+      p_data <= posted_ram[32'(dwr_rd.addr)%PostedBeats];
+    end else if (p_rd.en) begin
+      p_data <= posted_ram[32'(p_rd.addr)%PostedBeats];
+    end
+    if (cpl_rd.en) begin
+      cpl_data <= cpl_ram[32'(cpl_rd.addr)%CplBeats];
+    end
+    if (rst_n) begin
+      if (p_rd.en && dwr_rd.en) begin
+        fail("posted RAM read in a cycle of a host write read");
+      end
+      for (int unsigned cls = 0; cls < 3; cls++) begin
+        if (pop[cls]) begin
+          if (queue_ids[cls].size() == 0) begin
+            fail($sformatf("pop of empty class %0d", cls));
+          end else begin
+            int unsigned id;
+            id = queue_ids[cls].pop_front();
+            if (cls == 0) begin
+              popped_posted.push_back(id);
+            end
+            if (items[id].offered < 0) begin
+              items[id].offered = int'(cycle);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Fence checks at the first cycle of each offer
+  logic host_wr_seen;
+  logic msi_seen;
+  logic rd_seen;
+  logic chk_seen;
+  logic cpu_seen;
+
+  // HOST WRITE AND DOORBELL MODEL
+  task automatic schedule_done(int unsigned id, int unsigned dest);
+    done_t d;
+    d.id  = id;
+    d.due = cycle + latency[dest] + rand_below(jitter + 1);
+    if (d.due <= last_due[dest]) begin
+      d.due = last_due[dest] + 1;
+    end
+    last_due[dest] = d.due;
+    done_queue[dest].push_back(d);
+    outstanding[dest]++;
+    if (outstanding[dest] > max_outstanding[dest]) begin
+      max_outstanding[dest] = outstanding[dest];
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (host_wr_valid && !host_wr_seen && host_ids.size() > 0) begin
+        int unsigned id;
+        id = host_ids[0];
+        if (!items[id].ro) begin
+          check_fence(id, "strict host write", 1'b0, 1'b1);
+        end
+        check_fence(id, "host write", 1'b1, 1'b0);
+      end
+      if (msi_valid && !msi_seen && msi_ids.size() > 0) begin
+        check_fence(msi_ids[0], "MSI", 1'b0, 1'b0);
+      end
+      host_wr_seen <= host_wr_valid && !host_wr_ready;
+      msi_seen <= msi_valid && !msi_ready;
+
+      // Host write offers
+      if (host_wr_valid && host_wr_ready) begin
+        if (host_ids.size() == 0) begin
+          fail("host write offered with none expected");
+        end else begin
+          int unsigned id;
+          id = host_ids.pop_front();
+          if (int'(host_wr.chan) != items[id].chan || host_wr.data_ptr != items[id].entry.data_ptr
+              || host_wr.chan_addr != items[id].entry.route.chan_addr
+              || int'(host_wr.length) != items[id].len || host_wr.ro != items[id].ro
+              || int'(host_wr.port) != PortIndex) begin
+            fail($sformatf("host write %0d offered with wrong fields", id));
+          end
+          schedule_done(id, items[id].chan);
+          accepted_beats += (items[id].len + 7) / 8;
+          items[id].read_end = int'(accepted_beats);
+        end
+      end
+      // MSI offers
+      if (msi_valid && msi_ready) begin
+        if (msi_ids.size() == 0) begin
+          fail("MSI offered with none expected");
+        end else begin
+          int unsigned id;
+          logic [63:0] addr;
+          id   = msi_ids.pop_front();
+          addr = {items[id].entry.hdr[2], items[id].entry.hdr[3]};
+          if (msi.data != payload(
+                  id, 0
+              ) || AddrWidth'(msi.offset) != AddrWidth'(addr) - AddrWidth'({MsiBase, 12'h0}) ||
+                  msi.requester_id != items[id].entry.hdr[1][31:16]) begin
+            fail($sformatf("MSI %0d offered with data %h offset %h", id, msi.data, msi.offset));
+          end
+          schedule_done(id, DoorbellDest);
+        end
+      end
+
+      // Completions
+      wr_done <= '0;
+      for (int unsigned dest = 0; dest < NumWriteDest; dest++) begin
+        if (done_queue[dest].size() > 0 && done_queue[dest][0].due <= cycle) begin
+          done_t d;
+          d = done_queue[dest].pop_front();
+          wr_done[dest] <= 1'b1;
+          // The issue logic sees the pulse one edge later
+          items[d.id].completed = int'(cycle) + 2;
+          outstanding[dest]--;
+        end
+      end
+      host_wr_ready <= !host_block && (rand_below(100) >= stall_pct);
+
+      // Host write payload reads, in grant order
+      if (dwr_rd.en) begin
+        read_beats++;
+      end
+      dwr_rd.en   <= (read_beats < accepted_beats) && (rand_below(100) >= 40);
+      dwr_rd.addr <= RxDataPtrWidth'(rand_below(PostedBeats));
+
+      // Posted data release, in pop order
+      if (p_release) begin
+        releases++;
+        if (popped_posted.size() == 0) begin
+          fail("posted data released with no entry popped");
+        end else begin
+          int unsigned id;
+          id = popped_posted.pop_front();
+          if (items[id].kind == KindHostWr && !items[id].flushed
+              && (items[id].read_end < 0 || int'(read_beats) < items[id].read_end)) begin
+            fail($sformatf("host write %0d released before its payload was read", id));
+          end
+        end
+      end
+      msi_ready <= (rand_below(100) >= stall_pct);
+    end
+  end
+
+  // READS, PEER CHECKS, STREAMS, REPORTS
+  int unsigned rsp_delay;
+  logic rsp_pending;
+  logic rsp_accept;
+  int unsigned push_beat;
+  int unsigned push_id;
+  int unsigned cpu_beat;
+
+  // Finds the pending item that a pushed TLP's header names
+  function automatic int signed match_push(tlp_hdr_t hdr);
+    for (int unsigned index = 0; index < push_ids.size(); index++) begin
+      if (items[push_ids[index]].entry.hdr == hdr) begin
+        return int'(index);
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rd_req_valid && !rd_seen && rd_ids.size() > 0) begin
+        check_fence(rd_ids[0], "read", 1'b0, 1'b0);
+      end
+      if (peer_chk_valid && !chk_seen && chk_ids.size() > 0) begin
+        check_fence(chk_ids[0], "peer completion", items[chk_ids[0]].ro, 1'b0);
+      end
+      if (cpu_cpl_valid && !cpu_seen && cpu_ids.size() > 0) begin
+        check_fence(cpu_ids[0], "CPU completion", items[cpu_ids[0]].ro, 1'b0);
+      end
+      rd_seen  <= rd_req_valid && !rd_req_ready;
+      chk_seen <= peer_chk_valid && !peer_chk_ready;
+      cpu_seen <= cpu_cpl_valid && !(cpu_cpl_ready && cpu_cpl.eop);
+
+      if (rd_req_valid && rd_req_ready) begin
+        int unsigned id;
+        id = rd_ids.pop_front();
+        if (rd_req.peer != (items[id].kind == KindPeerRd) || rd_req.tag != 8'(id)
+            || int'(rd_req.chan) != items[id].chan || rd_req.p_stamp != items[id].entry.p_stamp) begin
+          fail($sformatf("read %0d requested with wrong fields", id));
+        end
+        if (items[id].kind == KindPeerRd) begin
+          push_ids.push_back(id);
+        end
+      end
+      if (peer_chk_valid && peer_chk_ready) begin
+        int unsigned id;
+        id = chk_ids[0];
+        if (peer_chk.tag != 8'(id) || int'(peer_chk.requester_port) != items[id].port
+            || int'(peer_chk.ingress_port) != PortIndex) begin
+          fail($sformatf("peer check %0d with wrong fields", id));
+        end
+        rsp_pending <= 1'b1;
+        rsp_delay   <= 1 + rand_below(4);
+        rsp_accept  <= (items[id].kind == KindPeerCpl);
+      end
+      peer_rsp_valid <= 1'b0;
+      if (rsp_pending) begin
+        if (rsp_delay == 0) begin
+          int unsigned id;
+          id = chk_ids.pop_front();
+          peer_rsp_valid <= 1'b1;
+          peer_rsp.accept <= rsp_accept;
+          peer_rsp.last <= 1'b1;
+          rsp_pending <= 1'b0;
+          if (rsp_accept) begin
+            push_ids.push_back(id);
+          end
+        end else begin
+          rsp_delay <= rsp_delay - 1;
+        end
+      end
+
+      // Egress pushes
+      if (push_valid && push_ready) begin
+        if (push.sop) begin
+          int signed found;
+          found = match_push(push.hdr);
+          if (found < 0) begin
+            fail("egress push of an unexpected TLP");
+            push_id = 0;
+          end else begin
+            push_id = push_ids[found];
+            push_ids.delete(found);
+            if (int'(push.dest_port) != items[push_id].port) begin
+              fail($sformatf("push %0d to port %0d", push_id, push.dest_port));
+            end
+            if (items[push_id].kind == KindPeerWr) begin
+              check_fence(push_id, "peer write", 1'b1, 1'b0);
+              if (!items[push_id].ro) begin
+                check_fence(push_id, "strict peer write", 1'b0, 1'b1);
+              end
+            end
+          end
+          push_beat = 0;
+        end
+        if (items[push_id].kind != KindPeerRd) begin
+          for (int unsigned lane = 0; lane < BeatDwords; lane++) begin
+            int unsigned index;
+            index = push_beat * 8 + lane;
+            if ((index < items[push_id].len) != push.dw_valid[lane]) begin
+              fail($sformatf("push %0d beat %0d: dword valid %b", push_id, push_beat, push.dw_valid
+                   ));
+              break;
+            end
+            if (index < items[push_id].len && push.data[32*lane+:32] != payload(
+                    push_id, index
+                )) begin
+              fail($sformatf("push %0d dword %0d: %h", push_id, index, push.data[32*lane+:32]));
+              break;
+            end
+          end
+        end
+        if (push.eop && items[push_id].kind == KindPeerWr) begin
+          items[push_id].completed = int'(cycle) + 1;
+        end
+        push_beat++;
+      end
+      if (push_valid && push.sop && items.size() > 0) begin
+        // A peer write issues when its first beat is offered
+        int signed found;
+        found = match_push(push.hdr);
+        if (found >= 0 && items[push_ids[found]].kind == KindPeerWr
+            && items[push_ids[found]].offered < 0) begin
+          items[push_ids[found]].offered = int'(cycle);
+        end
+      end
+
+      // CPU completions
+      if (cpu_cpl_valid && cpu_cpl_ready) begin
+        int unsigned id;
+        id = cpu_ids[0];
+        if (cpu_cpl.sop != (cpu_beat == 0) || cpu_cpl.hdr != items[id].entry.hdr) begin
+          fail($sformatf("CPU completion %0d beat %0d framing", id, cpu_beat));
+        end
+        for (int unsigned lane = 0; lane < BeatDwords; lane++) begin
+          int unsigned index;
+          index = cpu_beat * 8 + lane;
+          if (index < items[id].len && cpu_cpl.data[32*lane+:32] != payload(id, index)) begin
+            fail($sformatf("CPU completion %0d dword %0d: %h", id, index, cpu_cpl.data[32*lane+:32]
+                 ));
+            break;
+          end
+        end
+        if (cpu_cpl.eop) begin
+          if (cpu_beat + 1 != (items[id].len + 7) / 8) begin
+            fail($sformatf("CPU completion %0d ended after %0d beats", id, cpu_beat + 1));
+          end
+          void'(cpu_ids.pop_front());
+          cpu_beat = 0;
+        end else begin
+          cpu_beat++;
+        end
+      end
+
+      // Synthesized completions and error reports
+      if (syn_valid && syn_ready) begin
+        int unsigned id;
+        id = syn_ids.pop_front();
+        if (syn.status != CplUr || syn.tag != 8'(id) || int'(syn.port) != PortIndex
+            || syn.byte_count != ByteCountWidth'(items[id].len * 4)) begin
+          fail($sformatf("UR completion %0d with wrong fields", id));
+        end
+      end
+      if (err.valid) begin
+        int signed found;
+        found = -1;
+        for (int unsigned index = 0; index < err_ids.size(); index++) begin
+          if (found < 0 && items[err_ids[index]].entry.hdr == err.hdr) begin
+            found = int'(index);
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("unexpected error report %0d", err.err));
+        end else begin
+          int unsigned id;
+          err_type_e   expected;
+          id = err_ids[found];
+          err_ids.delete(found);
+          expected = (items[id].kind == KindUnexpCpl) ? ErrUnexpCpl : ErrCamDeny;
+          if (err.err != expected || !err.has_hdr || err.hdr != items[id].entry.hdr) begin
+            fail($sformatf("error report for %0d: type %0d", id, err.err));
+          end
+        end
+      end
+      if (intx_valid) begin
+        if (intx_ids.size() == 0) begin
+          fail("unexpected INTx update");
+        end else begin
+          int unsigned id;
+          id = intx_ids.pop_front();
+          check_fence(id, "INTx", 1'b0, 1'b0);
+          if (intx.pin != 2'(items[id].chan % 4) || intx.assert_level != (items[id].chan % 8 < 4)) begin
+            fail($sformatf("INTx %0d: pin %0d level %0d", id, intx.pin, intx.assert_level));
+          end
+        end
+      end
+      rd_req_ready <= !read_block && (rand_below(100) >= stall_pct);
+      peer_chk_ready <= (rand_below(100) >= stall_pct);
+      push_ready <= (rand_below(100) >= stall_pct);
+      cpu_cpl_ready <= (rand_below(100) >= stall_pct);
+      syn_ready <= (rand_below(100) >= stall_pct);
+    end
+  end
+
+  // PHASES
+  task automatic wait_idle();
+    logic busy;
+    busy = 1'b1;
+    while (busy) begin
+      @(posedge clk);
+      busy = (queue_ids[0].size() + queue_ids[1].size() + queue_ids[2].size() > 0)
+          || host_wr_valid || msi_valid || rsp_pending || push_valid || cpu_cpl_valid;
+      for (int unsigned dest = 0; dest < NumWriteDest; dest++) begin
+        if (done_queue[dest].size() > 0) begin
+          busy = 1'b1;
+        end
+      end
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic set_latency(int unsigned base, int unsigned step);
+    for (int unsigned dest = 0; dest < NumWriteDest; dest++) begin
+      latency[dest] = base + step * dest;
+    end
+  endtask
+
+  int unsigned seed;
+  int unsigned mark;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
+    cycle = 0;
+    errors = 0;
+    posted_count = 0;
+    next_posted_ptr = 0;
+    next_cpl_ptr = 0;
+    ctl = '0;
+    ctl.state = PortNormal;
+    host_wr_ready = 1'b0;
+    msi_ready = 1'b0;
+    wr_done = '0;
+    rd_req_ready = 1'b0;
+    peer_chk_ready = 1'b0;
+    peer_rsp_valid = 1'b0;
+    peer_rsp = '0;
+    cpu_cpl_ready = 1'b0;
+    push_ready = 1'b0;
+    syn_ready = 1'b0;
+    dwr_rd = '0;
+    accepted_beats = 0;
+    read_beats = 0;
+    releases = 0;
+    host_block = 1'b0;
+    p_data = '0;
+    cpl_data = '0;
+    rsp_pending = 1'b0;
+    read_block = 1'b0;
+    host_wr_seen = 1'b0;
+    msi_seen = 1'b0;
+    rd_seen = 1'b0;
+    chk_seen = 1'b0;
+    cpu_seen = 1'b0;
+    rsp_delay = 0;
+    rsp_accept = 1'b0;
+    push_beat = 0;
+    push_id = 0;
+    cpu_beat = 0;
+    stall_pct = 10;
+    jitter = 0;
+    for (int unsigned dest = 0; dest < NumWriteDest; dest++) begin
+      last_due[dest] = 0;
+      outstanding[dest] = 0;
+      max_outstanding[dest] = 0;
+    end
+    for (int unsigned beat = 0; beat < PostedBeats; beat++) begin
+      posted_ram[beat] = '0;
+    end
+    for (int unsigned beat = 0; beat < CplBeats; beat++) begin
+      cpl_ram[beat] = '0;
+    end
+    set_latency(40, 30);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // MSI behind writes fanned over every channel and a peer port
+    mark = items.size();
+    for (int unsigned chan = 0; chan < NumChannels; chan++) begin
+      add_item(KindHostWr, chan, 0, 1'b1, 8);
+    end
+    add_item(KindPeerWr, 0, 5, 1'b1, 8);
+    add_item(KindMsi, 0, 0, 1'b0, 1);
+    wait_idle();
+    begin
+      int signed last_b;
+      last_b = 0;
+      for (int unsigned id = mark; id < mark + NumChannels; id++) begin
+        if (items[id].completed > last_b) begin
+          last_b = items[id].completed;
+        end
+      end
+      $display("order: MSI behind %0d channels left its queue %0d cycles after the last B pulse",
+               NumChannels, items[mark+NumChannels+1].offered - (last_b - 2));
+      if (items[mark+NumChannels+1].offered < last_b) begin
+        fail("MSI passed a B");
+      end
+    end
+
+    // Strict write to a new channel waits for the old channel
+    mark = items.size();
+    for (int unsigned index = 0; index < 4; index++) begin
+      add_item(KindHostWr, 0, 0, 1'b0, 8);
+    end
+    add_item(KindHostWr, 1, 0, 1'b0, 8);
+    wait_idle();
+    $display("order: strict write to a new channel left its queue %0d cycles after the old B pulse",
+             items[mark+4].offered - (items[mark+3].completed - 2));
+    if (items[mark+4].offered < items[mark+3].completed) begin
+      fail("strict write passed the old channel's B");
+    end
+
+    // An RO write does not wait, but a later read waits for both
+    set_latency(200, 0);
+    mark = items.size();
+    add_item(KindHostWr, 0, 0, 1'b0, 8);
+    add_item(KindHostWr, 1, 0, 1'b1, 8);
+    add_item(KindHostRd, 2, 0, 1'b0, 16);
+    wait_idle();
+    if (items[mark+1].offered >= items[mark].completed) begin
+      fail("RO write waited for an earlier B");
+    end
+    if (items[mark+2].offered < items[mark+1].completed) begin
+      fail("read passed a B");
+    end
+    $display("order: RO write left its queue %0d cycles before the earlier B pulse",
+             (items[mark].completed - 2) - items[mark+1].offered);
+
+    // Counter wrap on one channel, then a read behind it
+    set_latency(20, 0);
+    stall_pct = 0;
+    for (int unsigned index = 0; index < WrapWrites; index++) begin
+      add_item(KindHostWr, 3, 0, 1'b0, 1);
+    end
+    add_item(KindHostRd, 3, 0, 1'b0, 1);
+    wait_idle();
+
+    // Outstanding limit with a slow channel
+    set_latency(1500, 0);
+    for (int unsigned index = 0; index < LimitWrites; index++) begin
+      add_item(KindHostWr, 4, 0, 1'b0, 1);
+    end
+    add_item(KindMsi, 0, 0, 1'b0, 1);
+    wait_idle();
+    $display("order: at most %0d writes outstanding on one channel", max_outstanding[4]);
+    if (max_outstanding[4] > MaxOutstanding) begin
+      fail("more writes outstanding than the counters allow");
+    end
+
+    // Posted writes pass a blocked read only up to half the stamp range
+    set_latency(10, 0);
+    read_block = 1'b1;
+    mark = items.size();
+    add_item(KindHostRd, 0, 0, 1'b0, 1);
+    fork
+      begin
+        for (int unsigned index = 0; index < 200; index++) begin
+          add_item(KindHostWr, 0, 0, 1'b0, 1);
+        end
+      end
+      begin
+        repeat (3000) @(posedge clk);
+        begin
+          int unsigned passed;
+          passed = 0;
+          for (int unsigned id = mark + 1; id < items.size(); id++) begin
+            if (items[id].offered >= 0) begin
+              passed++;
+            end
+          end
+          $display("order: %0d posted writes passed a blocked read", passed);
+          if (passed != 127) begin
+            fail($sformatf("%0d posted writes passed a blocked read, expected 127", passed));
+          end
+        end
+        read_block = 1'b0;
+      end
+    join
+    wait_idle();
+
+    // A flush drops unissued entries and answers reads with UR
+    set_latency(10, 0);
+    host_block = 1'b1;
+    read_block = 1'b1;
+    mark = items.size();
+    add_item(KindHostWr, 0, 0, 1'b0, 8);
+    add_item(KindHostWr, 1, 0, 1'b0, 8);
+    add_item(KindHostWr, 2, 0, 1'b0, 8);
+    add_item(KindHostRd, 0, 0, 1'b0, 4);
+    add_item(KindHostRd, 1, 0, 1'b0, 4);
+    add_item(KindCpuCpl, 0, 0, 1'b0, 4);
+    repeat (50) @(posedge clk);
+    for (int unsigned id = mark; id < items.size(); id++) begin
+      items[id].flushed = 1'b1;
+    end
+    host_ids.delete();
+    cpu_ids.delete();
+    while (rd_ids.size() > 0) begin
+      syn_ids.push_back(rd_ids.pop_front());
+    end
+    ctl.flush <= 1'b1;
+    ctl.state <= PortContained;
+    @(posedge clk);
+    ctl.flush <= 1'b0;
+    repeat (40) @(posedge clk);
+    ctl.state <= PortNormal;
+    host_block = 1'b0;
+    read_block = 1'b0;
+    wait_idle();
+    if (items[mark].offered < 0 || items[mark+3].offered < 0 || items[mark+5].offered < 0) begin
+      fail("flush left entries in the queues");
+    end
+
+    // Random mix
+    set_latency(30, 10);
+    jitter = 40;
+    stall_pct = 20;
+    for (int unsigned index = 0; index < RandomEntries; index++) begin
+      int unsigned pick;
+      int unsigned chan;
+      int unsigned port;
+      logic ro;
+      int unsigned len;
+      pick = rand_below(100);
+      chan = rand_below(NumChannels);
+      port = rand_below(NumPorts);
+      ro   = (rand_below(4) == 0);
+      len  = 1 + rand_below(32);
+      if (pick < 40) begin
+        add_item(KindHostWr, chan, 0, ro, len);
+      end else if (pick < 45) begin
+        add_item(KindMsi, 0, 0, 1'b0, 1);
+      end else if (pick < 55) begin
+        add_item(KindPeerWr, 0, port, ro, len);
+      end else if (pick < 58) begin
+        add_item(KindIntx, rand_below(8), 0, 1'b0, 0);
+      end else if (pick < 61) begin
+        add_item(KindPostedDrop, 0, 0, 1'b0, len);
+      end else if (pick < 71) begin
+        add_item(KindHostRd, chan, 0, 1'b0, len);
+      end else if (pick < 75) begin
+        add_item(KindPeerRd, 0, port, 1'b0, len);
+      end else if (pick < 78) begin
+        add_item(KindUrRd, 0, 0, 1'b0, len);
+      end else if (pick < 88) begin
+        add_item(KindCpuCpl, 0, 0, ro, len);
+      end else if (pick < 96) begin
+        add_item(KindPeerCpl, 0, port, ro, len);
+      end else begin
+        add_item(KindUnexpCpl, 0, port, 1'b0, len);
+      end
+    end
+    wait_idle();
+
+    // CHECKS
+    if (host_ids.size() + msi_ids.size() + rd_ids.size() + chk_ids.size() + push_ids.size()
+        + cpu_ids.size() + syn_ids.size() + err_ids.size() + intx_ids.size() != 0) begin
+      fail($sformatf(
+           "left over: %0d host, %0d MSI, %0d read, %0d check, %0d push, %0d CPU, %0d UR, %0d error, %0d INTx",
+           host_ids.size(),
+           msi_ids.size(),
+           rd_ids.size(),
+           chk_ids.size(),
+           push_ids.size(),
+           cpu_ids.size(),
+           syn_ids.size(),
+           err_ids.size(),
+           intx_ids.size()
+           ));
+    end
+    if (popped_posted.size() != 0) begin
+      fail($sformatf("%0d popped posted entries never released", popped_posted.size()));
+    end
+    $display("order: %0d entries, %0d posted releases, %0d cycles", items.size(), releases, cycle);
+    if (errors != 0) begin
+      $fatal(1, "tb_order: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,779 @@
+// Issue logic of one ingress port: fences and route outcomes for the P, NP and Cpl heads.
+`include "cal_assert.svh"
+
+module cal_order_ingress
+  import cal_pkg::*;
+#(
+    parameter int unsigned NumPorts  = 8,
+    parameter int unsigned PortIndex = 0
+) (
+    input logic                              clk_i,
+    input logic                              rst_ni,
+    input logic      [AddrWidth-1:PageShift] msi_base_i,
+    input port_ctl_t                         ctl_i,
+
+    // Receive queue heads
+    input  logic        [          2:0] head_valid_i,
+    input  rx_entry_t   [          2:0] head_i,
+    output logic        [          2:0] pop_o,
+    output rx_data_rd_t                 p_rd_o,
+    // Only the enable of the host write reads is needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rx_data_rd_t                 dwr_rd_i,      // host write reads, served first
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [DataWidth-1:0] p_data_i,
+    output logic                        p_release_o,   // oldest popped posted data may be freed
+    output rx_data_rd_t                 cpl_rd_o,
+    input  logic        [DataWidth-1:0] cpl_data_i,
+
+    // Host writes and doorbell
+    output logic                        host_wr_valid_o,
+    input  logic                        host_wr_ready_i,
+    output host_wr_t                    host_wr_o,
+    output logic                        msi_valid_o,
+    input  logic                        msi_ready_i,
+    output msi_req_t                    msi_o,
+    input  logic     [NumWriteDest-1:0] wr_done_i,
+
+    // Reads and peer completions
+    output logic          rd_req_valid_o,
+    input  logic          rd_req_ready_i,
+    output rd_req_t       rd_req_o,
+    output logic          peer_chk_valid_o,
+    input  logic          peer_chk_ready_i,
+    output peer_cpl_chk_t peer_chk_o,
+    input  logic          peer_rsp_valid_i,
+    // Slot closure is cal_drd's own; only accept is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  peer_cpl_rsp_t peer_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Streams
+    output logic      cpu_cpl_valid_o,
+    input  logic      cpu_cpl_ready_i,
+    output egr_beat_t cpu_cpl_o,
+    output logic      push_valid_o,
+    input  logic      push_ready_i,
+    output egr_beat_t push_o,
+
+    // Errors, synthesized completions, INTx
+    output err_report_t  err_o,
+    output logic         syn_valid_o,
+    input  logic         syn_ready_i,
+    output syn_cpl_t     syn_o,
+    output logic         intx_valid_o,
+    output intx_update_t intx_o
+);
+
+  localparam int unsigned NumDest = NumWriteDest + NumPorts;
+  localparam int unsigned DestWidth = $clog2(NumDest);
+  localparam int unsigned ClsP = 0;
+  localparam int unsigned ClsNp = 1;
+  localparam int unsigned ClsCpl = 2;
+  localparam int unsigned SnapNp = 0;
+  localparam int unsigned SnapCpl = 1;
+  localparam int unsigned RoBit = 13;
+  localparam int unsigned IdoBit = 18;
+  localparam int unsigned NsBit = 12;
+  localparam int unsigned EndDepth = 8;
+  localparam logic [StampWidth-1:0] StampLimit = (1 << (StampWidth - 1)) - 1;
+
+  typedef enum logic [1:0] {
+    NpIdle = 2'd0,
+    NpRead = 2'd1,
+    NpPush = 2'd2,
+    NpSyn  = 2'd3
+  } np_state_e;
+
+  typedef enum logic [2:0] {
+    CplIdle   = 3'd0,
+    CplCheck  = 3'd1,
+    CplWait   = 3'd2,
+    CplReject = 3'd3,
+    CplPush   = 3'd4,
+    CplStream = 3'd5
+  } cpl_state_e;
+
+  typedef enum logic [1:0] {
+    OwnerP   = 2'd0,
+    OwnerNp  = 2'd1,
+    OwnerCpl = 2'd2
+  } owner_e;
+
+  // HEADER FIELDS
+  // Posted entries carry no stamp of their own that the issue logic needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  rx_entry_t p_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rx_entry_t np_head;
+  rx_entry_t cpl_head;
+  logic drop_mode;
+
+  assign p_head = head_i[ClsP];
+  assign np_head = head_i[ClsNp];
+  assign cpl_head = head_i[ClsCpl];
+
+  // A port that leaves normal drops every entry that has not issued
+  assign drop_mode = ctl_i.flush || (ctl_i.state != PortNormal);
+
+  // The helpers take whole headers and routes and read a few fields
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [AddrWidth-1:0] hdr_addr(tlp_hdr_t hdr);
+    logic [63:0] addr;
+    addr = hdr_is_4dw(hdr) ? {hdr[2], hdr[3]} : {32'h0, hdr[2]};
+    return {addr[AddrWidth-1:2], 2'b00};
+  endfunction
+
+  function automatic logic [LengthWidth:0] hdr_dwords(tlp_hdr_t hdr);
+    return (hdr[0][LengthWidth-1:0] == '0) ? (LengthWidth + 1)'(1024)
+                                           : (LengthWidth + 1)'(hdr[0][LengthWidth-1:0]);
+  endfunction
+
+  function automatic logic [1:0] first_byte(logic [3:0] be);
+    casez (be)
+      4'b??10: return 2'd1;
+      4'b?100: return 2'd2;
+      4'b1000: return 2'd3;
+      default: return 2'd0;
+    endcase
+  endfunction
+
+  function automatic err_type_e route_err(route_t route);
+    return (route.err == ErrNone) ? ErrUnsupported : route.err;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // COMPLETION TRACKING
+  logic [StampWidth-1:0] p_count_q;
+  logic [StampWidth-1:0] np_passed;
+  logic [StampWidth-1:0] cpl_passed;
+  logic stamp_hold;
+
+  // Posted pops beyond a head's stamp. A head has no older posted entry left
+  // when the difference is non-negative. Later posted writes may pass a waiting
+  // head, but only up to half the stamp range, so that the difference of every
+  // queued entry stays unambiguous.
+  assign np_passed = p_count_q - np_head.p_stamp;
+  assign cpl_passed = p_count_q - cpl_head.p_stamp;
+  assign stamp_hold = (head_valid_i[ClsNp] && (np_passed == StampLimit))
+                    || (head_valid_i[ClsCpl] && (cpl_passed == StampLimit));
+  logic fence_issue;
+  logic [DestWidth-1:0] fence_dest;
+  logic [NumDest-1:0] fence_done;
+  logic [NumDest-1:0] fence_drop;
+  logic [NumDest-1:0] dest_clear;
+  logic [NumDest-1:0] dest_room;
+  logic [1:0] snap_take;
+  logic [1:0] snap_done;
+  logic [1:0] snap_met;
+  logic [NumPorts-1:0] peer_done;
+
+  assign fence_done = {peer_done, wr_done_i};
+
+  cal_order_fence #(
+      .NumDest(NumDest),
+      .NumSnap(2)
+  ) u_fence (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .issue_i     (fence_issue),
+      .issue_dest_i(fence_dest),
+      .done_i      (fence_done),
+      .drop_i      (fence_drop),
+      .clear_o     (dest_clear),
+      .room_o      (dest_room),
+      .snap_take_i (snap_take),
+      .snap_done_i (snap_done),
+      .snap_met_o  (snap_met)
+  );
+
+  function automatic logic clear_except(logic [NumDest-1:0] clear, logic [DestWidth-1:0] dest);
+    logic [NumDest-1:0] mask;
+    mask = clear;
+    mask[dest] = 1'b1;
+    return &mask;
+  endfunction
+
+  // PUSH ENGINE
+  logic engine_ready;
+  logic engine_read_done;
+  owner_e owner_q;
+  logic p_engine_req;
+  logic np_engine_req;
+  logic cpl_engine_req;
+  logic [2:0] engine_req;
+  logic [2:0] engine_grant;
+  logic [1:0] engine_rr_q;
+  logic engine_cmd_valid;
+  logic engine_cpu;
+  tlp_class_e engine_cls;
+  logic [PortIdxWidth-1:0] engine_dest;
+  tlp_hdr_t engine_hdr;
+  logic engine_cpl_ram;
+  logic [RxDataPtrWidth-1:0] engine_ptr;
+  rx_data_rd_t engine_p_rd;
+  logic engine_p_grant;
+
+  assign engine_req = {cpl_engine_req, np_engine_req, p_engine_req};
+
+  // Rotating priority among the three class handlers
+  always_comb begin
+    engine_grant = '0;
+    for (int unsigned offset = 0; offset < 3; offset++) begin
+      int unsigned cls;
+      cls = 32'(engine_rr_q) + offset;
+      if (cls >= 3) begin
+        cls = cls - 3;
+      end
+      if (engine_grant == '0 && engine_req[cls] && engine_ready) begin
+        engine_grant[cls] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    engine_cmd_valid = |engine_grant;
+    engine_cpu = 1'b0;
+    engine_cls = ClassPosted;
+    engine_dest = p_head.route.egress_port;
+    engine_hdr = p_head.hdr;
+    engine_cpl_ram = 1'b0;
+    engine_ptr = p_head.data_ptr;
+    if (engine_grant[ClsNp]) begin
+      engine_cls  = ClassNonPosted;
+      engine_dest = np_head.route.egress_port;
+      engine_hdr  = np_head.hdr;
+      engine_ptr  = np_head.data_ptr;
+    end else if (engine_grant[ClsCpl]) begin
+      engine_cpu = (cpl_head.route.dest == RouteCpu);
+      engine_cls = ClassCpl;
+      engine_dest = cpl_head.route.egress_port;
+      engine_hdr = cpl_head.hdr;
+      engine_cpl_ram = 1'b1;
+      engine_ptr = cpl_head.data_ptr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= OwnerP;
+      engine_rr_q <= '0;
+    end else if (engine_cmd_valid) begin
+      owner_q <= engine_grant[ClsNp] ? OwnerNp : engine_grant[ClsCpl] ? OwnerCpl : OwnerP;
+      engine_rr_q <= engine_grant[ClsP] ? 2'd1 : engine_grant[ClsNp] ? 2'd2 : 2'd0;
+    end
+  end
+
+  cal_order_issue_push #(
+      .PortIndex(PortIndex)
+  ) u_push (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_valid_i  (engine_cmd_valid),
+      .cmd_ready_o  (engine_ready),
+      .cmd_cpu_i    (engine_cpu),
+      .cmd_cls_i    (engine_cls),
+      .cmd_dest_i   (engine_dest),
+      .cmd_hdr_i    (engine_hdr),
+      .cmd_cpl_ram_i(engine_cpl_ram),
+      .cmd_ptr_i    (engine_ptr),
+      .read_done_o  (engine_read_done),
+      .p_rd_o       (engine_p_rd),
+      .p_rd_grant_i (engine_p_grant),
+      .p_data_i     (p_data_i),
+      .cpl_rd_o     (cpl_rd_o),
+      .cpl_data_i   (cpl_data_i),
+      .push_valid_o (push_valid_o),
+      .push_ready_i (push_ready_i),
+      .push_o       (push_o),
+      .cpu_valid_o  (cpu_cpl_valid_o),
+      .cpu_ready_i  (cpu_cpl_ready_i),
+      .cpu_o        (cpu_cpl_o)
+  );
+
+  // A peer write has completed for the fences once its last beat is queued
+  always_comb begin
+    peer_done = '0;
+    for (int unsigned q = 0; q < NumPorts; q++) begin
+      peer_done[q] = push_valid_o && push_ready_i && push_o.eop && (push_o.cls == ClassPosted)
+                   && (push_o.dest_port == PortIdxWidth'(q));
+    end
+  end
+
+  // ERROR REPORT ARBITRATION
+  logic p_err_req;
+  logic np_err_req;
+  logic cpl_err_req;
+  logic p_err_grant;
+  logic np_err_grant;
+  logic cpl_err_grant;
+  err_type_e cpl_err_type;
+
+  assign p_err_grant   = p_err_req;
+  assign np_err_grant  = np_err_req && !p_err_req;
+  assign cpl_err_grant = cpl_err_req && !p_err_req && !np_err_req;
+
+  // POSTED HEAD
+  logic p_busy_q;
+  logic msi_read_q;
+  logic p_ready;
+  logic p_ro;
+  logic [DestWidth-1:0] p_dest;
+  logic p_fence_ok;
+  logic p_all_clear;
+  logic host_free;
+  logic [$clog2(EndDepth+1)-1:0] end_count;
+  logic msi_free;
+  logic p_pop;
+  logic p_rd_grant;
+  logic host_load;
+  logic msi_start;
+  logic msi_load;
+  logic intx_fire;
+  logic [7:0] p_msg;
+  host_wr_t host_wr_q;
+  logic host_wr_valid_q;
+  msi_req_t msi_q;
+  logic msi_valid_q;
+
+  assign p_ready = head_valid_i[ClsP] && !p_busy_q && !msi_read_q && !stamp_hold;
+  assign p_ro = p_head.hdr[0][RoBit];
+  assign p_msg = p_head.hdr[1][7:0];
+  assign p_all_clear = &dest_clear;
+  // The release tracking holds a bounded number of granted, unread host writes
+  assign host_free = (!host_wr_valid_q || host_wr_ready_i)
+      && (32'(end_count) + 32'(host_wr_valid_q) < EndDepth);
+  assign msi_free = !msi_valid_q || msi_ready_i;
+
+  always_comb begin
+    p_dest = DestWidth'(p_head.route.chan);
+    if (p_head.route.dest == RouteMsi) begin
+      p_dest = DestWidth'(DoorbellDest);
+    end else if (p_head.route.dest == RoutePeer) begin
+      p_dest = DestWidth'(NumWriteDest) + DestWidth'(p_head.route.egress_port);
+    end
+  end
+
+  // Strict writes wait for every other destination; RO writes only for counter room
+  assign p_fence_ok = dest_room[p_dest] && (p_ro || clear_except(dest_clear, p_dest));
+
+  always_comb begin
+    p_pop = 1'b0;
+    host_load = 1'b0;
+    msi_start = 1'b0;
+    intx_fire = 1'b0;
+    p_engine_req = 1'b0;
+    p_err_req = 1'b0;
+    if (p_ready && drop_mode) begin
+      p_pop = 1'b1;
+    end else if (p_ready) begin
+      case (p_head.route.dest)
+        RouteHost: begin
+          host_load = p_fence_ok && host_free;
+          p_pop = host_load;
+        end
+        RouteMsi: begin
+          msi_start = p_all_clear && dest_room[p_dest] && msi_free && p_rd_grant;
+        end
+        RoutePeer: begin
+          p_engine_req = p_fence_ok;
+        end
+        RouteLocal: begin
+          intx_fire = p_all_clear;
+          p_pop = p_all_clear;
+        end
+        default: begin
+          p_err_req = 1'b1;
+          p_pop = 1'b1;
+        end
+      endcase
+    end
+    if (p_busy_q && engine_read_done && (owner_q == OwnerP)) begin
+      p_pop = 1'b1;
+    end
+    if (msi_read_q) begin
+      p_pop = 1'b1;
+    end
+  end
+
+  assign msi_load = msi_read_q && !drop_mode;
+
+  always_comb begin
+    fence_issue = 1'b0;
+    fence_dest  = p_dest;
+    if (host_load || msi_load) begin
+      fence_issue = 1'b1;
+    end else if (engine_grant[ClsP]) begin
+      fence_issue = 1'b1;
+    end
+  end
+
+  // Offers withdrawn by a flush count as completed, since they never reach AXI
+  always_comb begin
+    fence_drop = '0;
+    if (drop_mode && host_wr_valid_q && !host_wr_ready_i) begin
+      fence_drop[DestWidth'(host_wr_q.chan)] = 1'b1;
+    end
+    if (drop_mode && msi_valid_q && !msi_ready_i) begin
+      fence_drop[DoorbellDest] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_count_q <= '0;
+      p_busy_q <= 1'b0;
+      msi_read_q <= 1'b0;
+      host_wr_valid_q <= 1'b0;
+      host_wr_q <= '0;
+      msi_valid_q <= 1'b0;
+      msi_q <= '0;
+      intx_valid_o <= 1'b0;
+      intx_o <= '0;
+    end else begin
+      if (p_pop) begin
+        p_count_q <= p_count_q + 1'b1;
+      end
+      if (engine_grant[ClsP]) begin
+        p_busy_q <= 1'b1;
+      end else if (p_pop) begin
+        p_busy_q <= 1'b0;
+      end
+      msi_read_q <= msi_start;
+
+      // Host write offer
+      if (host_load) begin
+        host_wr_valid_q <= 1'b1;
+        host_wr_q.port <= PortIdxWidth'(PortIndex);
+        host_wr_q.chan <= p_head.route.chan;
+        host_wr_q.chan_addr <= {p_head.route.chan_addr[AddrWidth-1:2], 2'b00};
+        host_wr_q.length <= p_head.hdr[0][LengthWidth-1:0];
+        host_wr_q.first_be <= p_head.hdr[1][3:0];
+        host_wr_q.last_be <= p_head.hdr[1][7:4];
+        host_wr_q.ro <= p_ro;
+        host_wr_q.data_ptr <= p_head.data_ptr;
+      end else if (host_wr_ready_i || drop_mode) begin
+        host_wr_valid_q <= 1'b0;
+      end
+
+      // MSI offer, data dword read one cycle earlier
+      if (msi_load) begin
+        msi_valid_q <= 1'b1;
+        msi_q.port <= PortIdxWidth'(PortIndex);
+        msi_q.requester_id <= p_head.hdr[1][31:16];
+        msi_q.offset <= hdr_addr(p_head.hdr) - {msi_base_i, {PageShift{1'b0}}};
+        msi_q.data <= p_data_i[31:0];
+      end else if (msi_ready_i || drop_mode) begin
+        msi_valid_q <= 1'b0;
+      end
+
+      // INTx messages
+      intx_valid_o <= 1'b0;
+      if (intx_fire && (p_msg >= MsgAssertIntA) && (p_msg <= MsgDeassertIntD)) begin
+        intx_valid_o <= 1'b1;
+        intx_o.assert_level <= (p_msg <= MsgAssertIntD);
+        intx_o.pin <= p_msg[1:0];
+      end
+    end
+  end
+
+  assign host_wr_valid_o = host_wr_valid_q;
+  assign host_wr_o = host_wr_q;
+
+  // POSTED DATA RELEASE
+  // A host write leaves the posted queue when it is offered, but cal_dwr reads
+  // its payload only after the grant.
+  cal_order_issue_release #(
+      .EndDepth(EndDepth)
+  ) u_release (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pop_i          (p_pop),
+      .pop_host_i     (host_load),
+      .accept_i       (host_wr_valid_q && host_wr_ready_i),
+      .accept_length_i(host_wr_q.length),
+      .drop_i         (drop_mode && host_wr_valid_q && !host_wr_ready_i),
+      .read_i         (dwr_rd_i.en),
+      .release_o      (p_release_o),
+      .pending_o      (end_count)
+  );
+  assign msi_valid_o = msi_valid_q;
+  assign msi_o = msi_q;
+
+  // Posted RAM reads: the MSI dword or a peer write's beats
+  assign p_rd_grant = !dwr_rd_i.en;
+  assign engine_p_grant = p_rd_grant;
+  always_comb begin
+    p_rd_o = engine_p_rd;
+    if (msi_start) begin
+      p_rd_o.en   = 1'b1;
+      p_rd_o.addr = p_head.data_ptr;
+    end
+  end
+
+  // NON-POSTED HEAD
+  np_state_e np_state_q;
+  logic np_stamp_ok;
+  logic np_fence_ok;
+  logic np_pop;
+  logic np_routed;
+
+  assign np_stamp_ok = !np_passed[StampWidth-1];
+  assign np_fence_ok = np_stamp_ok && snap_met[SnapNp];
+  assign np_routed = (np_head.route.dest == RouteHost) || (np_head.route.dest == RoutePeer);
+  assign snap_take[SnapNp] = head_valid_i[ClsNp] && (np_state_q == NpIdle) && np_stamp_ok
+                           && np_routed && !drop_mode;
+  assign snap_done[SnapNp] = np_pop;
+  assign np_err_req = head_valid_i[ClsNp] && (np_state_q == NpIdle) && !drop_mode && !np_routed;
+  assign np_engine_req = (np_state_q == NpPush) && !drop_mode;
+  assign rd_req_valid_o = (np_state_q == NpRead) && !drop_mode;
+  assign syn_valid_o = (np_state_q == NpSyn);
+
+  always_comb begin
+    np_pop = 1'b0;
+    case (np_state_q)
+      NpRead:  np_pop = drop_mode ? 1'b0 : (rd_req_ready_i && (np_head.route.dest == RouteHost));
+      NpPush:  np_pop = drop_mode || engine_grant[ClsNp];
+      NpSyn:   np_pop = syn_ready_i;
+      default: np_pop = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_state_q <= NpIdle;
+    end else begin
+      case (np_state_q)
+        NpIdle: begin
+          if (head_valid_i[ClsNp]) begin
+            if (drop_mode) begin
+              np_state_q <= NpSyn;
+            end else if (!np_routed) begin
+              np_state_q <= np_err_grant ? NpSyn : NpIdle;
+            end else if (np_fence_ok) begin
+              np_state_q <= NpRead;
+            end
+          end
+        end
+        NpRead: begin
+          if (drop_mode) begin
+            np_state_q <= NpSyn;
+          end else if (rd_req_ready_i) begin
+            np_state_q <= (np_head.route.dest == RoutePeer) ? NpPush : NpIdle;
+          end
+        end
+        NpPush: begin
+          if (np_pop) begin
+            np_state_q <= NpIdle;
+          end
+        end
+        default: begin
+          if (syn_ready_i) begin
+            np_state_q <= NpIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Read request and UR completion, both from the held head
+  logic [AddrWidth-1:0] np_addr;
+  logic [LengthWidth:0] np_dwords;
+  logic np_is_mem;
+
+  assign np_addr   = hdr_addr(np_head.hdr);
+  assign np_dwords = hdr_dwords(np_head.hdr);
+  assign np_is_mem = (np_head.hdr[0][28:25] == 4'b0000);
+
+  always_comb begin
+    rd_req_o.port = PortIdxWidth'(PortIndex);
+    rd_req_o.requester_id = np_head.hdr[1][31:16];
+    rd_req_o.tag = np_head.hdr[1][15:8];
+    rd_req_o.tc = np_head.hdr[0][22:20];
+    rd_req_o.attr = {np_head.hdr[0][IdoBit], np_head.hdr[0][RoBit], np_head.hdr[0][NsBit]};
+    rd_req_o.peer = (np_head.route.dest == RoutePeer);
+    rd_req_o.target_port = np_head.route.egress_port;
+    rd_req_o.chan = np_head.route.chan;
+    rd_req_o.chan_addr = np_head.route.chan_addr;
+    rd_req_o.addr = np_addr;
+    rd_req_o.length = np_head.hdr[0][LengthWidth-1:0];
+    rd_req_o.first_be = np_head.hdr[1][3:0];
+    rd_req_o.last_be = np_head.hdr[1][7:4];
+    rd_req_o.p_stamp = np_head.p_stamp;
+
+    syn_o.port = PortIdxWidth'(PortIndex);
+    syn_o.requester_id = np_head.hdr[1][31:16];
+    syn_o.tag = np_head.hdr[1][15:8];
+    syn_o.tc = np_head.hdr[0][22:20];
+    syn_o.attr = {np_head.hdr[0][IdoBit], np_head.hdr[0][RoBit], np_head.hdr[0][NsBit]};
+    syn_o.status = CplUr;
+    syn_o.byte_count = ByteCountWidth'({np_dwords, 2'b00});
+    syn_o.lower_addr = np_is_mem ? {np_addr[6:2], first_byte(np_head.hdr[1][3:0])} : '0;
+  end
+
+  // COMPLETION HEAD
+  cpl_state_e cpl_state_q;
+  logic cpl_stamp_ok;
+  logic cpl_ro;
+  logic cpl_fence_ok;
+  logic cpl_pop;
+  logic cpl_routed;
+
+  assign cpl_stamp_ok = !cpl_passed[StampWidth-1];
+  assign cpl_ro = cpl_head.hdr[0][RoBit];
+  assign cpl_fence_ok = cpl_stamp_ok && (cpl_ro || snap_met[SnapCpl]);
+  assign cpl_routed = (cpl_head.route.dest == RouteCpu) || (cpl_head.route.dest == RoutePeer);
+  assign snap_take[SnapCpl] = head_valid_i[ClsCpl] && (cpl_state_q == CplIdle) && cpl_stamp_ok
+                            && !cpl_ro && cpl_routed && !drop_mode;
+  assign snap_done[SnapCpl] = cpl_pop;
+  assign cpl_err_req = head_valid_i[ClsCpl] && !drop_mode
+      && (((cpl_state_q == CplIdle) && !cpl_routed) || (cpl_state_q == CplReject));
+  assign cpl_err_type = (cpl_state_q == CplReject) ? ErrUnexpCpl : route_err(cpl_head.route);
+  assign cpl_engine_req = !drop_mode && (((cpl_state_q == CplIdle) && cpl_routed
+      && (cpl_head.route.dest == RouteCpu) && cpl_fence_ok && head_valid_i[ClsCpl])
+      || (cpl_state_q == CplPush));
+  assign peer_chk_valid_o = (cpl_state_q == CplCheck) && !drop_mode;
+
+  always_comb begin
+    cpl_pop = 1'b0;
+    case (cpl_state_q)
+      CplIdle:   cpl_pop = head_valid_i[ClsCpl] && (drop_mode || (!cpl_routed && cpl_err_grant));
+      CplCheck:  cpl_pop = drop_mode;
+      CplWait:   cpl_pop = peer_rsp_valid_i && peer_rsp_i.accept && drop_mode;
+      CplReject: cpl_pop = drop_mode || cpl_err_grant;
+      CplPush:   cpl_pop = drop_mode;
+      CplStream: cpl_pop = engine_read_done && (owner_q == OwnerCpl);
+      default:   cpl_pop = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_state_q <= CplIdle;
+    end else begin
+      case (cpl_state_q)
+        CplIdle: begin
+          if (engine_grant[ClsCpl]) begin
+            cpl_state_q <= CplStream;
+          end else if (head_valid_i[ClsCpl] && !drop_mode && cpl_fence_ok
+                       && (cpl_head.route.dest == RoutePeer)) begin
+            cpl_state_q <= CplCheck;
+          end
+        end
+        CplCheck: begin
+          if (drop_mode) begin
+            cpl_state_q <= CplIdle;
+          end else if (peer_chk_ready_i) begin
+            cpl_state_q <= CplWait;
+          end
+        end
+        CplWait: begin
+          if (peer_rsp_valid_i) begin
+            if (!peer_rsp_i.accept) begin
+              cpl_state_q <= CplReject;
+            end else begin
+              cpl_state_q <= drop_mode ? CplIdle : CplPush;
+            end
+          end
+        end
+        CplReject: begin
+          if (cpl_pop) begin
+            cpl_state_q <= CplIdle;
+          end
+        end
+        CplPush: begin
+          if (drop_mode) begin
+            cpl_state_q <= CplIdle;
+          end else if (engine_grant[ClsCpl]) begin
+            cpl_state_q <= CplStream;
+          end
+        end
+        default: begin
+          if (cpl_pop) begin
+            cpl_state_q <= CplIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Completion header fields that the slot check does not compare
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    dw1 = tlp_cpl_dw1_t'(cpl_head.hdr[1]);
+    dw2 = tlp_cpl_dw2_t'(cpl_head.hdr[2]);
+    peer_chk_o.ingress_port = PortIdxWidth'(PortIndex);
+    peer_chk_o.requester_port = cpl_head.route.egress_port;
+    peer_chk_o.requester_id = dw2.requester_id;
+    peer_chk_o.tag = dw2.tag;
+    peer_chk_o.status = dw1.status;
+    peer_chk_o.byte_count = dw1.byte_count;
+    peer_chk_o.length = cpl_head.hdr[0][LengthWidth-1:0];
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // POPS AND ERROR REPORT
+  assign pop_o[ClsP]   = p_pop;
+  assign pop_o[ClsNp]  = np_pop;
+  assign pop_o[ClsCpl] = cpl_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o <= '0;
+      if (p_err_grant) begin
+        err_o.valid <= 1'b1;
+        err_o.err   <= route_err(p_head.route);
+        err_o.hdr   <= p_head.hdr;
+      end else if (np_err_grant) begin
+        err_o.valid <= 1'b1;
+        err_o.err   <= route_err(np_head.route);
+        err_o.hdr   <= np_head.hdr;
+      end else if (cpl_err_grant) begin
+        err_o.valid <= 1'b1;
+        err_o.err   <= cpl_err_type;
+        err_o.hdr   <= cpl_head.hdr;
+      end
+      err_o.port <= PortIdxWidth'(PortIndex);
+      err_o.has_hdr <= p_err_grant || np_err_grant || cpl_err_grant;
+    end
+  end
+
+  // ASSERTIONS
+  logic np_stamp_near;
+  logic cpl_stamp_near;
+
+  assign np_stamp_near = !np_passed[StampWidth-1] || (32'(StampWidth'(-np_passed)) <= RxPostedHdrs);
+  assign cpl_stamp_near = !cpl_passed[StampWidth-1] || (32'(StampWidth'(-cpl_passed)) <= RxPostedHdrs);
+
+  `CAL_ASSERT(ingress_pop_valid, (pop_o & ~head_valid_i) == '0)
+  `CAL_ASSERT(ingress_one_issue, $onehot0({host_load, msi_load, engine_grant[ClsP]}))
+  `CAL_ASSERT(ingress_engine_onehot, $onehot0(engine_grant))
+  `CAL_ASSERT(ingress_np_stamp_range, head_valid_i[ClsNp] |-> np_stamp_near)
+  `CAL_ASSERT(ingress_cpl_stamp_range, head_valid_i[ClsCpl] |-> cpl_stamp_near)
+  `CAL_ASSERT(ingress_rsp_expected, peer_rsp_valid_i |-> (cpl_state_q == CplWait))
+
+  // Offers are withdrawn only when the port leaves normal
+  logic host_wr_held;
+  logic msi_held;
+  logic rd_req_held;
+  logic peer_chk_held;
+
+  assign host_wr_held = host_wr_valid_o && !host_wr_ready_i;
+  assign msi_held = msi_valid_o && !msi_ready_i;
+  assign rd_req_held = rd_req_valid_o && !rd_req_ready_i;
+  assign peer_chk_held = peer_chk_valid_o && !peer_chk_ready_i;
+
+  `CAL_ASSERT(ingress_host_wr_hold, host_wr_held |=> (host_wr_valid_o && $stable(host_wr_o)
+                                    ) || drop_mode)
+  `CAL_ASSERT(ingress_msi_hold, msi_held |=> (msi_valid_o && $stable(msi_o)) || drop_mode)
+  `CAL_ASSERT(ingress_rd_req_hold, rd_req_held |=> (rd_req_valid_o && $stable(rd_req_o)
+                                   ) || drop_mode)
+  `CAL_ASSERT(ingress_peer_chk_hold, peer_chk_held |=> (peer_chk_valid_o && $stable(peer_chk_o)
+                                     ) || drop_mode)
+  `CAL_ASSERT_HANDSHAKE(ingress_syn, syn_valid_o, syn_ready_i, syn_o)
+
+endmodule
