@@ -474,9 +474,17 @@ a tag (SLVERR, with all-ones data for reads). A timed-out CPU read returns
 SLVERR with all-ones data, and its tag value is quarantined for one more
 timeout period while its slot is reused with a fresh value.
 
-Not yet built
--------------
+The shared channels of the CPU slave are held in these cases:
 
-The CPU slave (MMIO, ECAM and completion timeouts of CPU requests) is
-specified in the architecture but not implemented, so the CPU slave holds
-its ready outputs low. The README's known-issues list tracks what is built.
+* AR waits while the read table is full (16 outstanding AXI reads across
+  all ports), while the previous read is still being fed into a full port
+  queue, or while a root port header read waits for its bus.
+* AW and W wait while the write table is full (16 outstanding AXI writes),
+  the write buffer is full, or a configuration write waits for room in its
+  port's queue.
+
+A silent device can therefore hold AR for up to one timeout period once
+its reads fill the read table.
+
+An ECAM access of more than one beat or wider than 4 bytes is answered
+with SLVERR, and so is a FIXED or WRAP burst of more than one beat.

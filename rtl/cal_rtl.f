@@ -34,6 +34,12 @@ rtl/dwr/cal_dwr_chan.sv
 rtl/dwr/cal_dwr_bell.sv
 rtl/dwr/cal_dwr.sv
 rtl/drd/cal_drd.sv
+rtl/outb/cal_outb_pkg.sv
+rtl/outb/cal_outb_decode.sv
+rtl/outb/cal_outb_port.sv
+rtl/outb/cal_outb_rd.sv
+rtl/outb/cal_outb_wseg.sv
+rtl/outb/cal_outb_wr.sv
 rtl/outb/cal_outb.sv
 rtl/err/cal_err.sv
 rtl/time/cal_time.sv

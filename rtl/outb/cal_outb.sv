@@ -1,59 +1,442 @@
-// Interface stub of cal_outb; its function is not built yet, and every output is held inactive.
+// CPU path: AXI slave for MMIO and ECAM, configuration and memory TLPs, completions and timeouts.
+`include "cal_assert.svh"
+
 module cal_outb
   import cal_pkg::*;
+  import cal_outb_pkg::*;
 #(
-  parameter build_e Build = BuildLarge,
-  parameter int unsigned CpuIdWidth = 8,
-  localparam int unsigned NumPorts = build_ports(Build)
+    parameter build_e Build = BuildLarge,
+    parameter int unsigned CpuIdWidth = 8,
+    localparam int unsigned NumPorts = build_ports(Build)
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  cal_cfg_t cfg_i,
-  input  port_ctl_t [NumPorts-1:0] ctl_i,
-  input  logic tick_i,
-  input  logic cpu_awvalid_i,
-  output logic cpu_awready_o,
-  input  logic [CpuIdWidth-1:0] cpu_awid_i,
-  input  axi_ax_t cpu_aw_i,
-  input  logic cpu_wvalid_i,
-  output logic cpu_wready_o,
-  input  axi_w_t cpu_w_i,
-  output logic cpu_bvalid_o,
-  input  logic cpu_bready_i,
-  output logic [CpuIdWidth-1:0] cpu_bid_o,
-  output axi_resp_e cpu_bresp_o,
-  input  logic cpu_arvalid_i,
-  output logic cpu_arready_o,
-  input  logic [CpuIdWidth-1:0] cpu_arid_i,
-  input  axi_ax_t cpu_ar_i,
-  output logic cpu_rvalid_o,
-  input  logic cpu_rready_i,
-  output logic [CpuIdWidth-1:0] cpu_rid_o,
-  output axi_r_t cpu_r_o,
-  output logic push_valid_o,
-  input  logic push_ready_i,
-  output egr_beat_t push_o,
-  input  logic [NumPorts-1:0] cpl_valid_i,
-  output logic [NumPorts-1:0] cpl_ready_o,
-  input  egr_beat_t [NumPorts-1:0] cpl_i,
-  output cfgbus_req_t cfgbus_req_o,
-  input  cfgbus_rsp_t cfgbus_rsp_i,
-  output err_report_t err_o
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  cal_cfg_t                     cfg_i,
+    input  port_ctl_t   [  NumPorts-1:0] ctl_i,
+    input  logic                         tick_i,
+    input  logic                         cpu_awvalid_i,
+    output logic                         cpu_awready_o,
+    input  logic        [CpuIdWidth-1:0] cpu_awid_i,
+    input  axi_ax_t                      cpu_aw_i,
+    input  logic                         cpu_wvalid_i,
+    output logic                         cpu_wready_o,
+    input  axi_w_t                       cpu_w_i,
+    output logic                         cpu_bvalid_o,
+    input  logic                         cpu_bready_i,
+    output logic        [CpuIdWidth-1:0] cpu_bid_o,
+    output axi_resp_e                    cpu_bresp_o,
+    input  logic                         cpu_arvalid_i,
+    output logic                         cpu_arready_o,
+    input  logic        [CpuIdWidth-1:0] cpu_arid_i,
+    input  axi_ax_t                      cpu_ar_i,
+    output logic                         cpu_rvalid_o,
+    input  logic                         cpu_rready_i,
+    output logic        [CpuIdWidth-1:0] cpu_rid_o,
+    output axi_r_t                       cpu_r_o,
+    output logic                         push_valid_o,
+    input  logic                         push_ready_i,
+    output egr_beat_t                    push_o,
+    input  logic        [  NumPorts-1:0] cpl_valid_i,
+    output logic        [  NumPorts-1:0] cpl_ready_o,
+    input  egr_beat_t   [  NumPorts-1:0] cpl_i,
+    output cfgbus_req_t                  cfgbus_req_o,
+    input  cfgbus_rsp_t                  cfgbus_rsp_i,
+    output err_report_t                  err_o
 );
 
-  assign cpu_awready_o = '0;
-  assign cpu_wready_o = '0;
-  assign cpu_bvalid_o = '0;
-  assign cpu_bid_o = '0;
-  assign cpu_bresp_o = AxiRespOkay;
-  assign cpu_arready_o = '0;
-  assign cpu_rvalid_o = '0;
-  assign cpu_rid_o = '0;
-  assign cpu_r_o = '0;
-  assign push_valid_o = '0;
-  assign push_o = '0;
-  assign cpl_ready_o = '0;
-  assign cfgbus_req_o = '0;
-  assign err_o = '0;
+  localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+
+  // The small build reads only the low bits of a port number
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PortSelWidth-1:0] psel(logic [PortIdxWidth-1:0] port);
+    return PortSelWidth'(port);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned NumSlots = build_tags(Build);
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  localparam int unsigned RamAddrWidth = $clog2(NumSlots * ChunkRows);
+  localparam int unsigned NumSources = NumPorts + 1;
+  localparam int unsigned SourceWidth = $clog2(NumSources);
+  localparam int unsigned PostedSource = NumPorts;
+
+  // PORT STATE
+  logic [NumPorts-1:0] port_normal;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      port_normal[p] = (ctl_i[p].state == PortNormal) && !ctl_i[p].flush;
+    end
+  end
+
+  // TICK COUNT AND QUARANTINE EPOCHS
+  // An epoch lasts one timeout period. A tag value quarantined in one epoch is released
+  // when the epoch after next begins, so it stays out of use for one to two periods.
+  logic [TickWidth-1:0] tick_count_q;
+  logic [TimeoutWidth-1:0] epoch_count_q;
+  logic epoch_bank_q;
+  logic epoch_flip;
+
+  assign epoch_flip = tick_i && ((epoch_count_q + 1'b1) >= cfg_i.cpl_timeout);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_count_q  <= '0;
+      epoch_count_q <= '0;
+      epoch_bank_q  <= 1'b0;
+    end else if (tick_i) begin
+      tick_count_q <= tick_count_q + 1'b1;
+      if (epoch_flip) begin
+        epoch_count_q <= '0;
+        epoch_bank_q  <= !epoch_bank_q;
+      end else begin
+        epoch_count_q <= epoch_count_q + 1'b1;
+      end
+    end
+  end
+
+  // PORT SIGNALS
+  logic [NumPorts-1:0] rq_push;
+  treq_t rq_req;
+  logic [NumPorts-1:0] rq_full;
+  logic [NumPorts-1:0] rq_pop;
+  logic [NumPorts-1:0][TxnIdxWidth-1:0] rq_pop_txn;
+  logic [RdTxns-1:0] rd_txn_err;
+  logic [NumPorts-1:0] cw_push;
+  treq_t cw_req;
+  logic [NumPorts-1:0] cw_full;
+  logic [NumPorts-1:0] issue_valid;
+  tlp_hdr_t [NumPorts-1:0] issue_hdr;
+  logic [NumPorts-1:0] issue_write;
+  logic [NumPorts-1:0][31:0] issue_wdata;
+  logic [NumPorts-1:0][SlotWidth-1:0] issue_slot;
+  logic [NumPorts-1:0] issue_grant;
+  logic [NumPorts-1:0] alloc_valid;
+  logic [NumPorts-1:0][SlotWidth-1:0] alloc_slot;
+  logic [NumPorts-1:0][TxnIdxWidth-1:0] alloc_txn;
+  logic [NumPorts-1:0] sent;
+  logic [SlotWidth-1:0] sent_slot;
+  logic [NumPorts-1:0][NumSlots-1:0] slot_done;
+  result_t [NumPorts-1:0][NumSlots-1:0] slot_result;
+  logic [NumPorts-1:0] slot_free;
+  logic [SlotWidth-1:0] slot_free_idx;
+  logic [NumPorts-1:0] ram_re;
+  logic [RamAddrWidth-1:0] ram_raddr;
+  logic [NumPorts-1:0][DataWidth-1:0] ram_rdata;
+  logic [NumPorts-1:0] wdone_valid;
+  logic [NumPorts-1:0][TxnIdxWidth-1:0] wdone_txn;
+  axi_resp_e [NumPorts-1:0] wdone_resp;
+  logic [NumPorts-1:0] wdone_ack;
+  logic [NumPorts-1:0] err_valid;
+  err_report_t [NumPorts-1:0] err_req;
+  logic [NumPorts-1:0] err_ack;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+    cal_outb_port #(
+        .PortIndex(p),
+        .NumSlots (NumSlots)
+    ) u_port (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .normal_i     (port_normal[p]),
+        .tick_count_i (tick_count_q),
+        .timeout_i    (cfg_i.cpl_timeout),
+        .epoch_flip_i (epoch_flip),
+        .epoch_bank_i (epoch_bank_q),
+        .rq_push_i    (rq_push[p]),
+        .rq_req_i     (rq_req),
+        .rq_full_o    (rq_full[p]),
+        .rq_pop_o     (rq_pop[p]),
+        .rq_pop_txn_o (rq_pop_txn[p]),
+        .rd_txn_err_i (rd_txn_err),
+        .cw_push_i    (cw_push[p]),
+        .cw_req_i     (cw_req),
+        .cw_full_o    (cw_full[p]),
+        .issue_valid_o(issue_valid[p]),
+        .issue_hdr_o  (issue_hdr[p]),
+        .issue_write_o(issue_write[p]),
+        .issue_wdata_o(issue_wdata[p]),
+        .issue_slot_o (issue_slot[p]),
+        .issue_grant_i(issue_grant[p]),
+        .alloc_valid_o(alloc_valid[p]),
+        .alloc_slot_o (alloc_slot[p]),
+        .alloc_txn_o  (alloc_txn[p]),
+        .sent_i       (sent[p]),
+        .sent_slot_i  (sent_slot),
+        .cpl_valid_i  (cpl_valid_i[p]),
+        .cpl_ready_o  (cpl_ready_o[p]),
+        .cpl_i        (cpl_i[p]),
+        .slot_done_o  (slot_done[p]),
+        .slot_result_o(slot_result[p]),
+        .free_i       (slot_free[p]),
+        .free_slot_i  (slot_free_idx),
+        .ram_re_i     (ram_re[p]),
+        .ram_raddr_i  (ram_raddr),
+        .ram_rdata_o  (ram_rdata[p]),
+        .wdone_valid_o(wdone_valid[p]),
+        .wdone_txn_o  (wdone_txn[p]),
+        .wdone_resp_o (wdone_resp[p]),
+        .wdone_ack_i  (wdone_ack[p]),
+        .err_valid_o  (err_valid[p]),
+        .err_o        (err_req[p]),
+        .err_ack_i    (err_ack[p])
+    );
+  end
+
+  // READS
+  logic rd_cfg_valid;
+  cfgbus_req_t rd_cfg_req;
+  logic rd_cfg_grant;
+
+  cal_outb_rd #(
+      .NumPorts  (NumPorts),
+      .NumSlots  (NumSlots),
+      .CpuIdWidth(CpuIdWidth)
+  ) u_rd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .port_normal_i  (port_normal),
+      .cpu_arvalid_i  (cpu_arvalid_i),
+      .cpu_arready_o  (cpu_arready_o),
+      .cpu_arid_i     (cpu_arid_i),
+      .cpu_ar_i       (cpu_ar_i),
+      .cpu_rvalid_o   (cpu_rvalid_o),
+      .cpu_rready_i   (cpu_rready_i),
+      .cpu_rid_o      (cpu_rid_o),
+      .cpu_r_o        (cpu_r_o),
+      .cfg_req_valid_o(rd_cfg_valid),
+      .cfg_req_o      (rd_cfg_req),
+      .cfg_grant_i    (rd_cfg_grant),
+      .cfgbus_rsp_i   (cfgbus_rsp_i),
+      .rq_push_o      (rq_push),
+      .rq_req_o       (rq_req),
+      .rq_full_i      (rq_full),
+      .rq_pop_i       (rq_pop),
+      .rq_pop_txn_i   (rq_pop_txn),
+      .txn_err_o      (rd_txn_err),
+      .alloc_valid_i  (alloc_valid),
+      .alloc_slot_i   (alloc_slot),
+      .alloc_txn_i    (alloc_txn),
+      .slot_done_i    (slot_done),
+      .slot_result_i  (slot_result),
+      .free_o         (slot_free),
+      .free_slot_o    (slot_free_idx),
+      .ram_re_o       (ram_re),
+      .ram_raddr_o    (ram_raddr),
+      .ram_rdata_i    (ram_rdata)
+  );
+
+  // WRITES
+  logic wr_cfg_valid;
+  cfgbus_req_t wr_cfg_req;
+  logic wr_cfg_grant;
+  logic wdone_sel_valid;
+  logic [TxnIdxWidth-1:0] wdone_sel_txn;
+  axi_resp_e wdone_sel_resp;
+  logic posted_valid;
+  egr_beat_t posted_beat;
+  logic posted_grant;
+
+  cal_outb_wr #(
+      .NumPorts  (NumPorts),
+      .CpuIdWidth(CpuIdWidth)
+  ) u_wr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .port_normal_i  (port_normal),
+      .cpu_awvalid_i  (cpu_awvalid_i),
+      .cpu_awready_o  (cpu_awready_o),
+      .cpu_awid_i     (cpu_awid_i),
+      .cpu_aw_i       (cpu_aw_i),
+      .cpu_wvalid_i   (cpu_wvalid_i),
+      .cpu_wready_o   (cpu_wready_o),
+      .cpu_w_i        (cpu_w_i),
+      .cpu_bvalid_o   (cpu_bvalid_o),
+      .cpu_bready_i   (cpu_bready_i),
+      .cpu_bid_o      (cpu_bid_o),
+      .cpu_bresp_o    (cpu_bresp_o),
+      .cfg_req_valid_o(wr_cfg_valid),
+      .cfg_req_o      (wr_cfg_req),
+      .cfg_grant_i    (wr_cfg_grant),
+      .cw_push_o      (cw_push),
+      .cw_req_o       (cw_req),
+      .cw_full_i      (cw_full),
+      .wdone_valid_i  (wdone_sel_valid),
+      .wdone_txn_i    (wdone_sel_txn),
+      .wdone_resp_i   (wdone_sel_resp),
+      .push_valid_o   (posted_valid),
+      .push_o         (posted_beat),
+      .push_ready_i   (posted_grant)
+  );
+
+  // CONFIGURATION WRITE ANSWERS
+  always_comb begin
+    wdone_sel_valid = 1'b0;
+    wdone_sel_txn = '0;
+    wdone_sel_resp = AxiRespOkay;
+    wdone_ack = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (wdone_valid[p]) begin
+        wdone_sel_valid = 1'b1;
+        wdone_sel_txn = wdone_txn[p];
+        wdone_sel_resp = wdone_resp[p];
+        wdone_ack = '0;
+        wdone_ack[p] = 1'b1;
+      end
+    end
+  end
+
+  // ROOT PORT HEADER BUS
+  // The request is registered, so read data returns two cycles after the grant.
+  cfgbus_req_t cfgbus_req_q;
+
+  assign wr_cfg_grant = wr_cfg_valid;
+  assign rd_cfg_grant = rd_cfg_valid && !wr_cfg_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfgbus_req_q <= '0;
+    end else if (wr_cfg_grant) begin
+      cfgbus_req_q <= wr_cfg_req;
+    end else if (rd_cfg_grant) begin
+      cfgbus_req_q <= rd_cfg_req;
+    end else begin
+      cfgbus_req_q <= '0;
+    end
+  end
+
+  assign cfgbus_req_o = cfgbus_req_q;
+
+  // EGRESS PUSH
+  logic out_valid_q;
+  egr_beat_t out_q;
+  logic out_tagged_q;
+  logic [PortIdxWidth-1:0] out_port_q;
+  logic [SlotWidth-1:0] out_slot_q;
+  logic locked_q;
+  logic [SourceWidth-1:0] push_rr_q;
+  logic out_load;
+  logic [NumSources-1:0] push_req;
+  logic grant_valid;
+  logic [SourceWidth-1:0] grant_idx;
+  logic [PortIdxWidth-1:0] grant_port;
+
+  assign out_load = !out_valid_q || push_ready_i;
+
+  always_comb begin
+    logic [SourceWidth-1:0] src;
+    push_req = {posted_valid, issue_valid};
+    grant_valid = 1'b0;
+    grant_idx = '0;
+    src = '0;
+    if (locked_q) begin
+      grant_valid = posted_valid;
+      grant_idx   = SourceWidth'(PostedSource);
+    end else begin
+      for (int unsigned k = 1; k <= NumSources; k++) begin
+        src = SourceWidth'((32'(push_rr_q) + k) % NumSources);
+        if (!grant_valid && push_req[src]) begin
+          grant_valid = 1'b1;
+          grant_idx   = src;
+        end
+      end
+    end
+  end
+
+  assign grant_port   = PortIdxWidth'(grant_idx);
+  assign posted_grant = out_load && grant_valid && (grant_idx == SourceWidth'(PostedSource));
+  always_comb begin
+    issue_grant = '0;
+    if (out_load && grant_valid && (grant_idx != SourceWidth'(PostedSource))) begin
+      issue_grant[psel(grant_port)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_q <= '0;
+      out_tagged_q <= 1'b0;
+      out_port_q <= '0;
+      out_slot_q <= '0;
+      locked_q <= 1'b0;
+      push_rr_q <= '0;
+    end else if (out_load) begin
+      out_valid_q <= grant_valid;
+      if (grant_valid) begin
+        push_rr_q <= grant_idx;
+        if (grant_idx == SourceWidth'(PostedSource)) begin
+          out_q <= posted_beat;
+          out_tagged_q <= 1'b0;
+          locked_q <= !posted_beat.eop;
+        end else begin
+          out_q <= '0;
+          out_q.dest_port <= grant_port;
+          out_q.cls <= ClassNonPosted;
+          out_q.sop <= 1'b1;
+          out_q.eop <= 1'b1;
+          out_q.dw_valid <= issue_write[psel(grant_port)] ? 8'h01 : 8'h00;
+          out_q.hdr <= issue_hdr[psel(grant_port)];
+          out_q.data <= DataWidth'(issue_wdata[psel(grant_port)]);
+          out_tagged_q <= 1'b1;
+          out_port_q <= grant_port;
+          out_slot_q <= issue_slot[psel(grant_port)];
+        end
+      end
+    end
+  end
+
+  assign push_valid_o = out_valid_q;
+  assign push_o = out_q;
+
+  always_comb begin
+    sent = '0;
+    sent[psel(out_port_q)] = out_valid_q && push_ready_i && out_tagged_q;
+  end
+  assign sent_slot = out_slot_q;
+
+  // ERROR REPORTS
+  err_report_t err_q;
+  logic [PortSelWidth-1:0] err_rr_q;
+
+  always_comb begin
+    logic found;
+    found   = 1'b0;
+    err_ack = '0;
+    for (int unsigned k = 1; k <= NumPorts; k++) begin
+      logic [PortSelWidth-1:0] p;
+      p = PortSelWidth'((32'(err_rr_q) + k) % NumPorts);
+      if (!found && err_valid[p]) begin
+        found = 1'b1;
+        err_ack[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+      err_rr_q <= '0;
+    end else begin
+      err_q <= '0;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (err_ack[p]) begin
+          err_q <= err_req[p];
+          err_rr_q <= PortSelWidth'(p);
+        end
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ASSERTIONS
+  `CAL_ASSERT_HANDSHAKE(outb_push_handshake, push_valid_o, push_ready_i, push_o)
+  `CAL_ASSERT(outb_one_grant, $onehot0({posted_grant, issue_grant}))
+  `CAL_ASSERT(outb_cfgbus_one_source, !(wr_cfg_grant && rd_cfg_grant))
+  `CAL_ASSERT_KNOWN(outb_push_known, push_o, push_valid_o)
+  `CAL_ASSERT_KNOWN(outb_r_known, cpu_r_o.resp, cpu_rvalid_o)
 
 endmodule

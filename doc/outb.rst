@@ -1,0 +1,224 @@
+CPU path (cal_outb)
+===================
+
+``cal_outb`` is the AXI4 slave through which the CPU reaches the root ports.
+It decodes each request, turns MMIO and configuration accesses into TLPs for
+the egress queues, reassembles the completions and answers on R and B. It is
+split into these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``cal_outb``
+     - Tick count and quarantine epochs, egress push arbiter, header bus,
+       error reports
+   * - ``cal_outb_decode``
+     - Address decode, one instance each for AR and AW
+   * - ``cal_outb_rd``
+     - AR register, read transaction table, chunk splitter, R return
+   * - ``cal_outb_wr``
+     - AW register, write transaction table, W routing, B return
+   * - ``cal_outb_wseg``
+     - Cuts W beats into MemWr TLPs through a 16-row ring
+   * - ``cal_outb_port``
+     - One per root port: request queues, slots and tag values, timeouts,
+       completion reassembly RAM
+
+Address decode
+--------------
+
+The ECAM window is checked first, then the bridge windows of the ports. Where
+windows of several ports overlap, the lowest port index wins.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Condition
+     - Outcome
+   * - ECAM, bus 0
+     - device < ``NumPorts``, function 0
+     - That port's Type 1 header over ``cfgbus`` (read data one cycle after
+       the request)
+   * - ECAM, bus 0
+     - any other device or function
+     - Master abort: reads return all ones, writes are dropped, OKAY
+   * - ECAM, bus = ``sec_bus`` of port p
+     - device 0
+     - CfgRd0 or CfgWr0 to port p
+   * - ECAM, bus = ``sec_bus`` of port p
+     - device other than 0
+     - Master abort
+   * - ECAM, ``sec_bus`` < bus <= ``sub_bus`` of port p
+     -
+     - CfgRd1 or CfgWr1 to port p
+   * - ECAM, bus in no port's range
+     -
+     - Master abort
+   * - ECAM
+     - more than one beat, or size above 4 bytes
+     - SLVERR, all ones for reads
+   * - Memory window of port p
+     - address below 4 GB, ``mem_base`` <= address[31:20] <= ``mem_limit``
+     - MemRd or MemWr to port p
+   * - Prefetchable window of port p
+     - ``pref_base`` <= address[47:20] <= ``pref_limit``
+     - MemRd or MemWr to port p
+   * - Memory or prefetchable window
+     - FIXED or WRAP burst of more than one beat, or a burst crossing 4 KB
+     - SLVERR, all ones for reads
+   * - Anything else
+     -
+     - DECERR, all ones for reads
+
+A window is open when its base is not above its limit and the port's memory
+space enable is set. A request to a port that is not normal gets SLVERR at
+decode. Accesses to a root port's own header are served whatever the port's
+state.
+
+TLP formation
+-------------
+
+Every CPU TLP carries the root port's own requester ID
+{``pri_bus``, device p, function 0}, traffic class 0 and no attributes. A
+memory request uses a 4 DW header only when its address is at or above 4 GB.
+
+* Writes are cut into MemWr TLPs at every boundary aligned to the port's
+  maximum payload size (which also covers 4 KB) and wherever the strobes would
+  break the PCIe byte enable rules. A dword can continue a TLP only when the
+  dword before it has its upper bytes enabled contiguously and it has its
+  lower bytes enabled contiguously, so partial enables appear only in the
+  first and last dword. A 1-DW TLP may carry any non-zero enables. Dwords
+  without strobes send nothing.
+* Narrow write bursts (size below 32 bytes) give one TLP per beat.
+* A whole MemWr is held in the ring before its header is pushed, because the
+  length is known only at its last dword. B is returned once the last beat of
+  the write's last TLP has been accepted on ``push_o``.
+* Reads are cut at 128-byte boundaries. Each piece is a MemRd with the byte
+  enables of the bytes the burst covers, so no unrequested byte is read.
+* Configuration requests are 1 DW. A read asks for the bytes the AXI access
+  covers, and a write carries the strobes of its dword lane as first byte
+  enables.
+
+Slots, tags and quarantine
+--------------------------
+
+Each port has ``build_tags`` slots (32, or 16 in the small build). A slot owns
+128 bytes of reassembly RAM and a timeout deadline. The tag value is
+{generation, slot}, with 3 generation bits in the large build and 4 in the
+small one.
+
+* A request takes the lowest free slot whose current tag value is not
+  quarantined, at the moment the push arbiter grants it.
+* A completion is matched by tag value only: the slot must be waiting and its
+  generation must equal the tag's. The completer ID is never checked, so a
+  completion from 0:0.0 completes normally.
+* A completion for no waiting slot, for a quarantined value, out of address
+  order, past the end of the request, or ending off a 32-byte boundary before
+  the last byte is unexpected. It is dropped and reported as ``ErrUnexpCpl``
+  with its header.
+* A timed-out or flushed slot is answered with SLVERR and all ones at once.
+  Its tag value is quarantined and the slot moves to the next generation, so
+  the slot itself can be reused immediately.
+* Quarantine works in epochs of one timeout period. A value quarantined in
+  one epoch is released when the epoch after next begins, so it stays out of
+  use for between one and two timeout periods.
+
+Completions are written to the RAM as whole 32-byte rows. Every completion but
+the last of a request ends on a 64-byte boundary, so each row is written by a
+single completion and no byte mask is needed. A completion that starts inside
+a row needs one extra cycle at its end, during which ``cpl_ready_o`` is low.
+
+Ordering and independence
+-------------------------
+
+R and B are in order per AXI ID and independent across IDs. Each transaction
+table entry records its same-ID predecessor, and only an entry without one may
+answer. R beats of different IDs can interleave at 128-byte chunk boundaries,
+which AXI4 allows. A read waiting on a silent device therefore delays only
+reads with its ID.
+
+Posted writes never wait for tags. Each port keeps its tagged reads in a
+four-entry queue and its configuration writes in a separate two-entry queue.
+A port with no free slot holds only these queues.
+
+The shared AR channel is held while:
+
+* the read table is full (16 outstanding AXI reads over all ports),
+* the splitter is still feeding the previous read into a full port queue,
+* or a root port header read waits for the header bus.
+
+The shared AW and W channels are held while the write table is full (16
+outstanding writes), while the write ring is full, or while a configuration
+write waits for room in its port's queue. One device that does not answer can
+therefore delay CPU traffic to other ports by up to one timeout period.
+
+Timeouts
+--------
+
+A slot's deadline is the tick count when its TLP is accepted on ``push_o``
+plus ``cpl_timeout`` plus one. Every slot compares its deadline with the tick
+count in parallel. The extra tick makes the timeout fire no earlier than
+programmed and at most one tick (250 ns) after, plus a few cycles to reach R.
+A completion that starts in the cycle of the expiry wins, and a partial
+completion in progress delays the expiry until its last beat. Timeouts are
+reported as ``ErrCplTimeout`` without a header.
+
+Containment
+-----------
+
+While a port is not normal, its waiting slots are answered with SLVERR and
+their tag values quarantined, its queued requests are dropped and answered
+without a tag, and new requests to it get SLVERR at decode. Completions
+arriving from it are dropped. A MemWr already in the ring for that port is
+dropped at its first beat and its write answered with SLVERR.
+
+Verification
+------------
+
+The unit test ``dv/unit/outb`` drives the unit from a CPU master model with
+random valid and ready, against an egress queue model with random stalls, a
+device model per port (memory, configuration space, completions split at
+64 bytes with random delay, silent addresses and ports) and a model of the
+header bus. It checks every R beat against the device memory and every B,
+per ID, and every TLP against the formation rules above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - Root port headers over ECAM, read and write
+     - passes
+   * - Master aborts on bus 0, outside every bus range, device other than 0
+     - passes, nothing reaches a header or a link
+   * - Type 0 and Type 1 reads and writes, header fields
+     - passes
+   * - Configuration completion from completer 0:0.0
+     - passes
+   * - Configuration UR and CRS (all ones, OKAY), CA (SLVERR)
+     - passes
+   * - DECERR for unclaimed addresses and a closed window
+     - passes
+   * - 300 random MMIO reads and writes on all ports, 8 IDs, narrow and
+       full bursts, strobe holes
+     - passes
+   * - Posted write passes reads waiting for tags
+     - passes
+   * - Timeout at 200 ticks (50 us)
+     - R after 18,035 to 18,077 cycles against 18,000 to 18,180
+   * - Timeout at 1,000 ticks (250 us)
+     - R after 90,073 to 90,076 cycles against 90,000 to 90,180
+   * - Completion in the first cycle of the expiry, and one cycle later
+     - the first completes normally, the second is unexpected
+   * - Tags exhausted, then link down
+     - every read answered once, the last 225 to 235 cycles after link down
+       (limit 360)
+   * - Late completions for flushed tags, unexpected completion
+     - reported with their headers, port keeps working
+
+These were run in the simulator and in Verilator, large build only. The small
+build is linted but has no unit test run yet. Reset in mid-traffic, the 64 ms
+end of the timeout range and completions split at 128 bytes are not tested.

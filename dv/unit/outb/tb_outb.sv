@@ -1,0 +1,1425 @@
+// Unit test of the CPU path against models of the egress queue, the devices and the header bus.
+
+module tb_outb;
+  import cal_pkg::*;
+
+  localparam build_e Build = BuildLarge;
+  localparam int unsigned NumPorts = build_ports(Build);
+  localparam int unsigned NumTags = build_tags(Build);
+  localparam int unsigned IdWidth = 8;
+  localparam int unsigned NumIds = 1 << IdWidth;
+  localparam int unsigned TickPeriod = 90;
+  localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned AnswerCycles = 360;
+  localparam int unsigned ShortTimeout = 200;
+  localparam int unsigned LongTimeout = 1000;
+  localparam logic [19:0] EcamBase = 20'h000C0;
+  localparam logic [47:0] UnclaimedAddr = 48'h0000_4000_0000;
+  localparam logic [23:0] PatternOffset = 24'h10_0000;
+  localparam logic [23:0] RaceSameOffset = 24'hD0_0000;
+  localparam logic [23:0] RaceLateOffset = 24'hD8_0000;
+  localparam logic [23:0] UrOffset = 24'hE0_0000;
+  localparam logic [23:0] SilentOffset = 24'hF0_0000;
+
+  typedef enum int {
+    KindMem,
+    KindOnes,
+    KindCfg
+  } read_kind_e;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: test still running after %0d cycles", cycle);
+      $fatal(1, "tb_outb watchdog");
+    end
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors >= MaxErrors) begin
+      $fatal(1, "tb_outb: too many errors");
+    end
+  endfunction
+
+  // RANDOM SOURCE
+  logic [63:0] rng_state;
+
+  function automatic logic [63:0] next_random();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned urand(int unsigned range);
+    logic [63:0] value;
+    value = next_random();
+    return int'(value[31:0] % 32'(range));
+  endfunction
+
+  // DEVICE UNDER TEST
+  cal_cfg_t cfg;
+  port_ctl_t [NumPorts-1:0] ctl;
+  logic tick;
+  logic cpu_awvalid;
+  logic cpu_awready;
+  logic [IdWidth-1:0] cpu_awid;
+  axi_ax_t cpu_aw;
+  logic cpu_wvalid;
+  logic cpu_wready;
+  axi_w_t cpu_w;
+  logic cpu_bvalid;
+  logic cpu_bready;
+  logic [IdWidth-1:0] cpu_bid;
+  axi_resp_e cpu_bresp;
+  logic cpu_arvalid;
+  logic cpu_arready;
+  logic [IdWidth-1:0] cpu_arid;
+  axi_ax_t cpu_ar;
+  logic cpu_rvalid;
+  logic cpu_rready;
+  logic [IdWidth-1:0] cpu_rid;
+  axi_r_t cpu_r;
+  logic push_valid;
+  logic push_ready;
+  egr_beat_t push;
+  logic [NumPorts-1:0] cpl_valid;
+  logic [NumPorts-1:0] cpl_ready;
+  egr_beat_t [NumPorts-1:0] cpl;
+  cfgbus_req_t cfgbus_req;
+  cfgbus_rsp_t cfgbus_rsp;
+  err_report_t err;
+
+  cal_outb #(
+    .Build     (Build),
+    .CpuIdWidth(IdWidth)
+  ) dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cfg_i        (cfg),
+    .ctl_i        (ctl),
+    .tick_i       (tick),
+    .cpu_awvalid_i(cpu_awvalid),
+    .cpu_awready_o(cpu_awready),
+    .cpu_awid_i   (cpu_awid),
+    .cpu_aw_i     (cpu_aw),
+    .cpu_wvalid_i (cpu_wvalid),
+    .cpu_wready_o (cpu_wready),
+    .cpu_w_i      (cpu_w),
+    .cpu_bvalid_o (cpu_bvalid),
+    .cpu_bready_i (cpu_bready),
+    .cpu_bid_o    (cpu_bid),
+    .cpu_bresp_o  (cpu_bresp),
+    .cpu_arvalid_i(cpu_arvalid),
+    .cpu_arready_o(cpu_arready),
+    .cpu_arid_i   (cpu_arid),
+    .cpu_ar_i     (cpu_ar),
+    .cpu_rvalid_o (cpu_rvalid),
+    .cpu_rready_i (cpu_rready),
+    .cpu_rid_o    (cpu_rid),
+    .cpu_r_o      (cpu_r),
+    .push_valid_o (push_valid),
+    .push_ready_i (push_ready),
+    .push_o       (push),
+    .cpl_valid_i  (cpl_valid),
+    .cpl_ready_o  (cpl_ready),
+    .cpl_i        (cpl),
+    .cfgbus_req_o (cfgbus_req),
+    .cfgbus_rsp_i (cfgbus_rsp),
+    .err_o        (err)
+  );
+
+  // TICKS
+  // The testbench keeps its own copy of the unit's tick count.
+  int unsigned tick_div;
+  int unsigned ticks;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick_div <= 0;
+      tick <= 1'b0;
+      ticks <= 0;
+    end else begin
+      tick <= (tick_div == TickPeriod - 1);
+      tick_div <= (tick_div == TickPeriod - 1) ? 0 : tick_div + 1;
+      if (tick) begin
+        ticks <= ticks + 1;
+      end
+    end
+  end
+
+  // ADDRESS MAP
+  function automatic logic [47:0] mem_window(int p);
+    return 48'h8000_0000 + 48'(p) * 48'h100_0000;
+  endfunction
+
+  function automatic logic [47:0] pref_window(int p);
+    return 48'h10_0000_0000 + 48'(p) * 48'h1000_0000;
+  endfunction
+
+  function automatic logic [47:0] window(int p, bit pref);
+    return pref ? pref_window(p) : mem_window(p);
+  endfunction
+
+  function automatic int sec_bus(int p);
+    return 16 * (p + 1);
+  endfunction
+
+  function automatic logic [47:0] ecam_addr(int bus, int dev, int func, int reg_num);
+    return {EcamBase, 8'(bus), 5'(dev), 3'(func), 10'(reg_num), 2'b00};
+  endfunction
+
+  function automatic pcie_id_t root_id(int p);
+    pcie_id_t id;
+    id.bus = 8'd0;
+    id.dev = 5'(p);
+    id.func = 3'd0;
+    return id;
+  endfunction
+
+  task automatic configure();
+    cfg = '0;
+    cfg.ecam_base = EcamBase;
+    cfg.cpl_timeout = TimeoutWidth'(ShortTimeout);
+    for (int p = 0; p < NumPorts; p++) begin
+      logic [47:0] mem;
+      logic [47:0] pref;
+      mem = mem_window(p);
+      pref = pref_window(p);
+      cfg.port[p].mem_space_en = 1'b1;
+      cfg.port[p].bus_master_en = 1'b1;
+      cfg.port[p].pri_bus = 8'd0;
+      cfg.port[p].sec_bus = 8'(sec_bus(p));
+      cfg.port[p].sub_bus = 8'(sec_bus(p) + 15);
+      cfg.port[p].mem_base = mem[31:20];
+      cfg.port[p].mem_limit = mem[31:20] + 12'h00F;
+      cfg.port[p].pref_base = 44'(pref[47:20]);
+      cfg.port[p].pref_limit = 44'(pref[47:20]) + 44'h0FF;
+      cfg.port[p].mps = mps_e'(urand(3));
+      ctl[p].state = PortNormal;
+      ctl[p].flush = 1'b0;
+    end
+  endtask
+
+  // DEVICE MEMORY
+  logic [7:0] dev_mem[logic [63:0]];
+  logic [7:0] exp_mem[logic [63:0]];
+
+  function automatic logic [63:0] mem_key(int p, logic [47:0] addr);
+    return {13'(p), 3'b000, addr};
+  endfunction
+
+  function automatic logic [7:0] pattern_byte(int p, logic [47:0] addr);
+    logic [31:0] x;
+    x = (32'(addr) * 32'h9E37_79B1) ^ 32'(addr >> 32) ^ (32'(p) << 24);
+    x = x ^ (x >> 15);
+    return x[7:0];
+  endfunction
+
+  function automatic logic [7:0] mem_byte(int p, logic [47:0] addr);
+    if (dev_mem.exists(mem_key(p, addr))) begin
+      return dev_mem[mem_key(p, addr)];
+    end
+    return pattern_byte(p, addr);
+  endfunction
+
+  function automatic logic [31:0] cfg_pattern(int bus, int dev, int func, int reg_num);
+    return {8'(bus), 5'(dev), 3'(func), 6'h2A, 10'(reg_num)};
+  endfunction
+
+  function automatic logic [31:0] hdr_reg_reset(int p, int reg_num);
+    return {8'hA5, 8'(p), 6'h00, 10'(reg_num)};
+  endfunction
+
+  // ROOT PORT HEADER MODEL
+  logic [31:0] hdr_regs[int];
+  int unsigned cfgbus_writes;
+
+  function automatic logic [31:0] hdr_reg(int p, int reg_num);
+    if (hdr_regs.exists(p * 1024 + reg_num)) begin
+      return hdr_regs[p*1024+reg_num];
+    end
+    return hdr_reg_reset(p, reg_num);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && cfgbus_req.valid) begin
+      int p;
+      int r;
+      logic [31:0] value;
+      p = int'(cfgbus_req.port);
+      r = int'(cfgbus_req.reg_num);
+      value = hdr_reg(p, r);
+      if (cfgbus_req.write) begin
+        for (int b = 0; b < 4; b++) begin
+          if (cfgbus_req.be[b]) begin
+            value[8*b+:8] = cfgbus_req.wdata[8*b+:8];
+          end
+        end
+        hdr_regs[p*1024+r] = value;
+        cfgbus_writes++;
+      end
+      cfgbus_rsp.rdata <= value;
+    end
+  end
+
+  // ERROR MONITOR
+  err_report_t err_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      err_log.push_back(err);
+    end
+  end
+
+  function automatic int count_errors(err_type_e kind);
+    int n;
+    n = 0;
+    foreach (err_log[i]) begin
+      if (err_log[i].err == kind) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  // DEVICE MODELS
+  typedef struct {
+    int unsigned ready_cycle;
+    int race;                      // 1: first cycle of the expiry, 2: the cycle after
+    int unsigned race_deadline;
+    tlp_hdr_t hdr;
+    int ndw;
+    logic [31:0] dw[32];
+    bit final_cpl;
+    int tag;
+  } cpl_item_t;
+
+  typedef struct {
+    int tag;
+    logic [47:0] addr;
+  } silent_t;
+
+  cpl_item_t cplq[NumPorts][$];
+  silent_t silent_reqs[NumPorts][$];
+  int tag_state[NumPorts][256];             // 0 free, 1 answered later, 2 never answered
+  int unsigned tag_free_tick[NumPorts][256];
+  bit silent_port[NumPorts];
+  bit cfg_cpl_zero;                         // completer ID 0:0.0 on configuration completions
+  cpl_status_e cfg_status;
+  int unsigned cpl_delay_max;
+  logic [31:0] cfg_written[int];
+  int unsigned tlp_count;
+  int unsigned memwr_count[NumPorts];
+  int unsigned memrd_seen[NumPorts];
+  int unsigned last_silent_push_cycle;
+  int unsigned push_stall_pct;
+
+  function automatic tlp_hdr_t cpl_hdr(bit has_data, cpl_status_e status, pcie_id_t completer,
+                                       int byte_count, pcie_id_t requester, int tag,
+                                       logic [6:0] lower_addr, int length);
+    tlp_hdr_t hdr;
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    dw0 = '0;
+    dw0.fmt = has_data ? FmtData3Dw : FmtNoData3Dw;
+    dw0.tlp_type = 5'b01010;
+    dw0.length = LengthWidth'(length);
+    dw1.completer_id = completer;
+    dw1.status = status;
+    dw1.bcm = 1'b0;
+    dw1.byte_count = ByteCountWidth'(byte_count);
+    dw2.requester_id = requester;
+    dw2.tag = 8'(tag);
+    dw2.reserved = 1'b0;
+    dw2.lower_addr = lower_addr;
+    hdr = '0;
+    hdr[0] = dw0;
+    hdr[1] = dw1;
+    hdr[2] = dw2;
+    return hdr;
+  endfunction
+
+  function automatic bit upper_contig(logic [3:0] b);
+    return (b == 4'b1000) || (b == 4'b1100) || (b == 4'b1110) || (b == 4'b1111);
+  endfunction
+
+  function automatic bit lower_contig(logic [3:0] b);
+    return (b == 4'b0001) || (b == 4'b0011) || (b == 4'b0111) || (b == 4'b1111);
+  endfunction
+
+  function automatic void check_be(string what, int length, logic [3:0] first_be,
+                                   logic [3:0] last_be);
+    if (length == 1) begin
+      if (last_be != 4'b0000 || first_be == 4'b0000) begin
+        fail($sformatf("%s: 1-DW byte enables %b %b", what, first_be, last_be));
+      end
+    end else if (!upper_contig(first_be) || !lower_contig(last_be)) begin
+      fail($sformatf("%s: byte enables %b %b for %0d dwords", what, first_be, last_be, length));
+    end
+  endfunction
+
+  function automatic void tag_take(int p, int tag, bit never);
+    if (tag_state[p][tag] == 1) begin
+      fail($sformatf("port %0d: tag %0d reused while outstanding", p, tag));
+    end else if (tag_state[p][tag] == 2 && ticks < tag_free_tick[p][tag]) begin
+      fail($sformatf("port %0d: tag %0d reused at tick %0d, quarantined until %0d", p, tag,
+                     ticks, tag_free_tick[p][tag]));
+    end
+    tag_state[p][tag] = never ? 2 : 1;
+    tag_free_tick[p][tag] = ticks + 2 * int'(cfg.cpl_timeout);
+  endfunction
+
+  function automatic void queue_cpl(int p, cpl_item_t item);
+    cplq[p].push_back(item);
+  endfunction
+
+  // Completions of a memory read, split at the 64-byte read completion boundary
+  function automatic void answer_memrd(int p, tlp_hdr_t hdr, int race);
+    tlp_dw0_t dw0;
+    tlp_req_dw1_t dw1;
+    logic [47:0] addr;
+    logic [47:0] first_byte;
+    logic [47:0] last_byte;
+    int remaining;
+    int unsigned when;
+    int offset;
+    dw0 = tlp_dw0_t'(hdr[0]);
+    dw1 = tlp_req_dw1_t'(hdr[1]);
+    addr = hdr_is_4dw(hdr) ? {hdr[2][15:0], hdr[3]} : 48'(hdr[2]);
+    first_byte = addr;
+    while (!dw1.first_be[first_byte[1:0]]) first_byte++;
+    if (dw0.length == 10'd1) begin
+      last_byte = addr + 3;
+      while (!dw1.first_be[last_byte[1:0]]) last_byte--;
+    end else begin
+      last_byte = addr + 48'(dw0.length) * 4 - 1;
+      while (!dw1.last_be[last_byte[1:0]]) last_byte--;
+    end
+    offset = int'(addr[23:0]);
+    when = cycle + 2 + urand(cpl_delay_max + 1);
+    if (addr[23:0] >= UrOffset && addr[23:0] < SilentOffset) begin
+      cpl_item_t item;
+      item.ready_cycle = when;
+      item.race = 0;
+      item.hdr = cpl_hdr(0, CplUr, root_id(p), int'(last_byte - first_byte + 1), root_id(p),
+                         int'(dw1.tag), first_byte[6:0], 0);
+      item.ndw = 0;
+      item.final_cpl = 1;
+      item.tag = int'(dw1.tag);
+      queue_cpl(p, item);
+      return;
+    end
+    remaining = int'(last_byte - first_byte + 1);
+    while (remaining > 0) begin
+      cpl_item_t item;
+      logic [47:0] piece_end;
+      logic [47:0] dw_first;
+      logic [47:0] dw_last;
+      piece_end = {first_byte[47:6], 6'h3F};
+      if (piece_end > last_byte) begin
+        piece_end = last_byte;
+      end
+      dw_first = {first_byte[47:2], 2'b00};
+      dw_last = {piece_end[47:2], 2'b00};
+      item.ndw = int'((dw_last - dw_first) >> 2) + 1;
+      for (int i = 0; i < item.ndw; i++) begin
+        for (int b = 0; b < 4; b++) begin
+          item.dw[i][8*b+:8] = mem_byte(p, dw_first + 48'(4 * i + b));
+        end
+      end
+      item.hdr = cpl_hdr(1, CplSc, root_id(p), remaining, root_id(p), int'(dw1.tag),
+                         first_byte[6:0], item.ndw);
+      item.ready_cycle = when;
+      item.race = race;
+      item.race_deadline = ticks + int'(cfg.cpl_timeout) + 1;
+      item.final_cpl = (piece_end == last_byte);
+      item.tag = int'(dw1.tag);
+      queue_cpl(p, item);
+      remaining -= int'(piece_end - first_byte + 1);
+      first_byte = piece_end + 1;
+      when += urand(4);
+    end
+  endfunction
+
+  function automatic void handle_tlp(int p, tlp_hdr_t hdr, logic [31:0] payload[$]);
+    tlp_dw0_t dw0;
+    tlp_req_dw1_t dw1;
+    tlp_fmt_type_e kind;
+    logic [47:0] addr;
+    int mps_dw;
+    dw0 = tlp_dw0_t'(hdr[0]);
+    dw1 = tlp_req_dw1_t'(hdr[1]);
+    kind = hdr_fmt_type(hdr);
+    tlp_count++;
+    if (dw1.requester_id != root_id(p)) begin
+      fail($sformatf("port %0d: requester ID %h", p, dw1.requester_id));
+    end
+    addr = hdr_is_4dw(hdr) ? {hdr[2][15:0], hdr[3]} : 48'(hdr[2]);
+    mps_dw = 32 << int'(cfg.port[p].mps);
+    unique case (kind)
+      TlpMemWr32, TlpMemWr64, TlpMemRd32, TlpMemRd64: begin
+        if (hdr_is_4dw(hdr) != (addr[47:32] != '0)) begin
+          fail($sformatf("port %0d: header size for address %h", p, addr));
+        end
+        if (hdr_is_4dw(hdr) && hdr[2][31:16] != '0) begin
+          fail("address above 48 bits");
+        end
+        check_be($sformatf("port %0d %h", p, addr), int'(dw0.length), dw1.first_be,
+                 dw1.last_be);
+      end
+      default: ;
+    endcase
+    unique case (kind)
+      TlpMemWr32, TlpMemWr64: begin
+        memwr_count[p]++;
+        if (payload.size() != int'(dw0.length)) begin
+          fail($sformatf("MemWr length %0d with %0d dwords", dw0.length, payload.size()));
+        end
+        if (int'(dw0.length) > mps_dw) begin
+          fail($sformatf("MemWr of %0d dwords over the payload size", dw0.length));
+        end
+        if ((addr + 48'(dw0.length) * 4 - 1) >> 12 != addr >> 12) begin
+          fail($sformatf("MemWr at %h crosses 4 KB", addr));
+        end
+        for (int i = 0; i < payload.size(); i++) begin
+          logic [3:0] be;
+          be = (i == 0) ? dw1.first_be : (i == payload.size() - 1) ? dw1.last_be : 4'hF;
+          for (int b = 0; b < 4; b++) begin
+            if (be[b]) begin
+              dev_mem[mem_key(p, addr+48'(4*i+b))] = payload[i][8*b+:8];
+            end
+          end
+        end
+      end
+      TlpMemRd32, TlpMemRd64: begin
+        memrd_seen[p]++;
+        if (payload.size() != 0) begin
+          fail("MemRd with payload");
+        end
+        if ((addr + 48'(dw0.length) * 4 - 1) >> 7 != addr >> 7) begin
+          fail($sformatf("MemRd at %h of %0d dwords crosses 128 bytes", addr, dw0.length));
+        end
+        if (silent_port[p] || addr[23:0] >= SilentOffset) begin
+          silent_t s;
+          s.tag = int'(dw1.tag);
+          s.addr = addr;
+          silent_reqs[p].push_back(s);
+          tag_take(p, int'(dw1.tag), 1);
+          last_silent_push_cycle = cycle;
+        end else begin
+          tag_take(p, int'(dw1.tag), 0);
+          if (addr[23:0] >= RaceLateOffset && addr[23:0] < UrOffset) begin
+            answer_memrd(p, hdr, 2);
+          end else if (addr[23:0] >= RaceSameOffset && addr[23:0] < UrOffset) begin
+            answer_memrd(p, hdr, 1);
+          end else begin
+            answer_memrd(p, hdr, 0);
+          end
+        end
+      end
+      TlpCfgRd0, TlpCfgRd1, TlpCfgWr0, TlpCfgWr1: begin
+        tlp_cfg_dw2_t dw2;
+        int bus;
+        int reg_num;
+        bit write;
+        cpl_item_t item;
+        pcie_id_t completer;
+        dw2 = tlp_cfg_dw2_t'(hdr[2]);
+        bus = int'(dw2.completer_id.bus);
+        reg_num = int'({dw2.ext_reg, dw2.reg_num});
+        write = (kind == TlpCfgWr0) || (kind == TlpCfgWr1);
+        if (dw0.length != 10'd1 || dw1.last_be != 4'b0000 || hdr_is_4dw(hdr)) begin
+          fail("configuration request shape");
+        end
+        if (((kind == TlpCfgRd0) || (kind == TlpCfgWr0)) !=
+            (bus == int'(cfg.port[p].sec_bus))) begin
+          fail($sformatf("configuration type for bus %0d on port %0d", bus, p));
+        end
+        if (((kind == TlpCfgRd0) || (kind == TlpCfgWr0)) && dw2.completer_id.dev != 0) begin
+          fail("Type 0 request to a device other than 0");
+        end
+        if (bus <= int'(cfg.port[p].sec_bus) - 1 || bus > int'(cfg.port[p].sub_bus)) begin
+          fail($sformatf("bus %0d outside port %0d", bus, p));
+        end
+        if (write) begin
+          if (payload.size() != 1) begin
+            fail("CfgWr without one data dword");
+          end else begin
+            cfg_written[int'({dw2.completer_id, 6'h0, 10'(reg_num)})] = payload[0];
+          end
+        end
+        tag_take(p, int'(dw1.tag), 0);
+        completer = cfg_cpl_zero ? pcie_id_t'(16'h0000) : dw2.completer_id;
+        item.ready_cycle = cycle + 2 + urand(cpl_delay_max + 1);
+        item.race = 0;
+        item.final_cpl = 1;
+        item.tag = int'(dw1.tag);
+        if (cfg_status != CplSc || write) begin
+          item.ndw = 0;
+          item.hdr = cpl_hdr(0, cfg_status, completer, 4, root_id(p), int'(dw1.tag), 7'd0, 0);
+        end else begin
+          item.ndw = 1;
+          item.dw[0] = cfg_pattern(bus, int'(dw2.completer_id.dev),
+                                   int'(dw2.completer_id.func), reg_num);
+          item.hdr = cpl_hdr(1, CplSc, completer, 4, root_id(p), int'(dw1.tag), 7'd0, 1);
+        end
+        queue_cpl(p, item);
+      end
+      default: fail($sformatf("unexpected TLP type %h", kind));
+    endcase
+  endfunction
+
+  // EGRESS QUEUE MODEL
+  logic asm_active;
+  tlp_hdr_t asm_hdr;
+  int asm_port;
+  tlp_class_e asm_cls;
+  logic [31:0] asm_dw[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_ready <= 1'b0;
+      asm_active = 1'b0;
+    end else begin
+      if (push_valid && push_ready) begin
+        if (push.sop) begin
+          if (asm_active) begin
+            fail("push sop inside a TLP");
+          end
+          asm_active = 1'b1;
+          asm_hdr = push.hdr;
+          asm_port = int'(push.dest_port);
+          asm_cls = push.cls;
+          asm_dw.delete();
+          if (asm_port >= NumPorts) begin
+            fail("push to a port that does not exist");
+          end
+        end else if (!asm_active || int'(push.dest_port) != asm_port) begin
+          fail("push beat outside a TLP");
+        end
+        for (int i = 0; i < BeatDwords; i++) begin
+          if (push.dw_valid[i]) begin
+            asm_dw.push_back(push.data[32*i+:32]);
+          end
+        end
+        if (!push.eop && push.dw_valid != 8'hFF) begin
+          fail("partial push beat before eop");
+        end
+        if (push.eop) begin
+          asm_active = 1'b0;
+          if ((asm_cls == ClassPosted) != hdr_fmt_type(asm_hdr) inside {TlpMemWr32, TlpMemWr64})
+              begin
+            fail("push class");
+          end
+          handle_tlp(asm_port, asm_hdr, asm_dw);
+        end
+      end
+      push_ready <= (urand(100) >= push_stall_pct);
+    end
+  end
+
+  // COMPLETION DRIVERS
+  cpl_item_t cur_item[NumPorts];
+  bit cur_active[NumPorts];
+  int cur_beat[NumPorts];
+
+  function automatic egr_beat_t cpl_beat(int p, cpl_item_t item, int b);
+    egr_beat_t beat;
+    int nbeats;
+    nbeats = (item.ndw + 7) / 8;
+    if (nbeats == 0) begin
+      nbeats = 1;
+    end
+    beat = '0;
+    beat.dest_port = PortIdxWidth'(p);
+    beat.cls = ClassCpl;
+    beat.sop = (b == 0);
+    beat.eop = (b == nbeats - 1);
+    if (b == 0) begin
+      beat.hdr = item.hdr;
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (8 * b + i < item.ndw) begin
+        beat.dw_valid[i] = 1'b1;
+        beat.data[32*i+:32] = item.dw[8*b+i];
+      end
+    end
+    return beat;
+  endfunction
+
+  function automatic bit eligible(int p, int idx, int unsigned ticks_next);
+    cpl_item_t item;
+    item = cplq[p][idx];
+    for (int j = 0; j < idx; j++) begin
+      if (cplq[p][j].tag == item.tag) begin
+        return 0;
+      end
+    end
+    if (item.race == 1) begin
+      return (ticks_next == item.race_deadline) && (ticks != item.race_deadline);
+    end
+    if (item.race == 2) begin
+      return (ticks == item.race_deadline) && (ticks_next == item.race_deadline);
+    end
+    return item.ready_cycle <= cycle;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_valid <= '0;
+      cpl <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        cur_active[p] = 0;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (cur_active[p] && cpl_valid[p] && cpl_ready[p]) begin
+          if (cpl[p].eop) begin
+            cur_active[p] = 0;
+            if (cur_item[p].final_cpl && tag_state[p][cur_item[p].tag] == 1) begin
+              tag_state[p][cur_item[p].tag] = 0;
+            end
+          end else begin
+            cur_beat[p]++;
+            cpl[p] <= cpl_beat(p, cur_item[p], cur_beat[p]);
+          end
+        end
+        if (!cur_active[p]) begin
+          int pick;
+          pick = -1;
+          for (int i = 0; i < cplq[p].size(); i++) begin
+            if (pick < 0 && eligible(p, i, ticks + (tick ? 1 : 0))) begin
+              pick = i;
+            end
+          end
+          if (pick >= 0) begin
+            cur_item[p] = cplq[p][pick];
+            cplq[p].delete(pick);
+            cur_active[p] = 1;
+            cur_beat[p] = 0;
+            cpl[p] <= cpl_beat(p, cur_item[p], 0);
+            cpl_valid[p] <= 1'b1;
+          end else begin
+            cpl_valid[p] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // CPU MASTER
+  typedef struct packed {
+    logic [IdWidth-1:0] id;
+    axi_ax_t            ax;
+  } ax_item_t;
+
+  typedef struct {
+    logic [47:0] addr;
+    int len;
+    int size;
+    int port;
+    read_kind_e kind;
+    axi_resp_e resp;
+    logic [31:0] cfg_data;
+    int beat;
+  } rexp_t;
+
+  ax_item_t aw_q[$];
+  ax_item_t ar_q[$];
+  axi_w_t w_q[$];
+  rexp_t rexp[NumIds][$];
+  axi_resp_e bexp[NumIds][$];
+  int reads_out;
+  int writes_out;
+  int unsigned last_r_cycle;
+  int unsigned r_stall_pct;
+  int unsigned b_stall_pct;
+
+  function automatic logic [47:0] beat_address(logic [47:0] addr, int size, int k);
+    logic [47:0] aligned;
+    if (k == 0) begin
+      return addr;
+    end
+    aligned = addr & ~((48'd1 << size) - 1);
+    return aligned + 48'(k) * (48'd1 << size);
+  endfunction
+
+  function automatic logic [31:0] lane_mask(logic [47:0] addr, int size, int k);
+    logic [47:0] ba;
+    logic [47:0] aligned;
+    logic [31:0] mask;
+    ba = beat_address(addr, size, k);
+    aligned = ba & ~((48'd1 << size) - 1);
+    mask = '0;
+    for (int b = 0; b < 32; b++) begin
+      if (b >= int'(ba[4:0]) && b < int'(aligned[4:0]) + (1 << size)) begin
+        mask[b] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic axi_ax_t make_ax(logic [47:0] addr, int len, int size);
+    axi_ax_t ax;
+    ax = '0;
+    ax.addr = addr;
+    ax.len = 8'(len);
+    ax.size = 3'(size);
+    ax.burst = AxiBurstIncr;
+    return ax;
+  endfunction
+
+  // A write with random data. Strobes are full, or random where holes is set.
+  task automatic cpu_write(int id, int port, logic [47:0] addr, int len, int size,
+                           axi_resp_e resp, bit holes, bit track);
+    ax_item_t item;
+    item.id = IdWidth'(id);
+    item.ax = make_ax(addr, len, size);
+    for (int k = 0; k <= len; k++) begin
+      axi_w_t w;
+      logic [31:0] mask;
+      mask = lane_mask(addr, size, k);
+      w.data = {next_random(), next_random(), next_random(), next_random()};
+      w.strb = mask;
+      if (holes && urand(3) == 0) begin
+        w.strb = mask & next_random()[31:0];
+      end
+      w.last = (k == len);
+      if (track && resp == AxiRespOkay) begin
+        logic [47:0] row;
+        row = {beat_address(addr, size, k)[47:5], 5'b00000};
+        for (int b = 0; b < 32; b++) begin
+          if (w.strb[b]) begin
+            exp_mem[mem_key(port, row+48'(b))] = w.data[8*b+:8];
+          end
+        end
+      end
+      w_q.push_back(w);
+    end
+    aw_q.push_back(item);
+    bexp[id].push_back(resp);
+    writes_out++;
+  endtask
+
+  task automatic cpu_cfg_write(int id, logic [47:0] addr, logic [31:0] data, logic [3:0] be,
+                               axi_resp_e resp);
+    ax_item_t item;
+    axi_w_t w;
+    item.id = IdWidth'(id);
+    item.ax = make_ax(addr, 0, 2);
+    w.data = '0;
+    w.data[32*addr[4:2]+:32] = data;
+    w.strb = '0;
+    w.strb[4*addr[4:2]+:4] = be;
+    w.last = 1'b1;
+    w_q.push_back(w);
+    aw_q.push_back(item);
+    bexp[id].push_back(resp);
+    writes_out++;
+  endtask
+
+  task automatic cpu_read(int id, int port, logic [47:0] addr, int len, int size,
+                          read_kind_e kind, axi_resp_e resp, logic [31:0] cfg_data);
+    ax_item_t item;
+    rexp_t e;
+    item.id = IdWidth'(id);
+    item.ax = make_ax(addr, len, size);
+    e.addr = addr;
+    e.len = len;
+    e.size = size;
+    e.port = port;
+    e.kind = kind;
+    e.resp = resp;
+    e.cfg_data = cfg_data;
+    e.beat = 0;
+    ar_q.push_back(item);
+    rexp[id].push_back(e);
+    reads_out++;
+  endtask
+
+  // AXI DRIVERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpu_awvalid <= 1'b0;
+      cpu_arvalid <= 1'b0;
+      cpu_wvalid <= 1'b0;
+      cpu_rready <= 1'b0;
+      cpu_bready <= 1'b0;
+    end else begin
+      logic awv;
+      logic arv;
+      logic wv;
+      awv = cpu_awvalid && !cpu_awready;
+      arv = cpu_arvalid && !cpu_arready;
+      wv = cpu_wvalid && !cpu_wready;
+      if (!awv && aw_q.size() > 0 && urand(4) != 0) begin
+        ax_item_t item;
+        item = aw_q.pop_front();
+        cpu_awid <= item.id;
+        cpu_aw <= item.ax;
+        awv = 1'b1;
+      end
+      if (!arv && ar_q.size() > 0 && urand(4) != 0) begin
+        ax_item_t item;
+        item = ar_q.pop_front();
+        cpu_arid <= item.id;
+        cpu_ar <= item.ax;
+        arv = 1'b1;
+      end
+      if (!wv && w_q.size() > 0 && urand(4) != 0) begin
+        cpu_w <= w_q.pop_front();
+        wv = 1'b1;
+      end
+      cpu_awvalid <= awv;
+      cpu_arvalid <= arv;
+      cpu_wvalid <= wv;
+      cpu_rready <= (urand(100) >= r_stall_pct);
+      cpu_bready <= (urand(100) >= b_stall_pct);
+    end
+  end
+
+  // RESPONSE CHECKS
+  always @(posedge clk) begin
+    if (rst_n && cpu_bvalid && cpu_bready) begin
+      int id;
+      id = int'(cpu_bid);
+      if (bexp[id].size() == 0) begin
+        fail($sformatf("B for ID %0d with nothing outstanding", id));
+      end else begin
+        axi_resp_e want;
+        want = bexp[id].pop_front();
+        writes_out--;
+        if (cpu_bresp != want) begin
+          fail($sformatf("B for ID %0d: %s, expected %s", id, cpu_bresp.name(), want.name()));
+        end
+      end
+    end
+    if (rst_n && cpu_rvalid && cpu_rready) begin
+      int id;
+      id = int'(cpu_rid);
+      if (rexp[id].size() == 0) begin
+        fail($sformatf("R for ID %0d with nothing outstanding", id));
+      end else begin
+        rexp_t e;
+        logic [47:0] ba;
+        logic [31:0] mask;
+        e = rexp[id][0];
+        ba = beat_address(e.addr, e.size, e.beat);
+        mask = lane_mask(e.addr, e.size, e.beat);
+        if (cpu_r.resp != e.resp) begin
+          fail($sformatf("R for ID %0d at %h: %s, expected %s", id, ba, cpu_r.resp.name(),
+                         e.resp.name()));
+        end
+        if (cpu_r.last != (e.beat == e.len)) begin
+          fail($sformatf("R for ID %0d: last on beat %0d of %0d", id, e.beat, e.len + 1));
+        end
+        for (int b = 0; b < 32; b++) begin
+          if (mask[b]) begin
+            logic [7:0] want;
+            unique case (e.kind)
+              KindMem: want = mem_byte(e.port, {ba[47:5], 5'(b)});
+              KindOnes: want = 8'hFF;
+              default: want = e.cfg_data[8*(b%4)+:8];
+            endcase
+            if (cpu_r.data[8*b+:8] !== want) begin
+              fail($sformatf("R for ID %0d at %h byte %0d: %h, expected %h", id, ba, b,
+                             cpu_r.data[8*b+:8], want));
+              break;
+            end
+          end
+        end
+        e.beat++;
+        if (e.beat > e.len) begin
+          void'(rexp[id].pop_front());
+          reads_out--;
+          last_r_cycle = cycle;
+        end else begin
+          rexp[id][0] = e;
+        end
+      end
+    end
+  end
+
+  task automatic wait_idle(int unsigned limit, string what);
+    int unsigned start;
+    start = cycle;
+    while (reads_out != 0 || writes_out != 0) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: %0d reads and %0d writes unanswered after %0d cycles", what,
+                       reads_out, writes_out, limit));
+        return;
+      end
+    end
+  endtask
+
+  task automatic check_written();
+    foreach (exp_mem[key]) begin
+      if (!dev_mem.exists(key) || dev_mem[key] !== exp_mem[key]) begin
+        fail($sformatf("device memory at %h: %h, expected %h", key,
+                       dev_mem.exists(key) ? dev_mem[key] : 8'hxx, exp_mem[key]));
+        return;
+      end
+    end
+  endtask
+
+  // TEST PHASES
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Root port headers on bus 0, and master aborts for the rest of bus 0
+  task automatic phase_ecam_local();
+    int unsigned writes_before;
+    int unsigned tlps_before;
+    logic [31:0] data[NumPorts];
+    int regs[NumPorts];
+    for (int p = 0; p < NumPorts; p++) begin
+      int r;
+      r = urand(16);
+      cpu_read(p % 4, p, ecam_addr(0, p, 0, r), 0, 2, KindCfg, AxiRespOkay, hdr_reg(p, r));
+    end
+    wait_idle(5000, "root port header reads");
+    for (int p = 0; p < NumPorts; p++) begin
+      regs[p] = 4 + urand(12);
+      data[p] = next_random()[31:0];
+      cpu_cfg_write(1, ecam_addr(0, p, 0, regs[p]), data[p], 4'hF, AxiRespOkay);
+    end
+    wait_idle(5000, "root port header writes");
+    for (int p = 0; p < NumPorts; p++) begin
+      if (hdr_reg(p, regs[p]) != data[p]) begin
+        fail($sformatf("header write of port %0d register %0d not seen", p, regs[p]));
+      end
+      cpu_read(2, p, ecam_addr(0, p, 0, regs[p]), 0, 2, KindCfg, AxiRespOkay, data[p]);
+    end
+    wait_idle(5000, "root port header read back");
+
+    writes_before = cfgbus_writes;
+    tlps_before = tlp_count;
+    cpu_read(3, 0, ecam_addr(0, NumPorts + 1, 0, 0), 0, 2, KindOnes, AxiRespOkay, '0);
+    cpu_read(3, 0, ecam_addr(0, 1, 3, 0), 0, 2, KindOnes, AxiRespOkay, '0);
+    cpu_cfg_write(3, ecam_addr(0, 1, 3, 4), 32'h1234_5678, 4'hF, AxiRespOkay);
+    cpu_cfg_write(3, ecam_addr(0, 20, 0, 4), 32'h1234_5678, 4'hF, AxiRespOkay);
+    cpu_read(3, 0, ecam_addr(0, 0, 0, 0), 1, 2, KindOnes, AxiRespSlvErr, '0);
+    wait_idle(5000, "bus 0 master aborts");
+    if (cfgbus_writes != writes_before || tlp_count != tlps_before) begin
+      fail("a master-aborted access reached a header or a link");
+    end
+  endtask
+
+  // Type 0 and Type 1 configuration TLPs
+  task automatic phase_ecam_tlp();
+    int keys[$];
+    logic [31:0] values[$];
+    logic [3:0] enables[$];
+    for (int p = 0; p < NumPorts; p++) begin
+      int f;
+      int r;
+      int bus1;
+      int d;
+      f = urand(8);
+      r = urand(1024);
+      bus1 = sec_bus(p) + 1 + urand(15);
+      d = urand(32);
+      cpu_read(4, p, ecam_addr(sec_bus(p), 0, f, r), 0, 2, KindCfg, AxiRespOkay,
+               cfg_pattern(sec_bus(p), 0, f, r));
+      cpu_read(5, p, ecam_addr(bus1, d, f, r), 0, 2, KindCfg, AxiRespOkay,
+               cfg_pattern(bus1, d, f, r));
+      cpu_read(4, p, ecam_addr(sec_bus(p), 1 + urand(31), 0, r), 0, 2, KindOnes, AxiRespOkay,
+               '0);
+    end
+    cpu_read(6, 0, ecam_addr(250, 0, 0, 0), 0, 2, KindOnes, AxiRespOkay, '0);
+    wait_idle(20000, "configuration reads");
+
+    for (int p = 0; p < NumPorts; p++) begin
+      int bus;
+      int d;
+      int f;
+      int r;
+      logic [31:0] value;
+      logic [3:0] be;
+      pcie_id_t id;
+      bus = (p % 2 == 0) ? sec_bus(p) : sec_bus(p) + 2;
+      d = (p % 2 == 0) ? 0 : 3;
+      f = urand(8);
+      r = urand(1024);
+      value = next_random()[31:0];
+      be = (p % 3 == 0) ? 4'b0011 : 4'b1111;
+      cpu_cfg_write(7, ecam_addr(bus, d, f, r), value, be, AxiRespOkay);
+      id.bus = 8'(bus);
+      id.dev = 5'(d);
+      id.func = 3'(f);
+      keys.push_back(int'({id, 6'h0, 10'(r)}));
+      values.push_back(value);
+      enables.push_back(be);
+    end
+    wait_idle(20000, "configuration writes");
+    foreach (keys[i]) begin
+      if (!cfg_written.exists(keys[i])) begin
+        fail($sformatf("configuration write %0d not seen", i));
+      end else begin
+        for (int b = 0; b < 4; b++) begin
+          if (enables[i][b] && cfg_written[keys[i]][8*b+:8] != values[i][8*b+:8]) begin
+            fail($sformatf("configuration write %0d data", i));
+          end
+        end
+      end
+    end
+
+    // Completer ID 0:0.0 completes normally
+    cfg_cpl_zero = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      cpu_read(8, p, ecam_addr(sec_bus(p), 0, 0, 0), 0, 2, KindCfg, AxiRespOkay,
+               cfg_pattern(sec_bus(p), 0, 0, 0));
+    end
+    wait_idle(20000, "configuration reads answered by completer 0:0.0");
+    cfg_cpl_zero = 0;
+
+    // Completion status
+    cfg_status = CplUr;
+    cpu_read(8, 1, ecam_addr(sec_bus(1), 0, 0, 1), 0, 2, KindOnes, AxiRespOkay, '0);
+    cpu_cfg_write(8, ecam_addr(sec_bus(1), 0, 0, 1), 32'h0, 4'hF, AxiRespOkay);
+    wait_idle(20000, "configuration UR");
+    cfg_status = CplCrs;
+    cpu_read(8, 2, ecam_addr(sec_bus(2), 0, 0, 1), 0, 2, KindOnes, AxiRespOkay, '0);
+    wait_idle(20000, "configuration CRS");
+    cfg_status = CplCa;
+    cpu_read(8, 2, ecam_addr(sec_bus(2), 0, 0, 1), 0, 2, KindOnes, AxiRespSlvErr, '0);
+    cpu_cfg_write(8, ecam_addr(sec_bus(2), 0, 0, 1), 32'h0, 4'hF, AxiRespSlvErr);
+    wait_idle(20000, "configuration CA");
+    cfg_status = CplSc;
+  endtask
+
+  task automatic phase_decerr();
+    cpu_read(9, 0, UnclaimedAddr, 3, 5, KindOnes, AxiRespDecErr, '0);
+    cpu_write(9, 0, UnclaimedAddr + 64, 1, 5, AxiRespDecErr, 0, 0);
+    cfg.port[7].mem_space_en <= 1'b0;
+    wait_cycles(2);
+    cpu_read(10, 7, mem_window(7) + 48'(PatternOffset), 0, 5, KindOnes, AxiRespDecErr, '0);
+    cpu_write(10, 7, pref_window(7), 0, 5, AxiRespDecErr, 0, 0);
+    wait_idle(5000, "unclaimed addresses");
+    cfg.port[7].mem_space_en <= 1'b1;
+    cpu_read(11, 2, mem_window(2) + 48'(UrOffset), 1, 5, KindOnes, AxiRespSlvErr, '0);
+    wait_idle(5000, "UR completion");
+  endtask
+
+  // Random MMIO to every port's windows, several IDs and sizes
+  logic [47:0] wr_next[NumPorts];
+
+  task automatic phase_mmio_random(int n);
+    for (int i = 0; i < n; i++) begin
+      int p;
+      bit pref;
+      int id;
+      int size;
+      int len;
+      logic [47:0] addr;
+      p = urand(NumPorts);
+      pref = urand(2) != 0;
+      id = urand(8);
+      size = (urand(4) == 0) ? urand(5) : 5;
+      if (urand(2) == 0) begin
+        len = (size == 5) ? urand(8) : urand(4);
+        addr = window(p, pref) + wr_next[p] + 48'(urand(64));
+        if (size != 5) begin
+          addr = addr & ~((48'd1 << size) - 1);
+        end
+        wr_next[p] += 48'h200;
+        cpu_write(id, p, addr, len, size, AxiRespOkay, 1, 1);
+      end else begin
+        addr = window(p, pref) + 48'(PatternOffset) + 48'(urand(32'h1_0000));
+        len = (size == 5) ? urand(32) : urand(16);
+        if (size != 5) begin
+          addr = addr & ~((48'd1 << size) - 1);
+        end
+        while (((addr & ~((48'd1 << size) - 1)) + 48'(len + 1) * (48'd1 << size) - 1) >> 12 !=
+               addr >> 12) begin
+          len--;
+        end
+        cpu_read(id, p, addr, len, size, KindMem, AxiRespOkay, '0);
+      end
+      if (urand(8) == 0) begin
+        wait_cycles(urand(20));
+      end
+    end
+    wait_idle(200000, "random MMIO");
+    check_written();
+  endtask
+
+  // A posted write passes reads that wait for tags
+  task automatic phase_posted_passes_reads();
+    int unsigned seen_before;
+    int unsigned start;
+    int p;
+    p = 3;
+    silent_port[p] = 1;
+    seen_before = memrd_seen[p];
+    // Reads of 1 KB take eight tags each
+    for (int i = 0; i < NumTags / 8 + 1; i++) begin
+      cpu_read(20 + (i % 2), p, mem_window(p) + 48'(PatternOffset) + 48'(1024 * i), 31, 5,
+               KindOnes, AxiRespSlvErr, '0);
+    end
+    start = cycle;
+    while (memrd_seen[p] - seen_before < NumTags && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    if (memrd_seen[p] - seen_before != NumTags) begin
+      fail($sformatf("%0d reads issued before the tags ran out, expected %0d",
+                     memrd_seen[p] - seen_before, NumTags));
+    end
+    wait_cycles(100);
+    cpu_write(30, p, mem_window(p) + 48'h8_0000, 3, 5, AxiRespOkay, 0, 1);
+    start = cycle;
+    while (writes_out != 0 && cycle - start < 2000) begin
+      @(posedge clk);
+    end
+    if (writes_out != 0 || reads_out == 0) begin
+      fail("posted write did not pass the reads waiting for tags");
+    end
+    wait_idle(3 * ShortTimeout * TickPeriod + 10000, "reads of a silent device");
+    silent_port[p] = 0;
+    check_written();
+  endtask
+
+  // A read that is never answered, timed against the programmed timeout
+  task automatic phase_timeout(int unsigned timeout);
+    int count_before;
+    int unsigned elapsed;
+    int p;
+    p = 4;
+    cfg.cpl_timeout <= TimeoutWidth'(timeout);
+    wait_cycles(2);
+    count_before = count_errors(ErrCplTimeout);
+    cpu_read(40, p, mem_window(p) + 48'(SilentOffset) + 48'h40, 0, 5, KindOnes, AxiRespSlvErr,
+             '0);
+    wait_idle(timeout * TickPeriod + 5000, "timeout");
+    wait_cycles(5);
+    elapsed = last_r_cycle - last_silent_push_cycle;
+    $display("timeout of %0d ticks (%0d cycles): R after %0d cycles", timeout,
+             timeout * TickPeriod, elapsed);
+    if (elapsed < timeout * TickPeriod || elapsed > timeout * TickPeriod + AnswerCycles / 2) begin
+      fail($sformatf("timeout of %0d ticks answered after %0d cycles", timeout, elapsed));
+    end
+    if (count_errors(ErrCplTimeout) != count_before + 1) begin
+      fail("timeout not reported");
+    end
+    cfg.cpl_timeout <= TimeoutWidth'(ShortTimeout);
+    wait_cycles(2);
+  endtask
+
+  // A completion in the first cycle of the expiry wins; one a cycle later is unexpected
+  task automatic phase_race();
+    int unexp_before;
+    int timeout_before;
+    int p;
+    p = 6;
+    unexp_before = count_errors(ErrUnexpCpl);
+    timeout_before = count_errors(ErrCplTimeout);
+    cpu_read(50, p, mem_window(p) + 48'(RaceSameOffset) + 48'h80, 0, 5, KindMem, AxiRespOkay,
+             '0);
+    wait_idle(ShortTimeout * TickPeriod + 5000, "completion in the expiry cycle");
+    wait_cycles(5);
+    if (count_errors(ErrUnexpCpl) != unexp_before || count_errors(ErrCplTimeout) != timeout_before)
+        begin
+      fail("completion in the expiry cycle lost to the timeout");
+    end
+    cpu_read(51, p, mem_window(p) + 48'(RaceLateOffset) + 48'h80, 0, 5, KindOnes, AxiRespSlvErr,
+             '0);
+    wait_idle(ShortTimeout * TickPeriod + 5000, "completion after the expiry");
+    wait_cycles(20);
+    if (count_errors(ErrUnexpCpl) != unexp_before + 1 ||
+        count_errors(ErrCplTimeout) != timeout_before + 1) begin
+      fail("completion after the expiry not treated as unexpected");
+    end
+  endtask
+
+  // A completion for no outstanding tag is dropped and reported with its header
+  task automatic phase_unexpected();
+    int count_before;
+    cpl_item_t item;
+    int p;
+    p = 1;
+    count_before = count_errors(ErrUnexpCpl);
+    item.ready_cycle = cycle;
+    item.race = 0;
+    item.ndw = 1;
+    item.dw[0] = 32'hDEAD_BEEF;
+    item.final_cpl = 1;
+    item.tag = 255;
+    item.hdr = cpl_hdr(1, CplSc, root_id(p), 4, root_id(p), 255, 7'h10, 1);
+    queue_cpl(p, item);
+    wait_cycles(100);
+    if (count_errors(ErrUnexpCpl) != count_before + 1) begin
+      fail("unexpected completion not reported");
+    end else if (err_log[$].hdr != item.hdr || int'(err_log[$].port) != p ||
+                 !err_log[$].has_hdr) begin
+      fail("unexpected completion reported with the wrong header or port");
+    end
+    cpu_read(52, p, mem_window(p) + 48'(PatternOffset), 1, 5, KindMem, AxiRespOkay, '0);
+    wait_idle(5000, "read after an unexpected completion");
+  endtask
+
+  // Tags exhausted, then the link goes down: every read is answered once and in time
+  task automatic phase_down_exhausted();
+    int unsigned seen_before;
+    int unsigned start;
+    int unsigned down_cycle;
+    int unexp_before;
+    int late;
+    int p;
+    p = 5;
+    cfg.cpl_timeout <= TimeoutWidth'(LongTimeout);
+    wait_cycles(2);
+    silent_port[p] = 1;
+    silent_reqs[p].delete();
+    seen_before = memrd_seen[p];
+    for (int i = 0; i < NumTags / 8 + 1; i++) begin
+      cpu_read(60 + (i % 2), p, mem_window(p) + 48'(PatternOffset) + 48'(1024 * i), 31, 5,
+               KindOnes, AxiRespSlvErr, '0);
+    end
+    for (int i = 0; i < 6; i++) begin
+      cpu_read(62 + (i % 2), p, mem_window(p) + 48'(PatternOffset) + 48'h8000 + 48'(128 * i),
+               (urand(2) != 0) ? 0 : 3, 5, KindOnes, AxiRespSlvErr, '0);
+    end
+    start = cycle;
+    while (memrd_seen[p] - seen_before < NumTags && cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    wait_cycles(50);
+    if (memrd_seen[p] - seen_before != NumTags) begin
+      fail("tags not exhausted before the link went down");
+    end
+
+    ctl[p].state <= PortDown;
+    ctl[p].flush <= 1'b1;
+    @(posedge clk);
+    ctl[p].flush <= 1'b0;
+    down_cycle = cycle;
+    for (int t = 0; t < 256; t++) begin
+      if (tag_state[p][t] != 0) begin
+        tag_state[p][t] = 2;
+        tag_free_tick[p][t] = ticks + LongTimeout;
+      end
+    end
+    while (reads_out != 0 && cycle - down_cycle < 4 * AnswerCycles) begin
+      @(posedge clk);
+    end
+    $display("link down: last read answered after %0d cycles", last_r_cycle - down_cycle);
+    if (reads_out != 0 || last_r_cycle - down_cycle > AnswerCycles) begin
+      fail($sformatf("reads of a port that went down answered after %0d cycles, %0d left",
+                     last_r_cycle - down_cycle, reads_out));
+    end
+
+    // Late completions for the flushed tags are unexpected
+    wait_cycles(20);
+    ctl[p].state <= PortNormal;
+    silent_port[p] = 0;
+    wait_cycles(5);
+    unexp_before = count_errors(ErrUnexpCpl);
+    late = silent_reqs[p].size();
+    for (int i = 0; i < late; i++) begin
+      cpl_item_t item;
+      item.ready_cycle = cycle;
+      item.race = 0;
+      item.ndw = 1;
+      item.dw[0] = 32'h0;
+      item.final_cpl = 1;
+      item.tag = silent_reqs[p][i].tag;
+      item.hdr = cpl_hdr(1, CplSc, root_id(p), 4, root_id(p), item.tag,
+                         silent_reqs[p][i].addr[6:0], 1);
+      queue_cpl(p, item);
+    end
+    wait_cycles(late * 4 + 200);
+    if (count_errors(ErrUnexpCpl) != unexp_before + late) begin
+      fail($sformatf("%0d late completions reported unexpected, expected %0d",
+                     count_errors(ErrUnexpCpl) - unexp_before, late));
+    end
+
+    // The port works again, without reusing a quarantined tag value
+    for (int i = 0; i < NumTags + 8; i++) begin
+      cpu_read(60 + (i % 4), p, mem_window(p) + 48'(PatternOffset) + 48'(128 * i), 0, 5,
+               KindMem, AxiRespOkay, '0);
+    end
+    wait_idle(50000, "reads after the link came back");
+    cfg.cpl_timeout <= TimeoutWidth'(ShortTimeout);
+    wait_cycles(2);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state = 64'h2545_F491_4F6C_DD1D ^ 64'(seed);
+    errors = 0;
+    rst_n = 1'b0;
+    cfg = '0;
+    ctl = '0;
+    cfgbus_rsp = '0;
+    push_stall_pct = 30;
+    r_stall_pct = 20;
+    b_stall_pct = 20;
+    cpl_delay_max = 60;
+    cfg_status = CplSc;
+    cfg_cpl_zero = 0;
+    reads_out = 0;
+    writes_out = 0;
+    tlp_count = 0;
+    cfgbus_writes = 0;
+    last_r_cycle = 0;
+    last_silent_push_cycle = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      wr_next[p] = '0;
+      silent_port[p] = 0;
+      memwr_count[p] = 0;
+      memrd_seen[p] = 0;
+      for (int t = 0; t < 256; t++) begin
+        tag_state[p][t] = 0;
+        tag_free_tick[p][t] = 0;
+      end
+    end
+    configure();
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    phase_ecam_local();
+    phase_ecam_tlp();
+    phase_decerr();
+    phase_mmio_random(300);
+    phase_posted_passes_reads();
+    phase_timeout(ShortTimeout);
+    phase_timeout(LongTimeout);
+    phase_race();
+    phase_unexpected();
+    phase_down_exhausted();
+
+    repeat (50) @(posedge clk);
+    if (reads_out != 0 || writes_out != 0) begin
+      fail("responses missing at the end");
+    end
+    if (errors != 0) begin
+      $fatal(1, "tb_outb: %0d errors", errors);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

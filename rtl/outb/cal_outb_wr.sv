@@ -1,0 +1,461 @@
+// CPU write path: AW decode, write transaction table, W routing and the in-order B return.
+`include "cal_assert.svh"
+
+module cal_outb_wr
+  import cal_pkg::*;
+  import cal_outb_pkg::*;
+#(
+    parameter int unsigned NumPorts   = 8,
+    parameter int unsigned CpuIdWidth = 8
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  cal_cfg_t                      cfg_i,
+    input  logic        [   NumPorts-1:0] port_normal_i,
+    // AW, W AND B
+    input  logic                          cpu_awvalid_i,
+    output logic                          cpu_awready_o,
+    input  logic        [ CpuIdWidth-1:0] cpu_awid_i,
+    input  axi_ax_t                       cpu_aw_i,
+    input  logic                          cpu_wvalid_i,
+    output logic                          cpu_wready_o,
+    input  axi_w_t                        cpu_w_i,
+    output logic                          cpu_bvalid_o,
+    input  logic                          cpu_bready_i,
+    output logic        [ CpuIdWidth-1:0] cpu_bid_o,
+    output axi_resp_e                     cpu_bresp_o,
+    // ROOT PORT HEADERS
+    output logic                          cfg_req_valid_o,
+    output cfgbus_req_t                   cfg_req_o,
+    input  logic                          cfg_grant_i,
+    // CONFIGURATION WRITES TO PORTS
+    output logic        [   NumPorts-1:0] cw_push_o,
+    output treq_t                         cw_req_o,
+    input  logic        [   NumPorts-1:0] cw_full_i,
+    input  logic                          wdone_valid_i,
+    input  logic        [TxnIdxWidth-1:0] wdone_txn_i,
+    input  axi_resp_e                     wdone_resp_i,
+    // POSTED TLPS
+    output logic                          push_valid_o,
+    output egr_beat_t                     push_o,
+    input  logic                          push_ready_i
+);
+
+  localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+
+  // The small build reads only the low bits of a port number
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [PortSelWidth-1:0] psel(logic [PortIdxWidth-1:0] port);
+    return PortSelWidth'(port);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned CmdDepth = 2;
+  localparam int unsigned CountWidth = 32;
+
+  typedef struct packed {
+    logic [TxnIdxWidth-1:0] txn;
+    dec_t                   dec;
+    logic [AddrWidth-1:0]   addr;
+    logic [2:0]             size;
+  } wcmd_t;
+
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // AW REGISTER AND DECODE
+  logic aw_valid_q;
+  logic [CpuIdWidth-1:0] aw_id_q;
+  axi_ax_t aw_q;
+  dec_t dec;
+  logic dispatch;
+  logic aw_take;
+  logic cmd_full;
+
+  cal_outb_decode #(
+      .NumPorts(NumPorts)
+  ) u_decode (
+      .cfg_i        (cfg_i),
+      .port_normal_i(port_normal_i),
+      .ax_i         (aw_q),
+      .dec_o        (dec)
+  );
+
+  assign cpu_awready_o = active_q && (!aw_valid_q || dispatch);
+  assign aw_take = cpu_awvalid_i && cpu_awready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+      aw_id_q <= '0;
+      aw_q <= '0;
+    end else begin
+      if (dispatch) begin
+        aw_valid_q <= 1'b0;
+      end
+      if (aw_take) begin
+        aw_valid_q <= 1'b1;
+        aw_id_q <= cpu_awid_i;
+        aw_q <= cpu_aw_i;
+      end
+    end
+  end
+
+  // TRANSACTION TABLE
+  logic [WrTxns-1:0] valid_q, valid_d;
+  logic [WrTxns-1:0][CpuIdWidth-1:0] id_q, id_d;
+  logic [WrTxns-1:0] done_q, done_d;
+  axi_resp_e [WrTxns-1:0] resp_q, resp_d;
+  logic [WrTxns-1:0] has_pred_q, has_pred_d;
+  logic [WrTxns-1:0][TxnIdxWidth-1:0] pred_q, pred_d;
+  logic [WrTxns-1:0] is_tail_q, is_tail_d;
+
+  logic free_any;
+  logic [TxnIdxWidth-1:0] free_idx;
+  logic pred_found;
+  logic [TxnIdxWidth-1:0] pred_idx;
+
+  always_comb begin
+    free_any   = 1'b0;
+    free_idx   = '0;
+    pred_found = 1'b0;
+    pred_idx   = '0;
+    for (int t = WrTxns - 1; t >= 0; t--) begin
+      if (!valid_q[t]) begin
+        free_any = 1'b1;
+        free_idx = TxnIdxWidth'(t);
+      end
+      if (valid_q[t] && is_tail_q[t] && (id_q[t] == aw_id_q)) begin
+        pred_found = 1'b1;
+        pred_idx   = TxnIdxWidth'(t);
+      end
+    end
+  end
+
+  assign dispatch = aw_valid_q && free_any && !cmd_full;
+
+  // WRITE COMMANDS
+  wcmd_t cmd_new;
+  wcmd_t cmd;
+  logic cmd_empty;
+  logic cmd_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(CmdDepth+1)-1:0] cmd_count;  // occupancy is not needed
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    cmd_new.txn  = free_idx;
+    cmd_new.dec  = dec;
+    cmd_new.addr = aw_q.addr;
+    cmd_new.size = aw_q.size;
+  end
+
+  cal_fifo #(
+      .Width($bits(wcmd_t)),
+      .Depth(CmdDepth)
+  ) u_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (dispatch),
+      .push_data_i(cmd_new),
+      .full_o     (cmd_full),
+      .pop_i      (cmd_pop),
+      .pop_data_o (cmd),
+      .empty_o    (cmd_empty),
+      .count_o    (cmd_count)
+  );
+
+  // W BEATS
+  logic w_first_q;
+  logic [AddrWidth-1:0] w_addr_q;
+  logic [AddrWidth-1:0] beat_addr;
+  logic [AddrWidth-1:0] beat_aligned;
+  logic [StrbWidth-1:0] lane_mask;
+  logic w_take;
+  logic is_mmio;
+  logic seg_ready;
+  logic [2:0] cfg_lane;
+  logic [31:0] cfg_wdata;
+  logic [3:0] cfg_be;
+  logic resource_ok;
+  logic wcon_done;
+  axi_resp_e wcon_resp;
+
+  assign beat_addr = w_first_q ? cmd.addr : w_addr_q;
+  assign beat_aligned = beat_addr & ~((AddrWidth'(1) << cmd.size) - AddrWidth'(1));
+
+  always_comb begin
+    logic [5:0] lo;
+    logic [5:0] hi;
+    lo = 6'(beat_addr[4:0]);
+    hi = 6'(beat_aligned[4:0]) + (6'd1 << cmd.size);
+    for (int unsigned b = 0; b < StrbWidth; b++) begin
+      lane_mask[b] = (6'(b) >= lo) && (6'(b) < hi);
+    end
+  end
+
+  assign is_mmio = (cmd.dec.kind == DecMmio);
+  assign cfg_lane = cmd.addr[4:2];
+  assign cfg_wdata = cpu_w_i.data[32*cfg_lane+:32];
+  assign cfg_be = cpu_w_i.strb[4*cfg_lane+:4];
+
+  // A configuration write leaves the W channel once its port queue or the header bus takes it.
+  always_comb begin
+    resource_ok = 1'b1;
+    if (cpu_w_i.last) begin
+      if (cmd.dec.kind == DecCfgLocal) begin
+        resource_ok = cfg_grant_i;
+      end else if ((cmd.dec.kind == DecCfgTlp) && port_normal_i[psel(cmd.dec.port)]) begin
+        resource_ok = !cw_full_i[psel(cmd.dec.port)];
+      end
+    end
+  end
+
+  assign cpu_wready_o = active_q && !cmd_empty && (is_mmio ? seg_ready : resource_ok);
+  assign w_take = cpu_wvalid_i && cpu_wready_o;
+  assign cmd_pop = w_take && cpu_w_i.last;
+
+  assign cfg_req_valid_o = cpu_wvalid_i && !cmd_empty && cpu_w_i.last &&
+      (cmd.dec.kind == DecCfgLocal);
+  always_comb begin
+    cfg_req_o = '0;
+    cfg_req_o.valid = 1'b1;
+    cfg_req_o.write = 1'b1;
+    cfg_req_o.port = cmd.dec.port;
+    cfg_req_o.reg_num = cmd.dec.reg_num;
+    cfg_req_o.wdata = cfg_wdata;
+    cfg_req_o.be = cfg_be;
+  end
+
+  always_comb begin
+    cw_req_o = '0;
+    cw_req_o.write = 1'b1;
+    cw_req_o.cfg = 1'b1;
+    cw_req_o.txn = cmd.txn;
+    cw_req_o.hdr = cfg_hdr(
+      1'b1,
+      cmd.dec.cfg_type1,
+      port_id(
+        cfg_i.port[cmd.dec.port].pri_bus, cmd.dec.port
+      ),
+      cmd.dec.target,
+      cmd.dec.reg_num,
+      cfg_be
+    );
+    cw_req_o.wdata = cfg_wdata;
+    cw_req_o.start_dw = 5'd0;
+    cw_req_o.end_dw = 6'd1;
+    cw_push_o = '0;
+    cw_push_o[psel(cmd.dec.port)] = w_take && cpu_w_i.last && (cmd.dec.kind == DecCfgTlp) &&
+        port_normal_i[psel(cmd.dec.port)];
+  end
+
+  always_comb begin
+    wcon_done = w_take && cpu_w_i.last && !is_mmio &&
+        !((cmd.dec.kind == DecCfgTlp) && port_normal_i[psel(cmd.dec.port)]);
+    unique case (cmd.dec.kind)
+      DecDecErr: wcon_resp = AxiRespDecErr;
+      DecSlvErr, DecCfgTlp: wcon_resp = AxiRespSlvErr;
+      default: wcon_resp = AxiRespOkay;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_first_q <= 1'b1;
+      w_addr_q  <= '0;
+    end else if (w_take) begin
+      w_first_q <= cpu_w_i.last;
+      w_addr_q  <= beat_aligned + (AddrWidth'(1) << cmd.size);
+    end
+  end
+
+  // POSTED TLPS
+  logic seg_done_valid;
+  logic [TxnIdxWidth-1:0] seg_done_txn;
+  axi_resp_e seg_done_resp;
+
+  cal_outb_wseg #(
+      .NumPorts(NumPorts)
+  ) u_wseg (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_i        (cfg_i),
+      .port_normal_i(port_normal_i),
+      .beat_valid_i (cpu_wvalid_i && !cmd_empty && is_mmio),
+      .beat_ready_o (seg_ready),
+      .beat_data_i  (cpu_w_i.data),
+      .beat_strb_i  (cpu_w_i.strb & lane_mask),
+      .beat_row_i   (beat_addr[AddrWidth-1:5]),
+      .beat_last_i  (cpu_w_i.last),
+      .beat_narrow_i(cmd.size != 3'd5),
+      .beat_txn_i   (cmd.txn),
+      .beat_port_i  (cmd.dec.port),
+      .push_valid_o (push_valid_o),
+      .push_o       (push_o),
+      .push_ready_i (push_ready_i),
+      .done_valid_o (seg_done_valid),
+      .done_txn_o   (seg_done_txn),
+      .done_resp_o  (seg_done_resp)
+  );
+
+  // B RETURN
+  logic bvalid_q;
+  logic [CpuIdWidth-1:0] bid_q;
+  axi_resp_e bresp_q;
+  logic [WrTxns-1:0] ready;
+  logic pick_valid;
+  logic [TxnIdxWidth-1:0] pick_idx;
+  logic [TxnIdxWidth-1:0] rr_q;
+  logic b_load;
+
+  always_comb begin
+    for (int unsigned t = 0; t < WrTxns; t++) begin
+      ready[t] = valid_q[t] && done_q[t] && !has_pred_q[t];
+    end
+    pick_valid = 1'b0;
+    pick_idx   = '0;
+    for (int unsigned k = 0; k < WrTxns; k++) begin
+      logic [TxnIdxWidth-1:0] t;
+      t = rr_q + TxnIdxWidth'(k) + 1'b1;
+      if (!pick_valid && ready[t]) begin
+        pick_valid = 1'b1;
+        pick_idx   = t;
+      end
+    end
+  end
+
+  assign b_load = pick_valid && (!bvalid_q || cpu_bready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bvalid_q <= 1'b0;
+      bid_q <= '0;
+      bresp_q <= AxiRespOkay;
+      rr_q <= '0;
+    end else begin
+      if (cpu_bready_i) begin
+        bvalid_q <= 1'b0;
+      end
+      if (b_load) begin
+        bvalid_q <= 1'b1;
+        bid_q <= id_q[pick_idx];
+        bresp_q <= resp_q[pick_idx];
+        rr_q <= pick_idx;
+      end
+    end
+  end
+
+  assign cpu_bvalid_o = bvalid_q;
+  assign cpu_bid_o = bid_q;
+  assign cpu_bresp_o = bresp_q;
+
+  // TABLE UPDATE
+  always_comb begin
+    valid_d = valid_q;
+    id_d = id_q;
+    done_d = done_q;
+    resp_d = resp_q;
+    has_pred_d = has_pred_q;
+    pred_d = pred_q;
+    is_tail_d = is_tail_q;
+
+    if (wcon_done) begin
+      done_d[cmd.txn] = 1'b1;
+      resp_d[cmd.txn] = wcon_resp;
+    end
+    if (seg_done_valid) begin
+      done_d[seg_done_txn] = 1'b1;
+      resp_d[seg_done_txn] = seg_done_resp;
+    end
+    if (wdone_valid_i) begin
+      done_d[wdone_txn_i] = 1'b1;
+      resp_d[wdone_txn_i] = wdone_resp_i;
+    end
+
+    if (b_load) begin
+      valid_d[pick_idx]   = 1'b0;
+      is_tail_d[pick_idx] = 1'b0;
+      for (int unsigned t = 0; t < WrTxns; t++) begin
+        if (has_pred_q[t] && (pred_q[t] == pick_idx)) begin
+          has_pred_d[t] = 1'b0;
+        end
+      end
+    end
+
+    if (dispatch) begin
+      valid_d[free_idx] = 1'b1;
+      id_d[free_idx] = aw_id_q;
+      done_d[free_idx] = 1'b0;
+      resp_d[free_idx] = AxiRespOkay;
+      has_pred_d[free_idx] = pred_found && !(b_load && (pick_idx == pred_idx));
+      pred_d[free_idx] = pred_idx;
+      is_tail_d[free_idx] = 1'b1;
+      if (pred_found) begin
+        is_tail_d[pred_idx] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      id_q <= '0;
+      done_q <= '0;
+      resp_q <= '{default: AxiRespOkay};
+      has_pred_q <= '0;
+      pred_q <= '0;
+      is_tail_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      id_q <= id_d;
+      done_q <= done_d;
+      resp_q <= resp_d;
+      has_pred_q <= has_pred_d;
+      pred_q <= pred_d;
+      is_tail_q <= is_tail_d;
+    end
+  end
+
+  // RESPONSE ACCOUNTING
+  logic [CountWidth-1:0] accepted_q;
+  logic [CountWidth-1:0] answered_q;
+  logic [CountWidth-1:0] table_count;
+
+  always_comb begin
+    table_count = '0;
+    for (int unsigned t = 0; t < WrTxns; t++) begin
+      table_count = table_count + CountWidth'(valid_q[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepted_q <= '0;
+      answered_q <= '0;
+    end else begin
+      accepted_q <= accepted_q + CountWidth'(aw_take);
+      answered_q <= answered_q + CountWidth'(cpu_bvalid_o && cpu_bready_i);
+    end
+  end
+
+  // ASSERTIONS
+  `CAL_ASSERT_HANDSHAKE(wr_aw_handshake, cpu_awvalid_i, cpu_awready_o, {cpu_awid_i, cpu_aw_i})
+  `CAL_ASSERT_HANDSHAKE(wr_w_handshake, cpu_wvalid_i, cpu_wready_o, cpu_w_i)
+  `CAL_ASSERT_HANDSHAKE(wr_b_handshake, cpu_bvalid_o, cpu_bready_i, {cpu_bid_o, cpu_bresp_o})
+  `CAL_ASSERT(
+      wr_no_lost_response,
+      (accepted_q - answered_q) == (table_count + CountWidth'(aw_valid_q) + CountWidth'(bvalid_q)))
+  `CAL_ASSERT(wr_done_once_con, wcon_done |-> valid_q[cmd.txn] && !done_q[cmd.txn])
+  `CAL_ASSERT(wr_done_once_seg, seg_done_valid |-> valid_q[seg_done_txn] && !done_q[seg_done_txn])
+  `CAL_ASSERT(wr_done_once_port, wdone_valid_i |-> valid_q[wdone_txn_i] && !done_q[wdone_txn_i])
+
+endmodule
