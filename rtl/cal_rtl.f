@@ -33,6 +33,10 @@ rtl/dwr/cal_dwr_stream.sv
 rtl/dwr/cal_dwr_chan.sv
 rtl/dwr/cal_dwr_bell.sv
 rtl/dwr/cal_dwr.sv
+rtl/drd/cal_drd_pkg.sv
+rtl/drd/cal_drd_slots.sv
+rtl/drd/cal_drd_reader.sv
+rtl/drd/cal_drd_chan.sv
 rtl/drd/cal_drd.sv
 rtl/outb/cal_outb_pkg.sv
 rtl/outb/cal_outb_decode.sv

@@ -1,53 +1,611 @@
-// Interface stub of cal_drd; its function is not built yet, and every output is held inactive.
+// Host and peer read slots, host read data return and synthesized read completions.
+`include "cal_assert.svh"
+
 module cal_drd
   import cal_pkg::*;
+  import cal_drd_pkg::*;
 #(
-  parameter build_e Build = BuildLarge,
-  localparam int unsigned NumPorts = build_ports(Build),
-  localparam int unsigned NumChannels = build_channels(Build)
+    parameter build_e Build = BuildLarge,
+    localparam int unsigned NumPorts = build_ports(Build),
+    localparam int unsigned NumChannels = build_channels(Build)
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  cal_cfg_t cfg_i,
-  input  port_ctl_t [NumPorts-1:0] ctl_i,
-  input  logic tick_i,
-  input  logic [NumPorts-1:0] rd_req_valid_i,
-  output logic [NumPorts-1:0] rd_req_ready_o,
-  input  rd_req_t [NumPorts-1:0] rd_req_i,
-  input  logic [NumPorts-1:0] peer_chk_valid_i,
-  output logic [NumPorts-1:0] peer_chk_ready_o,
-  input  peer_cpl_chk_t [NumPorts-1:0] peer_chk_i,
-  output logic [NumPorts-1:0] peer_rsp_valid_o,
-  output peer_cpl_rsp_t [NumPorts-1:0] peer_rsp_o,
-  output logic [NumChannels-1:0] mem_arvalid_o,
-  input  logic [NumChannels-1:0] mem_arready_i,
-  output logic [NumChannels-1:0][MemIdWidth-1:0] mem_arid_o,
-  output axi_ax_t [NumChannels-1:0] mem_ar_o,
-  input  logic [NumChannels-1:0] mem_rvalid_i,
-  output logic [NumChannels-1:0] mem_rready_o,
-  input  logic [NumChannels-1:0][MemIdWidth-1:0] mem_rid_i,
-  input  axi_r_t [NumChannels-1:0] mem_r_i,
-  output logic [NumPorts-1:0] push_valid_o,
-  input  logic [NumPorts-1:0] push_ready_i,
-  output egr_beat_t [NumPorts-1:0] push_o,
-  output logic syn_valid_o,
-  input  logic syn_ready_i,
-  output syn_cpl_t syn_o,
-  output err_report_t err_o
+    input  logic                                            clk_i,
+    input  logic                                            rst_ni,
+    input  cal_cfg_t                                        cfg_i,
+    input  port_ctl_t     [   NumPorts-1:0]                 ctl_i,
+    input  logic                                            tick_i,
+    input  logic          [   NumPorts-1:0]                 rd_req_valid_i,
+    output logic          [   NumPorts-1:0]                 rd_req_ready_o,
+    input  rd_req_t       [   NumPorts-1:0]                 rd_req_i,
+    input  logic          [   NumPorts-1:0]                 peer_chk_valid_i,
+    output logic          [   NumPorts-1:0]                 peer_chk_ready_o,
+    input  peer_cpl_chk_t [   NumPorts-1:0]                 peer_chk_i,
+    output logic          [   NumPorts-1:0]                 peer_rsp_valid_o,
+    output peer_cpl_rsp_t [   NumPorts-1:0]                 peer_rsp_o,
+    output logic          [NumChannels-1:0]                 mem_arvalid_o,
+    input  logic          [NumChannels-1:0]                 mem_arready_i,
+    output logic          [NumChannels-1:0][MemIdWidth-1:0] mem_arid_o,
+    output axi_ax_t       [NumChannels-1:0]                 mem_ar_o,
+    input  logic          [NumChannels-1:0]                 mem_rvalid_i,
+    output logic          [NumChannels-1:0]                 mem_rready_o,
+    input  logic          [NumChannels-1:0][MemIdWidth-1:0] mem_rid_i,
+    input  axi_r_t        [NumChannels-1:0]                 mem_r_i,
+    output logic          [   NumPorts-1:0]                 push_valid_o,
+    input  logic          [   NumPorts-1:0]                 push_ready_i,
+    output egr_beat_t     [   NumPorts-1:0]                 push_o,
+    output logic                                            syn_valid_o,
+    input  logic                                            syn_ready_i,
+    output syn_cpl_t                                        syn_o,
+    output err_report_t                                     err_o
 );
 
-  assign rd_req_ready_o = '0;
-  assign peer_chk_ready_o = '0;
-  assign peer_rsp_valid_o = '0;
-  assign peer_rsp_o = '0;
-  assign mem_arvalid_o = '0;
-  assign mem_arid_o = '0;
-  assign mem_ar_o = '0;
-  assign mem_rready_o = '0;
-  assign push_valid_o = '0;
-  assign push_o = '0;
-  assign syn_valid_o = '0;
-  assign syn_o = '0;
-  assign err_o = '0;
+  localparam int unsigned NumSlots = build_read_slots(Build);
+  localparam int unsigned RingBeats = ring_beats(Build);
+  localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned ChanSelWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1;
+  localparam int unsigned SlotSelWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+  localparam int unsigned OwnerCountWidth = 4;
+
+  // RESET RELEASE
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // PORT STATE
+  // Only the timeout, the WRR weights and the primary bus numbers are read here.
+  logic cfg_unused;
+  logic [NumPorts-1:0] flush;
+  logic [NumPorts-1:0] discard;
+  logic [MaxPorts-1:0] port_down;  // discard, with ports beyond the build always down
+  logic [NumPorts-1:0][3:0] weight;
+  pcie_id_t [NumPorts-1:0] completer;
+
+  assign cfg_unused = ^cfg_i;
+  assign port_down  = {{(MaxPorts - NumPorts) {1'b1}}, discard};
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_state
+    assign flush[p] = ctl_i[p].flush;
+    assign discard[p] = ctl_i[p].flush || (ctl_i[p].state != PortNormal);
+    assign weight[p] = cfg_i.port[p].wrr_weight;
+    assign completer[p] = '{bus: cfg_i.port[p].pri_bus, dev: 5'(p), func: 3'd0};
+  end
+
+  // TIME BASE
+  logic [TimeoutWidth-1:0] now_q;
+  logic [TimeoutWidth-1:0] now_next;
+  logic [TimeoutWidth-1:0] deadline_new;
+
+  // The extra tick makes a deadline fire no earlier than the programmed time.
+  assign now_next = now_q + 1'b1;
+  assign deadline_new = now_q + cfg_i.cpl_timeout + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else if (tick_i) begin
+      now_q <= now_next;
+    end
+  end
+
+  // SLOT TABLE
+  slot_t [NumPorts-1:0][NumSlots-1:0] slot;
+  quarantine_t [NumPorts-1:0][NumSlots-1:0] quarantine;
+  alloc_evt_t [NumPorts-1:0] alloc;
+  issue_evt_t [NumChannels-1:0] issue;
+  land_evt_t [NumChannels-1:0] land;
+  start_evt_t [NumChannels-1:0] start;
+  slot_ref_t [NumChannels-1:0] done;
+  peer_evt_t [NumPorts-1:0] peer;
+  slot_ref_t syn_load;
+
+  cal_drd_slots #(
+      .NumPorts   (NumPorts),
+      .NumChannels(NumChannels),
+      .NumSlots   (NumSlots)
+  ) u_slots (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .tick_i               (tick_i),
+      .now_next_i           (now_next),
+      .quarantine_deadline_i(deadline_new),
+      .flush_i              (flush),
+      .alloc_i              (alloc),
+      .issue_i              (issue),
+      .land_i               (land),
+      .start_i              (start),
+      .done_i               (done),
+      .peer_i               (peer),
+      .syn_load_i           (syn_load),
+      .slot_o               (slot),
+      .quarantine_o         (quarantine)
+  );
+
+  // SLOT ALLOCATION
+  // Structs below are read in part: the request's order stamp and the fields of
+  // a slot that a stage has no use for.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumPorts-1:0] pend_push;
+  pending_t [NumPorts-1:0] pend_entry;
+  logic [NumPorts-1:0] pend_valid;
+  logic [NumPorts-1:0] pend_full;
+  pending_t [NumPorts-1:0] pend_head;
+  logic [NumChannels-1:0][NumPorts-1:0] pend_pop_chan;
+  logic [NumPorts-1:0] pend_pop;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_alloc
+    logic [NumSlots-1:0] free_slots;
+    logic [NumSlots-1:0] clean_slots;
+    logic [NumSlots-1:0] quarantine_hits;
+    logic any_free;
+    logic any_clean;
+    logic [SlotSelWidth-1:0] first_free;
+    logic [SlotSelWidth-1:0] first_clean;
+    logic quarantined;
+    logic target_down;
+    logic take;
+    rd_req_t req;
+    slot_t init;
+    logic [DwOffsetWidth-1:0] offset;
+    logic [LengthWidth:0] span;
+    logic pend_empty;
+    logic [$clog2(NumSlots + 1)-1:0] pend_count_unused;
+
+    assign req = rd_req_i[p];
+
+    for (genvar s = 0; s < NumSlots; s++) begin : gen_scan
+      assign free_slots[s] = (slot[p][s].state == SlotFree);
+      assign clean_slots[s] = free_slots[s] && !quarantine[p][s].valid;
+      assign quarantine_hits[s] = quarantine[p][s].valid &&
+          (quarantine[p][s].requester_id == req.requester_id) &&
+          (quarantine[p][s].tag == req.tag) && (quarantine[p][s].target == req.target_port);
+    end
+
+    // A free slot without a live quarantine record is taken first, so that a
+    // record outlives its own slot's reuse in all but the busiest case.
+    always_comb begin
+      any_free = 1'b0;
+      any_clean = 1'b0;
+      first_free = '0;
+      first_clean = '0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (!any_free && free_slots[s]) begin
+          any_free   = 1'b1;
+          first_free = SlotSelWidth'(s);
+        end
+        if (!any_clean && clean_slots[s]) begin
+          any_clean   = 1'b1;
+          first_clean = SlotSelWidth'(s);
+        end
+      end
+    end
+
+    assign quarantined = req.peer && (|quarantine_hits);
+    assign target_down = req.peer && port_down[req.target_port];
+
+    // A requester that is not normal has its reads dropped without a slot.
+    assign rd_req_ready_o[p] = active_q && (discard[p] || any_free);
+    assign take = rd_req_valid_i[p] && rd_req_ready_o[p] && !discard[p];
+
+    assign offset = req.chan_addr[4:2];
+    assign span = (LengthWidth + 1)'(offset) + (LengthWidth + 1)'(req.length) +
+        (LengthWidth + 1)'(BeatDwords - 1);
+
+    always_comb begin
+      init = '0;
+      init.chan = req.chan;
+      init.offset = offset;
+      init.beats = BeatCountWidth'(span >> 3);
+      init.length = req.length;
+      init.requester_id = req.requester_id;
+      init.tag = req.tag;
+      init.tc = req.tc;
+      init.attr = req.attr;
+      init.remain = request_bytes(req.length, req.first_be, req.last_be);
+      init.lower_addr = {req.addr[6:2], first_enabled(req.first_be)};
+      init.target = req.target_port;
+      init.deadline = deadline_new;
+      init.status = CplCa;
+      init.err = ErrNone;
+      if (!req.peer) begin
+        init.state = SlotWait;
+      end else if (target_down) begin
+        init.state  = SlotSyn;
+        init.status = CplUr;
+      end else if (quarantined) begin
+        init.state = SlotSyn;
+      end else begin
+        init.state = SlotPeer;
+      end
+    end
+
+    always_comb begin
+      alloc[p] = '0;
+      alloc[p].valid = take;
+      alloc[p].slot = SlotIdxWidth'(any_clean ? first_clean : first_free);
+      alloc[p].init = init;
+    end
+
+    assign pend_push[p] = take && !req.peer;
+    always_comb begin
+      pend_entry[p] = '0;
+      pend_entry[p].slot = SlotIdxWidth'(any_clean ? first_clean : first_free);
+      pend_entry[p].chan = req.chan;
+      pend_entry[p].line = req.chan_addr[AddrWidth-1:5];
+      pend_entry[p].beats = BeatCountWidth'(span >> 3);
+    end
+
+    // Host reads wait in arrival order for their channel
+    cal_fifo #(
+        .Width($bits(pending_t)),
+        .Depth(NumSlots)
+    ) u_pending (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush[p]),
+        .push_i     (pend_push[p]),
+        .push_data_i(pend_entry[p]),
+        .full_o     (pend_full[p]),
+        .pop_i      (pend_pop[p]),
+        .pop_data_o (pend_head[p]),
+        .empty_o    (pend_empty),
+        .count_o    (pend_count_unused)
+    );
+
+    assign pend_valid[p] = !pend_empty;
+
+    always_comb begin
+      pend_pop[p] = 1'b0;
+      for (int unsigned c = 0; c < NumChannels; c++) begin
+        pend_pop[p] = pend_pop[p] || pend_pop_chan[c][p];
+      end
+    end
+
+    `CAL_ASSERT(pending_no_overflow, !(pend_push[p] && pend_full[p]))
+    `CAL_ASSERT(host_read_size,
+                pend_push[p] |-> (req.length != '0) && (32'(req.length) <= MaxReadDwords))
+    `CAL_ASSERT(host_read_channel, pend_push[p] |-> 32'(req.chan) < NumChannels)
+    `CAL_ASSERT(req_port_matches, take |-> 32'(req.port) == p)
+  end
+
+  // CHANNELS
+  logic [NumChannels-1:0] want_valid;
+  logic [NumChannels-1:0][PortIdxWidth-1:0] want_port;
+  logic [NumChannels-1:0][NumPorts-1:0] bindable;
+  logic [NumChannels-1:0] grant;
+  logic [NumChannels-1:0] out_valid;
+  out_beat_t [NumChannels-1:0] out_beat;
+  logic [NumChannels-1:0] out_pop;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_chan
+    cal_drd_chan #(
+        .Chan     (c),
+        .NumPorts (NumPorts),
+        .NumSlots (NumSlots),
+        .RingBeats(RingBeats)
+    ) u_chan (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .active_i    (active_q),
+        .weight_i    (weight),
+        .discard_i   (discard),
+        .completer_i (completer),
+        .slot_i      (slot),
+        .pend_valid_i(pend_valid),
+        .pend_i      (pend_head),
+        .pend_pop_o  (pend_pop_chan[c]),
+        .arvalid_o   (mem_arvalid_o[c]),
+        .arready_i   (mem_arready_i[c]),
+        .arid_o      (mem_arid_o[c]),
+        .ar_o        (mem_ar_o[c]),
+        .rvalid_i    (mem_rvalid_i[c]),
+        .rready_o    (mem_rready_o[c]),
+        .rid_i       (mem_rid_i[c]),
+        .r_i         (mem_r_i[c]),
+        .issue_o     (issue[c]),
+        .land_o      (land[c]),
+        .start_o     (start[c]),
+        .want_valid_o(want_valid[c]),
+        .want_port_o (want_port[c]),
+        .bindable_i  (bindable[c]),
+        .grant_i     (grant[c]),
+        .out_valid_o (out_valid[c]),
+        .out_o       (out_beat[c]),
+        .out_pop_i   (out_pop[c])
+    );
+  end
+
+  // CHANNEL TO PORT CROSSBAR
+  // A port is bound to one channel from the start of a read-out to its last
+  // beat, so the beats of one completion stay together in the egress queue.
+  logic [NumPorts-1:0][ChanSelWidth-1:0] owner_q;
+  logic [NumPorts-1:0][OwnerCountWidth-1:0] owner_count_q;
+  logic [NumPorts-1:0][ChanSelWidth-1:0] grant_ptr_q;
+  logic [NumPorts-1:0] port_granted;
+  logic [NumPorts-1:0][ChanSelWidth-1:0] port_grant_chan;
+  logic [NumPorts-1:0] port_done;
+
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_bindable
+    for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+      assign bindable[c][p] = (owner_count_q[p] == '0) || (32'(owner_q[p]) == c);
+    end
+  end
+
+  always_comb begin
+    port_granted = '0;
+    port_grant_chan = '0;
+    grant = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned offset = 0; offset < NumChannels; offset++) begin
+        int unsigned c;
+        c = int'(grant_ptr_q[p]) + offset;
+        if (c >= NumChannels) begin
+          c = c - NumChannels;
+        end
+        if (!port_granted[p] && want_valid[c] && (want_port[c] == PortIdxWidth'(p))) begin
+          port_granted[p] = 1'b1;
+          port_grant_chan[p] = ChanSelWidth'(c);
+          grant[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_push
+    logic [ChanSelWidth-1:0] owner;
+    out_beat_t head;
+
+    assign owner = owner_q[p];
+    assign head = out_beat[owner];
+    assign push_valid_o[p] = (owner_count_q[p] != '0) && out_valid[owner] &&
+        (head.beat.dest_port == PortIdxWidth'(p)) && !discard[p];
+    assign push_o[p] = head.beat;
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_pop
+    logic [PortIdxWidth-1:0] head_port;
+
+    assign head_port = out_beat[c].beat.dest_port;
+    assign out_pop[c] = out_valid[c] &&
+        (port_down[head_port] || ((32'(owner_q[PortSelWidth'(head_port)]) == c) &&
+                                  push_ready_i[PortSelWidth'(head_port)] &&
+                                  push_valid_o[PortSelWidth'(head_port)]));
+
+    always_comb begin
+      done[c] = '0;
+      done[c].valid = out_pop[c] && out_beat[c].beat.eop;
+      done[c].port = head_port;
+      done[c].slot = out_beat[c].slot;
+    end
+  end
+
+  always_comb begin
+    port_done = '0;
+    for (int unsigned c = 0; c < NumChannels; c++) begin
+      if (done[c].valid) begin
+        port_done[PortSelWidth'(done[c].port)] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_q <= '0;
+      owner_count_q <= '0;
+      grant_ptr_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (port_granted[p]) begin
+          owner_q[p] <= port_grant_chan[p];
+          grant_ptr_q[p] <= (32'(port_grant_chan[p]) == NumChannels - 1) ? '0 :
+              port_grant_chan[p] + 1'b1;
+        end
+        owner_count_q[p] <= owner_count_q[p] + OwnerCountWidth'(port_granted[p]) -
+            OwnerCountWidth'(port_done[p]);
+      end
+    end
+  end
+
+  // PEER COMPLETION CHECK
+  // Completions are registered, then matched and applied to the slot table in
+  // the slot update stage; the answer follows one cycle later, in order.
+  logic [NumPorts-1:0] chk_valid_q;
+  peer_cpl_chk_t [NumPorts-1:0] chk_q;
+  logic [NumPorts-1:0] rsp_valid_q;
+  peer_cpl_rsp_t [NumPorts-1:0] rsp_q;
+  peer_cpl_rsp_t [NumPorts-1:0] rsp_d;
+
+  assign peer_chk_ready_o = {NumPorts{active_q}};
+
+  for (genvar q = 0; q < NumPorts; q++) begin : gen_peer
+    logic [PortIdxWidth-1:0] req_port;
+    logic req_port_ok;
+    logic [NumSlots-1:0] match;
+    logic any_match;
+    logic [SlotSelWidth-1:0] match_slot;
+    slot_t entry;
+    logic [RemainWidth-1:0] carried;
+    logic accept;
+    logic last;
+
+    assign req_port = chk_q[q].requester_port;
+    assign req_port_ok = (32'(req_port) < NumPorts);
+
+    for (genvar s = 0; s < NumSlots; s++) begin : gen_match
+      assign match[s] = req_port_ok && (slot[PortSelWidth'(req_port)][s].state == SlotPeer) &&
+          (slot[PortSelWidth'(req_port)][s].target == PortIdxWidth'(q)) &&
+          (slot[PortSelWidth'(req_port)][s].requester_id == chk_q[q].requester_id) &&
+          (slot[PortSelWidth'(req_port)][s].tag == chk_q[q].tag);
+    end
+
+    always_comb begin
+      any_match  = 1'b0;
+      match_slot = '0;
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (!any_match && match[s]) begin
+          any_match  = 1'b1;
+          match_slot = SlotSelWidth'(s);
+        end
+      end
+    end
+
+    assign entry = req_port_ok ? slot[PortSelWidth'(req_port)][match_slot] : '0;
+
+    // Bytes carried: the whole length, less the first completion's lead-in
+    always_comb begin
+      carried = (chk_q[q].length == '0) ? RemainWidth'(4096) :
+          RemainWidth'({chk_q[q].length, 2'b00});
+      carried = carried - RemainWidth'(entry.lower_addr[1:0]);
+    end
+
+    assign accept = chk_valid_q[q] && any_match && !discard[q] && !port_down[req_port];
+    assign last   = (chk_q[q].status != CplSc) || (carried >= entry.remain);
+
+    always_comb begin
+      peer[q] = '0;
+      peer[q].valid = accept;
+      peer[q].port = req_port;
+      peer[q].slot = SlotIdxWidth'(match_slot);
+      peer[q].last = last;
+      peer[q].remain = entry.remain - carried;
+      peer[q].lower_addr = entry.lower_addr + 7'(carried);
+      rsp_d[q] = '0;
+      rsp_d[q].accept = accept;
+      rsp_d[q].last = accept && last;
+    end
+
+    `CAL_ASSERT(peer_match_unique, chk_valid_q[q] |-> $onehot0(match))
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q <= '0;
+      chk_q <= '0;
+      rsp_valid_q <= '0;
+      rsp_q <= '0;
+    end else begin
+      chk_valid_q <= peer_chk_valid_i & peer_chk_ready_o;
+      chk_q <= peer_chk_i;
+      rsp_valid_q <= chk_valid_q;
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign peer_rsp_valid_o = rsp_valid_q;
+  assign peer_rsp_o = rsp_q;
+
+  // SYNTHESIZED COMPLETIONS
+  // Closures wait in their slots; one a cycle moves to the output register.
+  logic [NumPorts-1:0] syn_any;
+  logic [NumPorts-1:0][SlotSelWidth-1:0] syn_first;
+  logic [PortSelWidth-1:0] syn_ptr_q;
+  logic syn_pick_valid;
+  logic [PortSelWidth-1:0] syn_pick_port;
+  logic syn_valid_q;
+  syn_cpl_t syn_q;
+  err_report_t err_q;
+  logic syn_take;
+  slot_t syn_entry;
+
+  always_comb begin
+    syn_any   = '0;
+    syn_first = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (!syn_any[p] && (slot[p][s].state == SlotSyn) && !flush[p]) begin
+          syn_any[p]   = 1'b1;
+          syn_first[p] = SlotSelWidth'(s);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    syn_pick_valid = 1'b0;
+    syn_pick_port  = syn_ptr_q;
+    for (int unsigned offset = 0; offset < NumPorts; offset++) begin
+      int unsigned p;
+      p = int'(syn_ptr_q) + offset;
+      if (p >= NumPorts) begin
+        p = p - NumPorts;
+      end
+      if (!syn_pick_valid && syn_any[p]) begin
+        syn_pick_valid = 1'b1;
+        syn_pick_port  = PortSelWidth'(p);
+      end
+    end
+  end
+
+  assign syn_take  = syn_pick_valid && (!syn_valid_q || syn_ready_i);
+  assign syn_entry = slot[syn_pick_port][syn_first[syn_pick_port]];
+
+  always_comb begin
+    syn_load = '0;
+    syn_load.valid = syn_take;
+    syn_load.port = PortIdxWidth'(syn_pick_port);
+    syn_load.slot = SlotIdxWidth'(syn_first[syn_pick_port]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      syn_valid_q <= 1'b0;
+      syn_q <= '0;
+      syn_ptr_q <= '0;
+      err_q <= '0;
+    end else begin
+      err_q.valid <= 1'b0;
+      if (syn_take) begin
+        syn_valid_q <= 1'b1;
+        syn_q.port <= PortIdxWidth'(syn_pick_port);
+        syn_q.requester_id <= syn_entry.requester_id;
+        syn_q.tag <= syn_entry.tag;
+        syn_q.tc <= syn_entry.tc;
+        syn_q.attr <= syn_entry.attr;
+        syn_q.status <= syn_entry.status;
+        syn_q.byte_count <= syn_entry.remain[ByteCountWidth-1:0];
+        syn_q.lower_addr <= syn_entry.lower_addr;
+        syn_ptr_q <= (32'(syn_pick_port) == NumPorts - 1) ? '0 : syn_pick_port + 1'b1;
+        err_q.valid <= (syn_entry.err != ErrNone);
+        err_q.port <= PortIdxWidth'(syn_pick_port);
+        err_q.err <= syn_entry.err;
+        err_q.has_hdr <= 1'b0;
+        err_q.hdr <= '0;
+      end else if (syn_ready_i) begin
+        syn_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign syn_valid_o = syn_valid_q;
+  assign syn_o = syn_q;
+  assign err_o = err_q;
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  `CAL_ASSERT_HANDSHAKE(syn_stable, syn_valid_o, syn_ready_i, syn_o)
+  `CAL_ASSERT(rready_never_drops, active_q |=> &mem_rready_o)
+  `CAL_ASSERT_KNOWN(push_valid_known, push_valid_o)
+  `CAL_ASSERT_KNOWN(syn_valid_known, syn_valid_o)
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_push_checks
+    `CAL_ASSERT(push_stable,
+                push_valid_o[p] && !push_ready_i[p] |=> (push_valid_o[p] && $stable(
+                    push_o[p]
+                )) || discard[p])
+    `CAL_ASSERT(owner_count_bound, owner_count_q[p] != '1)
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_pop_checks
+    `CAL_ASSERT(pop_from_owner,
+                out_valid[c] |-> discard[PortSelWidth'(out_beat[c].beat.dest_port)] ||
+                    (32'(owner_q[PortSelWidth'(out_beat[c].beat.dest_port)]) == c &&
+                     owner_count_q[PortSelWidth'(out_beat[c].beat.dest_port)] != '0))
+  end
 
 endmodule

@@ -1,0 +1,305 @@
+Host read unit (cal_drd)
+========================
+
+``cal_drd`` owns the read slots of every port. A host read takes a slot,
+is sent to its memory channel as one AXI burst, lands in that channel's
+completion RAM and is pushed to the requester port's egress queue as a
+single read descriptor. A peer read takes a slot as well, but only to track
+the completions that the target returns through the block.
+
+The unit is split into four modules:
+
+* ``cal_drd`` allocates slots, runs the peer completion check, the
+  channel-to-port crossbar and the synthesized completion queue.
+* ``cal_drd_slots`` holds the slot table and the quarantine records. Every
+  slot transition is made in its single update stage.
+* ``cal_drd_chan`` (one per channel) arbitrates AR, reserves RAM space,
+  lands R beats and chooses the next landed read to stream out.
+* ``cal_drd_reader`` reads the channel RAM, realigns the data and queues
+  the egress beats.
+
+Slots
+-----
+
+Each port has 32 slots (16 in the small build), and a host read uses
+ARID = {port, slot}. A slot holds the request fields needed for the
+completion header (requester ID, tag, TC, attributes, length, byte count
+and lower address), its channel, RAM base and landed-beat count, and, for
+a peer read, the target port and a deadline. ``rd_req_ready_o`` is high
+while the port has a free slot, and a read from a port that is not normal
+is taken and dropped without a slot.
+
+.. list-table:: Slot states
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - Free
+     - Available to ``rd_req``
+   * - Wait
+     - Host read queued for AR issue, in arrival order per port
+   * - Issued
+     - AR sent, beats landing
+   * - Landed
+     - Every beat in the channel RAM, waiting for the crossbar
+   * - Pushing
+     - Being streamed out. The slot is freed when its last beat is pushed.
+   * - Peer
+     - Open peer read
+   * - Syn
+     - Closed, a synthesized completion waiting for ``syn_o``
+
+Completion RAM sizing and reservation
+-------------------------------------
+
+Each channel has its own completion RAM, written by at most one R beat and
+read by at most one read-out per cycle. Together the RAMs must hold
+ports x slots x 512 B. We give each channel an equal share, rounded up to
+whole 128-deep rows of the register-file macro:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Beats needed
+     - Per channel
+     - Total
+   * - Large (8 ports, 6 channels)
+     - 4096
+     - 768 beats (24 KB)
+     - 144 KB
+   * - Small (2 ports, 3 channels)
+     - 512
+     - 256 beats (8 KB)
+     - 24 KB
+
+The RAM is used as a ring. At AR issue the read's beats are reserved at the
+ring's write pointer, and the AR is only issued when the ring has room, so
+RREADY is held high from the first cycle after reset and every R beat is
+written the cycle after it arrives. A read of up to 128 dwords covers at most
+17 beats (an unaligned start in its first 32-byte line). Space is released in
+reservation order through a small order queue per channel. A read whose data
+has been streamed out (or dropped) marks its entry done, and the head entry
+returns its beats to the ring. A slow burst therefore holds back the release
+of later reads on the same channel, but never their landing or read-out.
+
+AR issue
+--------
+
+Each port queues its host reads in arrival order. A channel's arbiter sees
+every port whose queue head targets that channel and fits in the ring, and
+picks one by weighted round robin per request (``wrr_weight`` of the port,
+through ``cal_wrr_arb``). The AR is registered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ARID
+     - {port, slot}
+   * - ARADDR
+     - channel address of the first byte, rounded down to 32 bytes
+   * - ARLEN
+     - beats covered minus one
+   * - ARSIZE, ARBURST
+     - 32 bytes, INCR
+   * - ARCACHE, ARPROT, ARQOS, ARLOCK
+     - 0010, 000, 0, 0
+
+Landing and read-out
+--------------------
+
+R beats are registered, then written at the slot's base plus its landed
+count. R may interleave and reorder across IDs. When the last beat lands,
+the slot enters its channel's landed queue for the requester port (one queue
+per channel and port, so a busy port never blocks other ports on the same
+channel).
+
+Every cycle a channel whose reader can start proposes one port with a
+landed read (round robin), and every port grants one proposing channel
+(round robin). A granted channel binds the port until the last beat of that
+read is pushed, so the beats of one completion are never interleaved with
+another in the egress queue. The reader streams one RAM read per cycle,
+back to back across reads, and shifts each pair of beats so that payload
+dword 0 of the request is dword 0 of the first pushed beat. A four-entry
+output queue per channel absorbs ``push_ready_i`` stalls. A RAM read is only
+issued when the queue has room for every beat in flight.
+
+Read descriptor
+---------------
+
+The first beat pushed for a host read carries a CplD header for the whole
+request (``cls`` = completion, ``dest_port`` = requester port), and the
+transmit unit splits it at the 64-byte read completion boundary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - Fmt, Type
+     - CplD, 3 DW header
+   * - TC, attributes
+     - from the request
+   * - Length
+     - request length in dwords
+   * - Completer ID
+     - {``pri_bus`` of the port, device = port, function 0}
+   * - Status, BCM
+     - SC, 0
+   * - Byte count
+     - total bytes of the request, from its length and byte enables
+   * - Requester ID, tag
+     - from the request
+   * - Lower address
+     - address[6:2] with bits [1:0] from the first enabled byte
+
+``dw_valid`` marks the request's dwords in each beat. The order stamp of the
+request (``p_stamp``) is not used: the egress queue stamps each push on
+arrival, which is later than the request's own stamp and therefore safe.
+
+R errors
+--------
+
+A SLVERR or DECERR on any beat marks the slot. When the last beat lands,
+the slot closes with a Completer Abort for the request's full byte count and
+lower address on ``syn_o``, no data is pushed, and ``ErrAxiR`` is reported
+for the requester port on ``err_o``.
+
+Peer slots
+----------
+
+A peer read records the requester ID, tag, target port, remaining byte
+count, lower address and a deadline of ``cpl_timeout + 1`` ticks of
+``tick_i``. The extra tick makes the timeout fire no earlier than
+programmed and at most one tick (250 ns) after. No AR is issued.
+
+A completion arriving from port q is registered from ``peer_chk_i[q]`` and
+matched in the slot update stage against the open peer slots of its
+requester port. It is accepted when requester ID and tag match and the
+slot's target is q. The answer appears on ``peer_rsp_o[q]`` two cycles after
+the handshake, in order. ``peer_chk_ready_o`` is always high.
+
+* The bytes carried by a completion are its length in dwords times four,
+  less the lower address bits [1:0]. The slot's remaining count and lower
+  address are advanced by that amount.
+* ``last`` is set when the completion carries every remaining byte, or when
+  its status is not SC. The slot is then freed.
+* A completion that matches no open slot is not accepted (wrong target,
+  wrong tag, a slot already closed, or a port being flushed).
+
+A slot is closed only in the slot update stage, by the first of the last
+real completion, a synthesized completion or the timeout. A completion
+accepted in the cycle of expiry wins, and the expiry closes the slot in the
+next cycle if bytes are still owed.
+
+* Timeout: Completer Abort for the remaining bytes, ``ErrCplTimeout``.
+* Flush of the target port: Unsupported Request for the remaining bytes,
+  no error report (containment reports its own cause). A new peer read to a
+  target that is not normal gets the same answer at once.
+* Flush of the requester port: the slot closes without a completion.
+
+Quarantine
+~~~~~~~~~~
+
+After a timeout or a flush closes a peer slot, its (requester ID, tag,
+target) is quarantined for one timeout period. While quarantined:
+
+* A late completion for that triple finds no open slot and is dropped, even
+  when a new read with the same tag has opened a slot to another target.
+* A new peer read with the same triple is answered at once with a Completer
+  Abort for its full byte count, and no slot is opened. This avoids
+  a late completion from the old read being taken as the new read's data.
+
+The record is kept beside the slot that was closed, and free slots without a
+live record are allocated first.
+
+Containment
+-----------
+
+When the requesting port is flushed, its queued host reads are dropped and
+its slots close without completions. Reads already sent to memory still
+retire: R is always accepted, the data is written and then discarded, and
+the RAM space and slot are released. Beats of a port that is not normal are
+discarded at the crossbar, so a read-out interrupted by a flush is cut off in
+the same cycle that the egress queue is flushed.
+
+Synthesized completions
+-----------------------
+
+Several slots can close in one cycle (a target flush closes every slot
+aimed at it), so closures wait in their slots in the Syn state. One a cycle
+moves to the registered ``syn_o`` (round robin over ports, lowest slot
+first) and frees its slot. The error report for that closure, if any, is
+given on ``err_o`` in the same cycle.
+
+Verification
+------------
+
+The unit test ``dv/unit/drd`` runs the large build against AXI memory models
+with a fixed latency per phase, cross-ID reordering and interleaving of R,
+random ``AR`` and ``push_ready_i`` stalls, and a pseudo-random memory image.
+Every pushed header and data beat is checked against a testbench model of
+the request. It covers random host reads of 1 to 512 bytes at any alignment
+from all ports, small reads with in-order memory, one port's reads over all
+channels with equal latency and a check that RREADY never drops, 32 reads in
+flight per port, R errors, peer accept and last, unexpected completions,
+timeout with quarantine and its expiry, containment of the target and a
+flush of the requester with reads in flight.
+
+``make test`` runs it in Verilator for the seeds listed in
+``dv/unit/drd/seeds``, and ``make test-alt`` runs it in the simulator. By
+hand:
+
+.. code-block:: sh
+
+   verilator --binary --timing --assert -j 2 -Wno-fatal -f dv/unit/drd/files.f \
+     --top-module tb_drd -Mdir build/drd/vl
+   build/drd/vl/Vtb_drd +seed=1
+
+It passes for seeds 1, 2 and 3 in Verilator and for seeds 1 and 2 in the
+simulator (see ``tools/``). The figures below are printed by the test and
+are from seed 1 in Verilator. Every port reached 32 reads in flight in the
+two throughput runs, and the test fails otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Result
+   * - One port, 60 reads of 512 B over all six channels, latency 40 cycles
+     - 30.8 bytes per cycle pushed
+   * - Eight ports, 96 reads of 512 B each, latency 100 cycles, R beats
+       interleaved across every ready ID
+     - 16.9 to 18.5 bytes per cycle per port
+   * - The same with each burst returned whole (reordered across IDs)
+     - 19.6 to 20.4 bytes per cycle per port
+
+The specification sets no read throughput target. Eight ports share six
+channels here, so the memory side allows at most 24 bytes per cycle per port,
+and a Gen4 x4 link carries about 21.9 bytes per cycle at 360 MHz. With fully
+interleaved R every burst finishes late, and the ring's in-order release then
+holds space that later reads could use.
+
+Lint with Verilator ``-Wall`` and slang is clean for both builds, on the unit
+alone and inside ``cal_top`` with the other units at their committed
+interface versions, apart from Verilator's SYNCASYNCNET warning on
+``rst_ni``, which every module using the shared assertion macros gets.
+The small build is linted but not simulated. Synthesis and timing of the
+unit have not been run.
+
+Known weaknesses
+----------------
+
+* A port whose egress queue stops taking beats stalls the channel that is
+  streaming to it, so other ports' reads on that channel wait until it
+  drains or the port is flushed.
+* A port whose queue head does not fit in its channel's ring blocks its
+  later reads to other channels, and a read of 17 beats can wait behind
+  smaller reads that keep fitting.
+* A quarantine record lives beside its slot. If every free slot of a port
+  has a live record, a slot is reused, and a timeout or flush of the new
+  read within the old record's period replaces the old record early.
+* The read-out start path (landed queue head, slot table, port grant and
+  header build) is combinational in one cycle and has not been timed.

@@ -1,0 +1,984 @@
+// Unit test of the host read unit against memory models and a testbench model of its completions.
+
+module tb_drd;
+  import cal_pkg::*;
+
+  localparam build_e Build = BuildLarge;
+  localparam int unsigned NumPorts = build_ports(Build);
+  localparam int unsigned NumChannels = build_channels(Build);
+  localparam int unsigned NumSlots = build_read_slots(Build);
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned TickPeriod = 10;
+  localparam int unsigned TimeoutTicks = 30;
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned ErrorAddrBit = 40;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: test still running after %0d cycles", cycle);
+      $fatal(1, "tb_drd watchdog");
+    end
+  end
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors >= MaxErrors) begin
+      $fatal(1, "tb_drd: too many errors");
+    end
+  endtask
+
+  // RANDOM SOURCE
+  // xorshift64 keeps the stimulus identical in every simulator for a seed.
+  logic [63:0] rng_state;
+
+  function automatic logic [63:0] next_random();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned urand(int unsigned range);
+    logic [63:0] value;
+    value = next_random();
+    return int'(value[31:0] % 32'(range));
+  endfunction
+
+  // MEMORY IMAGE
+  // Each channel's memory holds a fixed pseudo-random dword at every dword address.
+  function automatic logic [31:0] mem_dword(int unsigned chan, logic [AddrWidth-1:0] dw_addr);
+    logic [63:0] x;
+    x = {16'h0, dw_addr} ^ (64'(chan + 1) * 64'h9E37_79B9_7F4A_7C15);
+    x = x ^ (x >> 31);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    x = x ^ (x >> 27);
+    x = x * 64'h94D0_49BB_1331_11EB;
+    x = x ^ (x >> 29);
+    return x[31:0];
+  endfunction
+
+  // DEVICE UNDER TEST
+  cal_cfg_t cfg;
+  port_ctl_t [NumPorts-1:0] ctl;
+  logic tick;
+  logic [NumPorts-1:0] rd_req_valid;
+  logic [NumPorts-1:0] rd_req_ready;
+  rd_req_t [NumPorts-1:0] rd_req;
+  logic [NumPorts-1:0] peer_chk_valid;
+  logic [NumPorts-1:0] peer_chk_ready;
+  peer_cpl_chk_t [NumPorts-1:0] peer_chk;
+  logic [NumPorts-1:0] peer_rsp_valid;
+  peer_cpl_rsp_t [NumPorts-1:0] peer_rsp;
+  logic [NumChannels-1:0] arvalid;
+  logic [NumChannels-1:0] arready;
+  logic [NumChannels-1:0][MemIdWidth-1:0] arid;
+  axi_ax_t [NumChannels-1:0] ar;
+  logic [NumChannels-1:0] rvalid;
+  logic [NumChannels-1:0] rready;
+  logic [NumChannels-1:0][MemIdWidth-1:0] rid;
+  axi_r_t [NumChannels-1:0] r;
+  logic [NumPorts-1:0] push_valid;
+  logic [NumPorts-1:0] push_ready;
+  egr_beat_t [NumPorts-1:0] push;
+  logic syn_valid;
+  logic syn_ready;
+  syn_cpl_t syn;
+  err_report_t err;
+
+  cal_drd #(
+      .Build(Build)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .ctl_i           (ctl),
+      .tick_i          (tick),
+      .rd_req_valid_i  (rd_req_valid),
+      .rd_req_ready_o  (rd_req_ready),
+      .rd_req_i        (rd_req),
+      .peer_chk_valid_i(peer_chk_valid),
+      .peer_chk_ready_o(peer_chk_ready),
+      .peer_chk_i      (peer_chk),
+      .peer_rsp_valid_o(peer_rsp_valid),
+      .peer_rsp_o      (peer_rsp),
+      .mem_arvalid_o   (arvalid),
+      .mem_arready_i   (arready),
+      .mem_arid_o      (arid),
+      .mem_ar_o        (ar),
+      .mem_rvalid_i    (rvalid),
+      .mem_rready_o    (rready),
+      .mem_rid_i       (rid),
+      .mem_r_i         (r),
+      .push_valid_o    (push_valid),
+      .push_ready_i    (push_ready),
+      .push_o          (push),
+      .syn_valid_o     (syn_valid),
+      .syn_ready_i     (syn_ready),
+      .syn_o           (syn),
+      .err_o           (err)
+  );
+
+  // TICK
+  int unsigned tick_count;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick <= 1'b0;
+      tick_count <= 0;
+    end else begin
+      tick_count <= (tick_count == TickPeriod - 1) ? 0 : tick_count + 1;
+      tick <= (tick_count == TickPeriod - 1);
+    end
+  end
+
+  // MEMORY SLAVES
+  typedef struct {
+    logic [MemIdWidth-1:0] id;
+    logic [AddrWidth-1:0]  addr;
+    int unsigned           beats;
+    int unsigned           sent;
+    int unsigned           ready_cycle;
+    bit                    error;
+  } mem_req_t;
+
+  mem_req_t mem_q[NumChannels][$];
+  int unsigned mem_latency;
+  bit mem_reorder;
+  bit mem_interleave;
+  int unsigned arready_pct;
+  int unsigned rvalid_pct;
+  int mem_sel[NumChannels];
+  bit rready_checked;
+  longint unsigned ar_count;
+  int unsigned in_flight[NumPorts];
+  int unsigned in_flight_max[NumPorts];
+
+  function automatic axi_r_t mem_beat(int unsigned chan, mem_req_t req);
+    axi_r_t beat;
+    logic [AddrWidth-1:0] line;
+    line = req.addr + AddrWidth'(32 * req.sent);
+    beat = '0;
+    for (int unsigned i = 0; i < BeatDwords; i++) begin
+      beat.data[32*i+:32] = mem_dword(chan, (line >> 2) + AddrWidth'(i));
+    end
+    beat.resp = (req.error && (req.sent == ((req.beats > 1) ? 1 : 0))) ? AxiRespSlvErr : AxiRespOkay;
+    beat.last = (req.sent == req.beats - 1);
+    return beat;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready <= '0;
+      rvalid <= '0;
+      rid <= '0;
+      r <= '0;
+      for (int c = 0; c < NumChannels; c++) begin
+        mem_q[c].delete();
+        mem_sel[c] = -1;
+      end
+    end else begin
+      for (int c = 0; c < NumChannels; c++) begin
+        // Address accept
+        if (arvalid[c] && arready[c]) begin
+          mem_req_t req;
+          req.id = arid[c];
+          req.addr = ar[c].addr;
+          req.beats = int'(ar[c].len) + 1;
+          req.sent = 0;
+          req.ready_cycle = cycle + mem_latency;
+          req.error = ar[c].addr[ErrorAddrBit];
+          ar_count++;
+          in_flight[arid[c][MemIdWidth-1-:PortIdxWidth]]++;
+          if (in_flight[arid[c][MemIdWidth-1-:PortIdxWidth]] >
+              in_flight_max[arid[c][MemIdWidth-1-:PortIdxWidth]]) begin
+            in_flight_max[arid[c][MemIdWidth-1-:PortIdxWidth]] =
+                in_flight[arid[c][MemIdWidth-1-:PortIdxWidth]];
+          end
+          if (ar[c].size != 3'd5 || ar[c].burst != AxiBurstIncr || ar[c].addr[4:0] != 5'd0) begin
+            fail($sformatf("channel %0d: bad AR size, burst or alignment", c));
+          end
+          if ((ar[c].addr[11:0] + 12'(32 * req.beats - 1)) < ar[c].addr[11:0]) begin
+            fail($sformatf("channel %0d: AR crosses 4 KB", c));
+          end
+          mem_q[c].push_back(req);
+        end
+        arready[c] <= (urand(100) < arready_pct);
+
+        // Data beat taken
+        if (rvalid[c] && rready[c]) begin
+          mem_q[c][mem_sel[c]].sent++;
+          if (mem_q[c][mem_sel[c]].sent == mem_q[c][mem_sel[c]].beats) begin
+            in_flight[mem_q[c][mem_sel[c]].id[MemIdWidth-1-:PortIdxWidth]]--;
+            mem_q[c].delete(mem_sel[c]);
+            mem_sel[c] = -1;
+          end else if (mem_interleave) begin
+            mem_sel[c] = -1;
+          end
+        end
+
+        // Next data beat; a beat offered stays until taken
+        if (!(rvalid[c] && !rready[c])) begin
+          if (mem_sel[c] < 0) begin
+            int ready_list[$];
+            ready_list.delete();
+            for (int i = 0; i < mem_q[c].size(); i++) begin
+              if (mem_q[c][i].ready_cycle <= cycle) begin
+                ready_list.push_back(i);
+              end
+              if (!mem_reorder) begin
+                break;
+              end
+            end
+            if (ready_list.size() > 0) begin
+              mem_sel[c] = ready_list[urand(ready_list.size())];
+            end
+          end
+          if (mem_sel[c] >= 0 && urand(100) < rvalid_pct) begin
+            rvalid[c] <= 1'b1;
+            rid[c] <= mem_q[c][mem_sel[c]].id;
+            r[c] <= mem_beat(c, mem_q[c][mem_sel[c]]);
+          end else begin
+            rvalid[c] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // R is never back-pressured once out of reset
+  always @(posedge clk) begin
+    if (rst_n && rready_checked && (rready != '1)) begin
+      fail("RREADY dropped");
+    end
+  end
+
+  // EXPECTED HOST COMPLETIONS
+  typedef struct {
+    bit                   valid;
+    bit                   error;
+    int unsigned          chan;
+    logic [AddrWidth-1:0] start;         // channel address of the first byte
+    int unsigned          size;
+    pcie_id_t             requester_id;
+    logic [2:0]           tc;
+    logic [2:0]           attr;
+    int unsigned          length;
+  } host_exp_t;
+
+  host_exp_t host_exp[NumPorts][256];
+  int unsigned host_open[NumPorts];
+  int unsigned tag_next[NumPorts];
+  rd_req_t req_q[NumPorts][$];
+  longint unsigned port_bytes[NumPorts];
+  int unsigned port_first_push[NumPorts];
+  int unsigned port_last_push[NumPorts];
+  int unsigned port_tlps[NumPorts];
+  int unsigned push_pct;
+
+  // Expected synthesized completions, checked by port and tag
+  typedef struct {
+    bit          valid;
+    pcie_id_t    requester_id;
+    cpl_status_e status;
+    int unsigned byte_count;
+    logic [6:0]  lower_addr;
+    int unsigned earliest;
+    int unsigned latest;
+  } syn_exp_t;
+
+  syn_exp_t syn_exp[NumPorts][256];
+  int unsigned syn_open;
+  int unsigned err_seen[NumErrTypes];
+  int unsigned err_expected[NumErrTypes];
+
+  function automatic pcie_id_t requester_of(int unsigned port, int unsigned tag);
+    return '{bus: 8'(16 + port), dev: 5'(tag % 3), func: 3'(tag % 2)};
+  endfunction
+
+  // Build a memory read for size bytes from channel address start
+  function automatic rd_req_t make_read(int unsigned port, int unsigned tag, int unsigned chan,
+                                        logic [AddrWidth-1:0] start, int unsigned size);
+    rd_req_t req;
+    logic [AddrWidth-1:0] last;
+    int unsigned length;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    last = start + AddrWidth'(size - 1);
+    length = int'((last >> 2) - (start >> 2)) + 1;
+    first_be = 4'((4'hF << start[1:0]) & 4'hF);
+    last_be = 4'(4'hF >> (2'd3 - last[1:0]));
+    if (length == 1) begin
+      first_be = first_be & last_be;
+      last_be  = 4'h0;
+    end
+    req = '0;
+    req.port = 3'(port);
+    req.requester_id = requester_of(port, tag);
+    req.tag = 8'(tag);
+    req.tc = 3'(tag % 8);
+    req.attr = 3'(tag % 5);
+    req.chan = 3'(chan);
+    req.chan_addr = {start[AddrWidth-1:2], 2'b00};
+    req.addr = {8'hA5, 4'(chan), start[AddrWidth-13:2], 2'b00};
+    req.length = 10'(length);
+    req.first_be = first_be;
+    req.last_be = last_be;
+    return req;
+  endfunction
+
+  task automatic queue_host_read(int unsigned port, int unsigned chan, logic [AddrWidth-1:0] start,
+                                 int unsigned size, bit error);
+    int unsigned tag;
+    rd_req_t req;
+    tag = tag_next[port];
+    tag_next[port] = (tag_next[port] + 1) % 256;
+    if (host_exp[port][tag].valid || syn_exp[port][tag].valid) begin
+      fail($sformatf("port %0d: testbench reused open tag %0d", port, tag));
+    end
+    if (error) begin
+      start[ErrorAddrBit] = 1'b1;
+    end
+    req = make_read(port, tag, chan, start, size);
+    if (error) begin
+      syn_exp[port][tag] = '{
+          valid: 1'b1,
+          requester_id: req.requester_id,
+          status: CplCa,
+          byte_count: size,
+          lower_addr: start[6:0],
+          earliest: 0,
+          latest: '1
+      };
+      syn_open++;
+      err_expected[ErrAxiR]++;
+    end else begin
+      host_exp[port][tag] = '{
+          valid: 1'b1,
+          error: 1'b0,
+          chan: chan,
+          start: start,
+          size: size,
+          requester_id: req.requester_id,
+          tc: req.tc,
+          attr: req.attr,
+          length: int'(req.length)
+      };
+      host_open[port]++;
+    end
+    req_q[port].push_back(req);
+  endtask
+
+  // Random size and alignment inside one 4 KB page
+  task automatic queue_random_read(int unsigned port, int unsigned chan, int unsigned max_size);
+    int unsigned size;
+    logic [AddrWidth-1:0] start;
+    // A read of at most 128 dwords: an unaligned start leaves room for fewer bytes
+    start = {20'h0, 16'(urand(65536)), 12'h0};
+    start[1:0] = 2'(urand(4));
+    size = 1 + urand(max_size - ((max_size == 512) ? int'(start[1:0]) : 0));
+    start[11:2] = 10'(urand((4096 - size - int'(start[1:0])) / 4 + 1));
+    queue_host_read(port, chan, start, size, 1'b0);
+  endtask
+
+  // READ REQUEST DRIVERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_req_valid <= '0;
+      rd_req <= '0;
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (rd_req_valid[p] && rd_req_ready[p]) begin
+          void'(req_q[p].pop_front());
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        rd_req_valid[p] <= (req_q[p].size() > 0);
+        rd_req[p] <= (req_q[p].size() > 0) ? req_q[p][0] : '0;
+      end
+    end
+  end
+
+  // EGRESS MONITORS
+  int unsigned cur_tag[NumPorts];
+  int unsigned cur_beat[NumPorts];
+  bit in_tlp[NumPorts];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_ready <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        in_tlp[p] = 1'b0;
+      end
+    end else begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (push_valid[p] && push_ready[p]) begin
+          check_push(p, push[p]);
+        end
+        push_ready[p] <= (urand(100) < push_pct);
+      end
+    end
+  end
+
+  task automatic check_push(int unsigned p, egr_beat_t beat);
+    host_exp_t exp;
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    int unsigned rest;
+    logic [BeatDwords-1:0] want_valid;
+    if (beat.dest_port != 3'(p) || beat.cls != ClassCpl) begin
+      fail($sformatf("port %0d: push with dest %0d class %0d", p, beat.dest_port, beat.cls));
+    end
+    if (beat.sop) begin
+      if (in_tlp[p]) begin
+        fail($sformatf("port %0d: start of completion inside another", p));
+      end
+      dw0 = beat.hdr[0];
+      dw1 = beat.hdr[1];
+      dw2 = beat.hdr[2];
+      cur_tag[p] = int'(dw2.tag);
+      cur_beat[p] = 0;
+      in_tlp[p] = 1'b1;
+      exp = host_exp[p][cur_tag[p]];
+      if (!exp.valid) begin
+        fail($sformatf("port %0d: completion for tag %0d not expected", p, cur_tag[p]));
+        return;
+      end
+      if (beat.hdr[0][31:24] != 8'h4A || dw0.length != 10'(exp.length) || dw0.tc != exp.tc ||
+          {dw0.attr_ido, dw0.attr} != exp.attr || dw0.ep || dw0.td) begin
+        fail($sformatf(
+             "port %0d tag %0d: dword 0 %h, length %0d expected",
+             p,
+             cur_tag[p],
+             beat.hdr[0],
+             exp.length
+             ));
+      end
+      if (dw1.completer_id != pcie_id_t
+'{bus: cfg.port[p].pri_bus, dev: 5'(p), func: 3'd0}
+          || dw1.status != CplSc || dw1.byte_count != 12'(exp.size) || dw1.bcm) begin
+        fail($sformatf(
+             "port %0d tag %0d: dword 1 %h, byte count %0d expected",
+             p,
+             cur_tag[p],
+             beat.hdr[1],
+             exp.size
+             ));
+      end
+      if (dw2.requester_id != exp.requester_id || dw2.lower_addr != exp.start[6:0]) begin
+        fail($sformatf(
+             "port %0d tag %0d: dword 2 %h, lower address %h expected",
+             p,
+             cur_tag[p],
+             beat.hdr[2],
+             exp.start[6:0]
+             ));
+      end
+      if (port_tlps[p] == 0) begin
+        port_first_push[p] = cycle;
+      end
+    end else if (!in_tlp[p]) begin
+      fail($sformatf("port %0d: data beat outside a completion", p));
+      return;
+    end
+    exp = host_exp[p][cur_tag[p]];
+    if (!exp.valid) begin
+      return;
+    end
+    rest = exp.length - 8 * cur_beat[p];
+    want_valid = (rest >= 8) ? '1 : BeatDwords'((1 << rest) - 1);
+    if (beat.dw_valid != want_valid) begin
+      fail($sformatf(
+           "port %0d tag %0d beat %0d: dword valid %b", p, cur_tag[p], cur_beat[p], beat.dw_valid));
+    end
+    for (int unsigned i = 0; i < BeatDwords; i++) begin
+      if (want_valid[i]) begin
+        logic [31:0] want;
+        want = mem_dword(exp.chan, (exp.start >> 2) + AddrWidth'(8 * cur_beat[p] + i));
+        if (beat.data[32*i+:32] != want) begin
+          fail($sformatf(
+               "port %0d tag %0d beat %0d dword %0d: %h, %h expected",
+               p,
+               cur_tag[p],
+               cur_beat[p],
+               i,
+               beat.data[32*i+:32],
+               want
+               ));
+        end
+      end
+    end
+    port_bytes[p] += 4 * $countones(beat.dw_valid);
+    port_last_push[p] = cycle;
+    if (beat.eop != (rest <= 8)) begin
+      fail($sformatf("port %0d tag %0d: end of completion at beat %0d", p, cur_tag[p], cur_beat[p]
+           ));
+    end
+    cur_beat[p]++;
+    if (beat.eop) begin
+      host_exp[p][cur_tag[p]].valid = 1'b0;
+      host_open[p]--;
+      port_tlps[p]++;
+      in_tlp[p] = 1'b0;
+    end
+  endtask
+
+  // SYNTHESIZED COMPLETION AND ERROR MONITORS
+  int unsigned syn_pct;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      syn_ready <= 1'b0;
+    end else begin
+      if (syn_valid && syn_ready) begin
+        syn_exp_t exp;
+        exp = syn_exp[syn.port][syn.tag];
+        if (!exp.valid) begin
+          fail($sformatf(
+               "port %0d: synthesized completion for tag %0d not expected", syn.port, syn.tag));
+        end else begin
+          if (syn.requester_id != exp.requester_id || syn.status != exp.status ||
+              syn.byte_count != 12'(exp.byte_count) || syn.lower_addr != exp.lower_addr) begin
+            fail($sformatf(
+                 "port %0d tag %0d: status %0d byte count %0d lower %h, expected %0d %0d %h",
+                 syn.port,
+                 syn.tag,
+                 syn.status,
+                 syn.byte_count,
+                 syn.lower_addr,
+                 exp.status,
+                 exp.byte_count,
+                 exp.lower_addr
+                 ));
+          end
+          if (cycle < exp.earliest || cycle > exp.latest) begin
+            fail($sformatf(
+                 "port %0d tag %0d: synthesized at cycle %0d, window %0d to %0d",
+                 syn.port,
+                 syn.tag,
+                 cycle,
+                 exp.earliest,
+                 exp.latest
+                 ));
+          end
+          syn_exp[syn.port][syn.tag].valid = 1'b0;
+          syn_open--;
+        end
+      end
+      syn_ready <= (urand(100) < syn_pct);
+      if (err.valid) begin
+        err_seen[err.err]++;
+      end
+    end
+  end
+
+  // PEER COMPLETION DRIVERS
+  peer_cpl_chk_t chk_q  [NumPorts][$];
+  peer_cpl_rsp_t rsp_exp[NumPorts][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peer_chk_valid <= '0;
+      peer_chk <= '0;
+    end else begin
+      for (int q = 0; q < NumPorts; q++) begin
+        if (peer_chk_valid[q] && peer_chk_ready[q]) begin
+          void'(chk_q[q].pop_front());
+        end
+        peer_chk_valid[q] <= (chk_q[q].size() > 0);
+        peer_chk[q] <= (chk_q[q].size() > 0) ? chk_q[q][0] : '0;
+        if (peer_rsp_valid[q]) begin
+          if (rsp_exp[q].size() == 0) begin
+            fail($sformatf("port %0d: peer answer without a completion", q));
+          end else begin
+            peer_cpl_rsp_t want;
+            want = rsp_exp[q].pop_front();
+            if (peer_rsp[q] != want) begin
+              fail($sformatf(
+                   "port %0d: peer answer accept %0d last %0d, expected %0d %0d",
+                   q,
+                   peer_rsp[q].accept,
+                   peer_rsp[q].last,
+                   want.accept,
+                   want.last
+                   ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic queue_peer_read(int unsigned port, int unsigned target, int unsigned tag,
+                                 logic [AddrWidth-1:0] start, int unsigned size);
+    rd_req_t req;
+    req = make_read(port, tag, 0, start, size);
+    req.peer = 1'b1;
+    req.target_port = 3'(target);
+    req_q[port].push_back(req);
+  endtask
+
+  task automatic queue_chk(int unsigned ingress, int unsigned port, int unsigned tag,
+                           int unsigned dwords, bit accept, bit last);
+    peer_cpl_chk_t chk;
+    chk = '0;
+    chk.ingress_port = 3'(ingress);
+    chk.requester_port = 3'(port);
+    chk.requester_id = requester_of(port, tag);
+    chk.tag = 8'(tag);
+    chk.status = CplSc;
+    chk.length = 10'(dwords);
+    chk_q[ingress].push_back(chk);
+    rsp_exp[ingress].push_back('{accept: accept, last: last});
+  endtask
+
+  task automatic expect_syn(int unsigned port, int unsigned tag, cpl_status_e status,
+                            int unsigned byte_count, logic [6:0] lower_addr, int unsigned earliest,
+                            int unsigned latest);
+    syn_exp[port][tag] = '{
+        valid: 1'b1,
+        requester_id: requester_of(port, tag),
+        status: status,
+        byte_count: byte_count,
+        lower_addr: lower_addr,
+        earliest: earliest,
+        latest: latest
+    };
+    syn_open++;
+  endtask
+
+  // PHASE HELPERS
+  task automatic wait_cycles(int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic int unsigned host_open_total();
+    int unsigned total;
+    total = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      total += host_open[p] + req_q[p].size();
+    end
+    return total;
+  endfunction
+
+  task automatic wait_idle(string phase);
+    int unsigned start;
+    start = cycle;
+    while (host_open_total() != 0 || syn_open != 0 || mem_busy()) begin
+      @(posedge clk);
+      if (cycle - start > 100000) begin
+        fail($sformatf(
+             "%s: %0d host reads and %0d synthesized completions still open",
+             phase,
+             host_open_total(),
+             syn_open
+             ));
+        $fatal(1, "tb_drd: phase did not finish");
+      end
+    end
+    wait_cycles(20);
+    for (int q = 0; q < NumPorts; q++) begin
+      if (rsp_exp[q].size() != 0 || chk_q[q].size() != 0) begin
+        fail($sformatf("%s: port %0d has %0d peer answers missing", phase, q, rsp_exp[q].size()));
+      end
+    end
+    for (int e = 0; e < NumErrTypes; e++) begin
+      if (err_seen[e] != err_expected[e]) begin
+        fail($sformatf(
+             "%s: %0d error reports of type %0d, %0d expected",
+             phase,
+             err_seen[e],
+             e,
+             err_expected[e]
+             ));
+      end
+    end
+  endtask
+
+  function automatic bit mem_busy();
+    for (int c = 0; c < NumChannels; c++) begin
+      if (mem_q[c].size() != 0 || arvalid[c]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void clear_measure();
+    for (int p = 0; p < NumPorts; p++) begin
+      in_flight_max[p] = 0;
+      port_bytes[p] = 0;
+      port_tlps[p] = 0;
+      port_first_push[p] = 0;
+      port_last_push[p] = 0;
+    end
+  endfunction
+
+  // TEST SEQUENCE
+  int unsigned seed;
+  int unsigned phase_start;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state = 64'h2545_F491_4F6C_DD1D ^ 64'(seed);
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    rready_checked = 1'b0;
+    ar_count = 0;
+    syn_open = 0;
+    mem_latency = 30;
+    mem_reorder = 1'b1;
+    mem_interleave = 1'b1;
+    arready_pct = 80;
+    rvalid_pct = 90;
+    push_pct = 80;
+    syn_pct = 70;
+    cfg = '0;
+    cfg.cpl_timeout = TimeoutWidth'(TimeoutTicks);
+    for (int p = 0; p < MaxPorts; p++) begin
+      cfg.port[p].pri_bus = 8'(3 * p + 1);
+      cfg.port[p].wrr_weight = 4'(1 + p % 3);
+    end
+    ctl = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      tag_next[p] = 0;
+      in_flight[p] = 0;
+      in_flight_max[p] = 0;
+      host_open[p] = 0;
+      in_tlp[p] = 1'b0;
+      for (int t = 0; t < 256; t++) begin
+        host_exp[p][t].valid = 1'b0;
+        syn_exp[p][t].valid  = 1'b0;
+      end
+    end
+    for (int e = 0; e < NumErrTypes; e++) begin
+      err_seen[e] = 0;
+      err_expected[e] = 0;
+    end
+    wait_cycles(5);
+    rst_n = 1'b1;
+    wait_cycles(3);
+    rready_checked = 1'b1;
+
+    // Random host reads from every port
+    phase_start = cycle;
+    for (int i = 0; i < 48; i++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        queue_random_read(p, urand(NumChannels), 512);
+      end
+    end
+    wait_idle("random reads");
+    $display("random reads: %0d reads in %0d cycles", 48 * NumPorts, cycle - phase_start);
+
+    // Small reads, in-order memory, full back-pressure mix
+    mem_reorder = 1'b0;
+    mem_interleave = 1'b0;
+    push_pct = 40;
+    for (int i = 0; i < 40; i++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        queue_random_read(p, urand(NumChannels), 64);
+      end
+    end
+    wait_idle("small reads");
+    mem_reorder = 1'b1;
+    mem_interleave = 1'b1;
+
+    // One port's reads over every channel with equal latency
+    mem_latency = 40;
+    arready_pct = 100;
+    rvalid_pct = 100;
+    push_pct = 100;
+    clear_measure();
+    phase_start = cycle;
+    for (int i = 0; i < 60; i++) begin
+      queue_host_read(2, i % NumChannels, {20'h0, 16'(i), 12'h0}, 512, 1'b0);
+    end
+    wait_idle("one port on every channel");
+    $display("one port on every channel: %0d bytes in %0d cycles, %0.2f bytes per cycle",
+             port_bytes[2], port_last_push[2] - port_first_push[2] + 1,
+             real'(port_bytes[2]) / real'(port_last_push[2] - port_first_push[2] + 1));
+
+    // Throughput with every port keeping its slots busy, R interleaved and not
+    mem_latency = 100;
+    for (int mode = 0; mode < 2; mode++) begin
+      mem_interleave = (mode == 0);
+      clear_measure();
+      for (int i = 0; i < 96; i++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          queue_host_read(p, (p + i) % NumChannels, {20'h0, 16'(256 * p + i), 12'h0}, 512, 1'b0);
+        end
+      end
+      wait_idle("throughput");
+      for (int p = 0; p < NumPorts; p++) begin
+        $display(
+            "throughput, R %s: port %0d %0d bytes in %0d cycles, %0.2f bytes per cycle, %0d in flight",
+            (mode == 0) ? "interleaved" : "whole bursts", p, port_bytes[p],
+            port_last_push[p] - port_first_push[p] + 1,
+            real'(port_bytes[p]) / real'(port_last_push[p] - port_first_push[p] + 1),
+            in_flight_max[p]);
+        if (in_flight_max[p] != NumSlots) begin
+          fail($sformatf(
+               "throughput: port %0d reached %0d reads in flight, %0d expected",
+               p,
+               in_flight_max[p],
+               NumSlots
+               ));
+        end
+      end
+    end
+    mem_interleave = 1'b1;
+
+    // R errors end the request with a Completer Abort
+    mem_latency = 20;
+    arready_pct = 80;
+    rvalid_pct = 90;
+    push_pct = 80;
+    for (int i = 0; i < 12; i++) begin
+      queue_host_read(5, i % NumChannels, {20'h0, 16'(i + 7), 12'h0 + 12'(i * 37)}, 1 + urand(
+                      512 - i * 37), (i % 3) == 0);
+    end
+    wait_idle("R errors");
+
+    run_peer_basic();
+    run_peer_timeout();
+    run_target_containment();
+    run_requester_flush();
+
+    if (errors != 0) begin
+      $fatal(1, "tb_drd: %0d errors", errors);
+    end
+    $display("ARs issued: %0d", ar_count);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // PEER SLOT: ACCEPT, LAST, UNEXPECTED
+  task automatic run_peer_basic();
+    // Port 4 reads 128 bytes from port 7 at offset 5: 59 bytes, then 69
+    queue_peer_read(4, 7, 200, 48'h0000_0123_4005, 128);
+    wait_cycles(10);
+    queue_chk(6, 4, 200, 15, 1'b0, 1'b0);
+    queue_chk(7, 4, 201, 15, 1'b0, 1'b0);
+    wait_cycles(5);
+    queue_chk(7, 4, 200, 15, 1'b1, 1'b0);
+    wait_cycles(5);
+    queue_chk(7, 4, 200, 18, 1'b1, 1'b1);
+    wait_cycles(5);
+    queue_chk(7, 4, 200, 1, 1'b0, 1'b0);
+    wait_idle("peer accept and last");
+  endtask
+
+  // PEER SLOT: TIMEOUT AND QUARANTINE
+  task automatic run_peer_timeout();
+    int unsigned opened;
+    int unsigned period;
+    period = TimeoutTicks * TickPeriod;
+    // 256 bytes from 0x40: one 64-byte completion, then silence
+    queue_peer_read(0, 2, 210, 48'h0000_0555_0040, 256);
+    wait_cycles(4);
+    opened = cycle;
+    queue_chk(2, 0, 210, 16, 1'b1, 1'b0);
+    expect_syn(0, 210, CplCa, 192, 7'h00, opened + period - TickPeriod,
+               opened + period + 2 * TickPeriod + 10);
+    err_expected[ErrCplTimeout]++;
+    wait_idle("peer timeout");
+
+    // Same tag to another target opens a slot; the late completion is dropped
+    queue_peer_read(0, 3, 210, 48'h0000_0555_0040, 64);
+    wait_cycles(10);
+    queue_chk(2, 0, 210, 16, 1'b0, 1'b0);
+    wait_cycles(5);
+    queue_chk(3, 0, 210, 16, 1'b1, 1'b1);
+    wait_idle("late completion dropped");
+
+    // Same triple again while quarantined: answered at once
+    opened = cycle;
+    queue_peer_read(0, 2, 210, 48'h0000_0555_0044, 60);
+    expect_syn(0, 210, CplCa, 60, 7'h44, opened, opened + 20);
+    wait_idle("quarantined read");
+
+    // After the quarantine period the triple opens normally again
+    wait_cycles(period + 2 * TickPeriod);
+    queue_peer_read(0, 2, 210, 48'h0000_0555_0000, 32);
+    wait_cycles(10);
+    queue_chk(2, 0, 210, 8, 1'b1, 1'b1);
+    wait_idle("quarantine expiry");
+  endtask
+
+  // CONTAINMENT OF THE TARGET
+  task automatic run_target_containment();
+    queue_peer_read(1, 6, 220, 48'h0000_0777_0010, 200);
+    queue_peer_read(1, 6, 221, 48'h0000_0777_1000, 100);
+    queue_peer_read(1, 4, 222, 48'h0000_0777_2000, 16);
+    queue_peer_read(3, 6, 223, 48'h0000_0777_3000, 8);
+    wait_cycles(10);
+    // 48 bytes up to the 64-byte boundary, 152 still owed
+    queue_chk(6, 1, 220, 12, 1'b1, 1'b0);
+    wait_cycles(10);
+    expect_syn(1, 220, CplUr, 152, 7'h40, cycle, cycle + 40);
+    expect_syn(1, 221, CplUr, 100, 7'h00, cycle, cycle + 40);
+    expect_syn(3, 223, CplUr, 8, 7'h00, cycle, cycle + 40);
+    @(posedge clk);
+    ctl[6] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[6] <= '{state: PortContained, flush: 1'b0};
+    queue_chk(6, 1, 220, 16, 1'b0, 1'b0);
+    wait_cycles(30);
+    ctl[6] <= '{state: PortNormal, flush: 1'b0};
+    queue_chk(6, 1, 221, 16, 1'b0, 1'b0);
+    queue_chk(4, 1, 222, 4, 1'b1, 1'b1);
+    wait_idle("target containment");
+  endtask
+
+  // FLUSH OF THE REQUESTER
+  task automatic run_requester_flush();
+    int unsigned flush_tags[$];
+    mem_latency = 300;
+    push_pct = 100;
+    for (int i = 0; i < 20; i++) begin
+      flush_tags.push_back(tag_next[3]);
+      queue_host_read(3, i % NumChannels, {20'h0, 16'(900 + i), 12'h100}, 256, 1'b0);
+    end
+    queue_peer_read(3, 5, 230, 48'h0000_0888_0000, 64);
+    queue_peer_read(3, 6, 231, 48'h0000_0888_1000, 64);
+    // Port 0 keeps reading through the flush
+    for (int i = 0; i < 20; i++) begin
+      queue_host_read(0, i % NumChannels, {20'h0, 16'(950 + i), 12'h0}, 128, 1'b0);
+    end
+    wait_cycles(100);
+    // Nothing may come back for port 3
+    for (int i = 0; i < flush_tags.size(); i++) begin
+      host_exp[3][flush_tags[i]].valid = 1'b0;
+      host_open[3]--;
+    end
+    @(posedge clk);
+    ctl[3] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[3] <= '{state: PortContained, flush: 1'b0};
+    queue_chk(5, 3, 230, 16, 1'b0, 1'b0);
+    wait_idle("requester flush");
+    ctl[3] <= '{state: PortNormal, flush: 1'b0};
+    mem_latency = 30;
+    for (int i = 0; i < 16; i++) begin
+      queue_random_read(3, urand(NumChannels), 512);
+    end
+    wait_idle("after release");
+  endtask
+
+endmodule

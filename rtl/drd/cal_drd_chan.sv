@@ -1,0 +1,443 @@
+// One memory channel of the host read path.
+`include "cal_assert.svh"
+
+module cal_drd_chan
+  import cal_pkg::*;
+  import cal_drd_pkg::*;
+#(
+    parameter int unsigned Chan = 0,
+    parameter int unsigned NumPorts = 8,
+    parameter int unsigned NumSlots = 32,
+    parameter int unsigned RingBeats = 768,
+    localparam int unsigned OrderDepth = NumPorts * NumSlots,
+    localparam int unsigned RamAddrWidth = $clog2(RingBeats),
+    localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1,
+    localparam int unsigned OrderSelWidth = $clog2(OrderDepth)
+) (
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  active_i,
+    input logic     [NumPorts-1:0][         3:0] weight_i,
+    input logic     [NumPorts-1:0]               discard_i,
+    input pcie_id_t [NumPorts-1:0]               completer_i,
+    input slot_t    [NumPorts-1:0][NumSlots-1:0] slot_i,
+
+    // Host reads waiting for AR issue, one queue head per port
+    input  logic     [NumPorts-1:0] pend_valid_i,
+    input  pending_t [NumPorts-1:0] pend_i,
+    output logic     [NumPorts-1:0] pend_pop_o,
+
+    // AXI read channels
+    output logic                     arvalid_o,
+    input  logic                     arready_i,
+    output logic    [MemIdWidth-1:0] arid_o,
+    output axi_ax_t                  ar_o,
+    input  logic                     rvalid_i,
+    output logic                     rready_o,
+    input  logic    [MemIdWidth-1:0] rid_i,
+    input  axi_r_t                   r_i,
+
+    // Slot events
+    output issue_evt_t issue_o,
+    output land_evt_t  land_o,
+    output start_evt_t start_o,
+
+    // Port binding for read-out
+    output logic                    want_valid_o,
+    output logic [PortIdxWidth-1:0] want_port_o,
+    input  logic [    NumPorts-1:0] bindable_i,
+    input  logic                    grant_i,
+
+    // Output queue towards the crossbar
+    output logic      out_valid_o,
+    output out_beat_t out_o,
+    input  logic      out_pop_i
+);
+
+  // RESET RELEASE
+  logic rready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q <= 1'b0;
+    end else begin
+      rready_q <= active_i;
+    end
+  end
+
+  // R is taken in every cycle out of reset; space was reserved before AR issue.
+  assign rready_o = rready_q;
+
+  // RING SPACE AND RELEASE ORDER
+  logic [RingAddrWidth-1:0] write_ptr_q;
+  logic [RingCountWidth-1:0] used_q;
+  logic [OrderDepth-1:0][BeatCountWidth-1:0] order_beats_q;
+  logic [OrderDepth-1:0] order_done_q;
+  logic [OrderIdxWidth-1:0] order_wr_q;
+  logic [OrderIdxWidth-1:0] order_rd_q;
+  logic [OrderIdxWidth:0] order_count_q;
+  logic order_pop;
+  logic order_full;
+
+  logic ar_load;
+  logic [PortSelWidth-1:0] ar_port;
+  logic ar_grant_valid;
+  logic [NumPorts-1:0] ar_req;
+  logic [NumPorts-1:0] ar_grant;
+
+  logic land_release;
+  logic [OrderIdxWidth-1:0] land_release_order;
+  logic drop_release;
+  logic [OrderIdxWidth-1:0] drop_release_order;
+  logic read_release;
+  logic [OrderIdxWidth-1:0] read_release_order;
+
+  function automatic logic [OrderIdxWidth-1:0] order_next(logic [OrderIdxWidth-1:0] idx);
+    return (32'(idx) == OrderDepth - 1) ? '0 : idx + 1'b1;
+  endfunction
+
+  function automatic logic [RingAddrWidth-1:0] ring_add(logic [RingAddrWidth-1:0] addr,
+                                                        logic [BeatCountWidth-1:0] step);
+    logic [RingCountWidth-1:0] sum;
+    sum = RingCountWidth'(addr) + RingCountWidth'(step);
+    if (32'(sum) >= RingBeats) begin
+      sum = sum - RingCountWidth'(RingBeats);
+    end
+    return RingAddrWidth'(sum);
+  endfunction
+
+  assign order_full = (32'(order_count_q) == OrderDepth);
+  assign order_pop  = (order_count_q != '0) && order_done_q[OrderSelWidth'(order_rd_q)];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      used_q <= '0;
+      order_beats_q <= '0;
+      order_done_q <= '0;
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (ar_load) begin
+        write_ptr_q <= ring_add(write_ptr_q, pend_i[ar_port].beats);
+        order_beats_q[OrderSelWidth'(order_wr_q)] <= pend_i[ar_port].beats;
+        order_wr_q <= order_next(order_wr_q);
+      end
+      if (order_pop) begin
+        order_rd_q <= order_next(order_rd_q);
+      end
+      used_q <= used_q + (ar_load ? RingCountWidth'(pend_i[ar_port].beats) : '0) -
+          (order_pop ? RingCountWidth'(order_beats_q[OrderSelWidth'(order_rd_q)]) : '0);
+      order_count_q <= order_count_q + (OrderIdxWidth + 1)'(ar_load) -
+          (OrderIdxWidth + 1)'(order_pop);
+      // Done marks from landing, dropped heads and finished read-outs
+      for (int unsigned i = 0; i < OrderDepth; i++) begin
+        if ((land_release && (land_release_order == OrderIdxWidth'(i))) ||
+            (drop_release && (drop_release_order == OrderIdxWidth'(i))) ||
+            (read_release && (read_release_order == OrderIdxWidth'(i)))) begin
+          order_done_q[i] <= 1'b1;
+        end else if ((order_pop && (order_rd_q == OrderIdxWidth'(i))) ||
+                     (ar_load && (order_wr_q == OrderIdxWidth'(i)))) begin
+          order_done_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // AR ARBITRATION
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_ar_req
+    assign ar_req[p] = active_i && pend_valid_i[p] && (32'(pend_i[p].chan) == Chan) &&
+        (32'(used_q) + 32'(pend_i[p].beats) <= RingBeats) && !order_full;
+  end
+
+  cal_wrr_arb #(
+      .NumReq     (NumPorts),
+      .WeightWidth(4)
+  ) u_ar_arb (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ar_req),
+      .weight_i     (weight_i),
+      .advance_i    (ar_load),
+      .grant_o      (ar_grant),
+      .grant_idx_o  (ar_port),
+      .grant_valid_o(ar_grant_valid)
+  );
+
+  logic arvalid_q;
+  logic [MemIdWidth-1:0] arid_q;
+  axi_ax_t ar_q;
+
+  assign ar_load = ar_grant_valid && (!arvalid_q || arready_i);
+  assign pend_pop_o = ar_load ? ar_grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arvalid_q <= 1'b0;
+      arid_q <= '0;
+      ar_q <= '0;
+    end else if (ar_load) begin
+      arvalid_q <= 1'b1;
+      arid_q <= {PortIdxWidth'(ar_port), pend_i[ar_port].slot};
+      ar_q.addr <= {pend_i[ar_port].line, 5'b00000};
+      ar_q.len <= 8'(pend_i[ar_port].beats - 1'b1);
+      ar_q.size <= 3'd5;
+      ar_q.burst <= AxiBurstIncr;
+      ar_q.lock <= 1'b0;
+      ar_q.cache <= 4'b0010;
+      ar_q.prot <= 3'b000;
+      ar_q.qos <= 4'h0;
+    end else if (arready_i) begin
+      arvalid_q <= 1'b0;
+    end
+  end
+
+  assign arvalid_o = arvalid_q;
+  assign arid_o = arid_q;
+  assign ar_o = ar_q;
+
+  always_comb begin
+    issue_o = '0;
+    issue_o.valid = ar_load;
+    issue_o.port = PortIdxWidth'(ar_port);
+    issue_o.slot = pend_i[ar_port].slot;
+    issue_o.base = write_ptr_q;
+    issue_o.order = order_wr_q;
+  end
+
+  // R LANDING
+  logic r_valid_q;
+  logic [MemIdWidth-1:0] r_id_q;
+  axi_r_t r_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_id_q <= '0;
+      r_q <= '0;
+    end else begin
+      r_valid_q <= rvalid_i && rready_q;
+      if (rvalid_i && rready_q) begin
+        r_id_q <= rid_i;
+        r_q <= r_i;
+      end
+    end
+  end
+
+  logic [PortIdxWidth-1:0] land_port;
+  logic [SlotIdxWidth-1:0] land_slot;
+  logic land_id_ok;
+  // Landing reads only the ring and state fields of the slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  slot_t land_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic land_we;
+  logic land_err;
+  logic [RamAddrWidth-1:0] land_addr;
+  land_outcome_e land_outcome;
+  logic [NumPorts-1:0] landed_push;
+
+  assign land_port = r_id_q[MemIdWidth-1:SlotIdxWidth];
+  assign land_slot = r_id_q[SlotIdxWidth-1:0];
+  assign land_id_ok = (32'(land_port) < NumPorts) && (32'(land_slot) < NumSlots);
+  assign land_entry = land_id_ok ? slot_i[PortSelWidth'(land_port)][land_slot] : '0;
+  assign land_we = r_valid_q && land_id_ok && (land_entry.state == SlotIssued);
+  assign land_err = (r_q.resp == AxiRespSlvErr) || (r_q.resp == AxiRespDecErr);
+  assign land_addr = RamAddrWidth'(ring_add(land_entry.base, land_entry.count));
+
+  always_comb begin
+    land_outcome = LandMore;
+    if (r_q.last) begin
+      if (land_entry.drop || discard_i[PortSelWidth'(land_port)]) begin
+        land_outcome = LandDiscard;
+      end else if (land_entry.rerr || land_err) begin
+        land_outcome = LandAbort;
+      end else begin
+        land_outcome = LandReady;
+      end
+    end
+  end
+
+  assign land_release = land_we && ((land_outcome == LandDiscard) || (land_outcome == LandAbort));
+  assign land_release_order = land_entry.order;
+
+  always_comb begin
+    land_o = '0;
+    land_o.valid = land_we;
+    land_o.port = land_port;
+    land_o.slot = land_slot;
+    land_o.err = land_err;
+    land_o.outcome = land_outcome;
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_landed_push
+    assign landed_push[p] = land_we && (land_outcome == LandReady) &&
+        (land_port == PortIdxWidth'(p));
+  end
+
+  // COMPLETION RAM
+  logic ram_re;
+  logic [RamAddrWidth-1:0] ram_raddr;
+  logic [DataWidth-1:0] ram_rdata;
+
+  cal_ram_1r1w #(
+      .Width(DataWidth),
+      .Depth(RingBeats)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (land_we),
+      .waddr_i(land_addr),
+      .wdata_i(r_q.data),
+      .re_i   (ram_re),
+      .raddr_i(ram_raddr),
+      .rdata_o(ram_rdata)
+  );
+
+  // LANDED REQUESTS PER PORT
+  logic [NumPorts-1:0] landed_pop;
+  logic [NumPorts-1:0] landed_empty;
+  logic [NumPorts-1:0] landed_full;
+  logic [NumPorts-1:0][SlotIdxWidth-1:0] landed_head;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_landed
+    logic [$clog2(NumSlots + 1)-1:0] count_unused;
+
+    cal_fifo #(
+        .Width(SlotIdxWidth),
+        .Depth(NumSlots)
+    ) u_landed (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .push_i     (landed_push[p]),
+        .push_data_i(land_slot),
+        .full_o     (landed_full[p]),
+        .pop_i      (landed_pop[p]),
+        .pop_data_o (landed_head[p]),
+        .empty_o    (landed_empty[p]),
+        .count_o    (count_unused)
+    );
+  end
+
+  // READ-OUT START
+  // A head whose requester was flushed is released without a RAM read.
+  logic reader_can_start;
+  logic [NumPorts-1:0] head_drop;
+  logic [NumPorts-1:0] eligible;
+  logic drop_any;
+  logic [PortSelWidth-1:0] drop_port;
+  logic eligible_any;
+  logic [PortSelWidth-1:0] want_port;
+  logic [PortSelWidth-1:0] want_ptr_q;
+  logic start_drop;
+  logic start_norm;
+  logic [PortSelWidth-1:0] start_port;
+  logic [SlotIdxWidth-1:0] start_slot;
+  slot_t start_entry;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_heads
+    assign head_drop[p] = !landed_empty[p] && (slot_i[p][landed_head[p]].drop || discard_i[p]);
+    assign eligible[p]  = !landed_empty[p] && !head_drop[p] && bindable_i[p];
+  end
+
+  always_comb begin
+    drop_any  = 1'b0;
+    drop_port = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (!drop_any && head_drop[p]) begin
+        drop_any  = 1'b1;
+        drop_port = PortSelWidth'(p);
+      end
+    end
+  end
+
+  // Round robin from the port after the last start
+  always_comb begin
+    eligible_any = 1'b0;
+    want_port = want_ptr_q;
+    for (int unsigned offset = 0; offset < NumPorts; offset++) begin
+      int unsigned candidate;
+      candidate = int'(want_ptr_q) + offset;
+      if (candidate >= NumPorts) begin
+        candidate = candidate - NumPorts;
+      end
+      if (!eligible_any && eligible[candidate]) begin
+        eligible_any = 1'b1;
+        want_port = PortSelWidth'(candidate);
+      end
+    end
+  end
+
+  assign want_valid_o = active_i && reader_can_start && !drop_any && eligible_any;
+  assign want_port_o  = PortIdxWidth'(want_port);
+  assign start_drop   = active_i && drop_any;
+  assign start_norm   = want_valid_o && grant_i;
+  assign start_port   = start_drop ? drop_port : want_port;
+  assign start_slot   = landed_head[start_port];
+  assign start_entry  = slot_i[start_port][start_slot];
+
+  always_comb begin
+    landed_pop = '0;
+    if (start_drop || start_norm) begin
+      landed_pop[start_port] = 1'b1;
+    end
+  end
+
+  assign drop_release = start_drop;
+  assign drop_release_order = start_entry.order;
+
+  always_comb begin
+    start_o = '0;
+    start_o.valid = start_drop || start_norm;
+    start_o.port = PortIdxWidth'(start_port);
+    start_o.slot = start_slot;
+    start_o.drop = start_drop;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_ptr_q <= '0;
+    end else if (start_norm) begin
+      want_ptr_q <= (32'(want_port) == NumPorts - 1) ? '0 : want_port + 1'b1;
+    end
+  end
+
+  cal_drd_reader #(
+      .RingBeats(RingBeats)
+  ) u_reader (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .can_start_o    (reader_can_start),
+      .start_i        (start_norm),
+      .start_port_i   (PortIdxWidth'(start_port)),
+      .start_slot_i   (start_slot),
+      .start_base_i   (start_entry.base),
+      .start_beats_i  (start_entry.beats),
+      .start_offset_i (start_entry.offset),
+      .start_length_i (start_entry.length),
+      .start_order_i  (start_entry.order),
+      .start_hdr_i    (cpld_header(completer_i[start_port], start_entry)),
+      .release_o      (read_release),
+      .release_order_o(read_release_order),
+      .ram_re_o       (ram_re),
+      .ram_raddr_o    (ram_raddr),
+      .ram_rdata_i    (ram_rdata),
+      .out_valid_o    (out_valid_o),
+      .out_o          (out_o),
+      .out_pop_i      (out_pop_i)
+  );
+
+  // ASSERTIONS
+  `CAL_ASSERT_HANDSHAKE(ar_stable, arvalid_o, arready_i, {arid_o, ar_o})
+  `CAL_ASSERT(r_known_slot, r_valid_q |-> land_we)
+  `CAL_ASSERT(r_last_matches_beats,
+              land_we |-> (r_q.last == (land_entry.count == land_entry.beats - 1'b1)))
+  `CAL_ASSERT(r_on_own_channel, land_we |-> 32'(land_entry.chan) == Chan)
+  `CAL_ASSERT(landed_no_overflow, !(|(landed_push & landed_full)))
+  `CAL_ASSERT(ring_within_size, 32'(used_q) <= RingBeats)
+  `CAL_ASSERT(rready_held, rready_q |=> rready_q)
+  `CAL_ASSERT(release_ports_distinct,
+              !(land_release && drop_release && land_release_order == drop_release_order))
+
+endmodule

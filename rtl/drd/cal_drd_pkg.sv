@@ -1,0 +1,206 @@
+// Types and helpers shared by the host read unit's submodules.
+package cal_drd_pkg;
+  import cal_pkg::*;
+
+  // SIZES
+  localparam int unsigned RingAddrWidth = 10;
+  localparam int unsigned RingCountWidth = RingAddrWidth + 1;
+  localparam int unsigned OrderIdxWidth = 8;
+  localparam int unsigned BeatCountWidth = 5;
+  localparam int unsigned DwOffsetWidth = 3;
+  localparam int unsigned RemainWidth = ByteCountWidth + 1;
+  localparam int unsigned MaxReadBytes = 512;
+  localparam int unsigned MaxReadDwords = MaxReadBytes / 4;
+  localparam int unsigned RingMacroDepth = 128;
+  localparam int unsigned OutDepth = 4;
+
+  // Completion RAM depth of one channel in beats: the block's share of
+  // ports x slots x 512 B, rounded up to whole macro rows.
+  function automatic int unsigned ring_beats(build_e build);
+    int unsigned total;
+    int unsigned share;
+    total = build_ports(build) * build_read_slots(build) * (MaxReadBytes / BeatBytes);
+    share = (total + build_channels(build) - 1) / build_channels(build);
+    return ((share + RingMacroDepth - 1) / RingMacroDepth) * RingMacroDepth;
+  endfunction
+
+  // SLOT TABLE
+  typedef enum logic [2:0] {
+    SlotFree    = 3'd0,
+    SlotWait    = 3'd1,  // host read waiting for AR issue
+    SlotIssued  = 3'd2,  // AR sent, beats landing
+    SlotLanded  = 3'd3,  // every beat in the completion RAM
+    SlotPushing = 3'd4,  // being read out to the egress queue
+    SlotPeer    = 3'd5,  // open peer read
+    SlotSyn     = 3'd6   // closed, synthesized completion pending
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e               state;
+    logic                      drop;          // requester flushed
+    logic                      rerr;          // R error on an earlier beat
+    logic                      expired;       // deadline passed in a cycle that took a completion
+    logic [ChanIdxWidth-1:0]   chan;
+    logic [RingAddrWidth-1:0]  base;
+    logic [BeatCountWidth-1:0] count;         // beats landed
+    logic [OrderIdxWidth-1:0]  order;         // entry in the channel's release order
+    logic [BeatCountWidth-1:0] beats;
+    logic [DwOffsetWidth-1:0]  offset;        // dword of the first byte in its beat
+    logic [LengthWidth-1:0]    length;
+    pcie_id_t                  requester_id;
+    logic [7:0]                tag;
+    logic [2:0]                tc;
+    logic [2:0]                attr;
+    logic [RemainWidth-1:0]    remain;        // bytes still owed
+    logic [6:0]                lower_addr;
+    logic [PortIdxWidth-1:0]   target;
+    logic [TimeoutWidth-1:0]   deadline;
+    cpl_status_e               status;
+    err_type_e                 err;
+  } slot_t;
+
+  typedef struct packed {
+    logic                    valid;
+    pcie_id_t                requester_id;
+    logic [7:0]              tag;
+    logic [PortIdxWidth-1:0] target;
+    logic [TimeoutWidth-1:0] deadline;
+  } quarantine_t;
+
+  // SLOT EVENTS
+  typedef struct packed {
+    logic                    valid;
+    logic [SlotIdxWidth-1:0] slot;
+    slot_t                   init;
+  } alloc_evt_t;
+
+  typedef struct packed {
+    logic                     valid;
+    logic [PortIdxWidth-1:0]  port;
+    logic [SlotIdxWidth-1:0]  slot;
+    logic [RingAddrWidth-1:0] base;
+    logic [OrderIdxWidth-1:0] order;
+  } issue_evt_t;
+
+  typedef enum logic [1:0] {
+    LandMore    = 2'd0,
+    LandReady   = 2'd1,
+    LandAbort   = 2'd2,
+    LandDiscard = 2'd3
+  } land_outcome_e;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [PortIdxWidth-1:0] port;
+    logic [SlotIdxWidth-1:0] slot;
+    logic                    err;
+    land_outcome_e           outcome;
+  } land_evt_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [PortIdxWidth-1:0] port;
+    logic [SlotIdxWidth-1:0] slot;
+    logic                    drop;
+  } start_evt_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [PortIdxWidth-1:0] port;
+    logic [SlotIdxWidth-1:0] slot;
+  } slot_ref_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic [PortIdxWidth-1:0] port;
+    logic [SlotIdxWidth-1:0] slot;
+    logic                    last;
+    logic [RemainWidth-1:0]  remain;
+    logic [6:0]              lower_addr;
+  } peer_evt_t;
+
+  // Host read waiting for AR issue
+  typedef struct packed {
+    logic [SlotIdxWidth-1:0]   slot;
+    logic [ChanIdxWidth-1:0]   chan;
+    logic [AddrWidth-1:5]      line;   // first 32-byte line
+    logic [BeatCountWidth-1:0] beats;
+  } pending_t;
+
+  typedef struct packed {
+    logic [SlotIdxWidth-1:0] slot;
+    egr_beat_t               beat;
+  } out_beat_t;
+
+  // HELPERS
+  function automatic logic [1:0] first_enabled(logic [3:0] be);
+    if (be[0]) return 2'd0;
+    if (be[1]) return 2'd1;
+    if (be[2]) return 2'd2;
+    if (be[3]) return 2'd3;
+    return 2'd0;
+  endfunction
+
+  // Bit 0 gives index 0 whether or not it is set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [1:0] last_enabled(logic [3:0] be);
+    if (be[3]) return 2'd3;
+    if (be[2]) return 2'd2;
+    if (be[1]) return 2'd1;
+    return 2'd0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Byte count of a whole read request from its length and byte enables
+  function automatic logic [RemainWidth-1:0] request_bytes(
+      logic [LengthWidth-1:0] length, logic [3:0] first_be, logic [3:0] last_be);
+    logic [RemainWidth-1:0] dwords;
+    dwords = (length == '0) ? RemainWidth'(1024) : RemainWidth'(length);
+    if (dwords == RemainWidth'(1)) begin
+      if (first_be == 4'b0000) begin
+        return RemainWidth'(1);
+      end
+      return RemainWidth'(last_enabled(
+          first_be
+      )) - RemainWidth'(first_enabled(
+          first_be
+      )) + RemainWidth'(1);
+    end
+    return (dwords << 2) - RemainWidth'(first_enabled(
+        first_be
+    )) - RemainWidth'(2'd3 - last_enabled(
+        last_be
+    ));
+  endfunction
+
+  // CplD header for a whole host read; the transmit unit splits it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic tlp_hdr_t cpld_header(pcie_id_t completer, slot_t slot);
+    tlp_dw0_t dw0;
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    tlp_hdr_t hdr;
+    dw0 = '0;
+    dw0.fmt = FmtData3Dw;
+    dw0.tlp_type = 5'b01010;
+    dw0.tc = slot.tc;
+    dw0.attr_ido = slot.attr[2];
+    dw0.attr = slot.attr[1:0];
+    dw0.length = slot.length;
+    dw1 = '0;
+    dw1.completer_id = completer;
+    dw1.status = CplSc;
+    dw1.byte_count = slot.remain[ByteCountWidth-1:0];
+    dw2 = '0;
+    dw2.requester_id = slot.requester_id;
+    dw2.tag = slot.tag;
+    dw2.lower_addr = slot.lower_addr;
+    hdr = '0;
+    hdr[0] = dw0;
+    hdr[1] = dw1;
+    hdr[2] = dw2;
+    return hdr;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage

@@ -1,0 +1,282 @@
+// Read slot table and peer quarantine records.
+`include "cal_assert.svh"
+
+module cal_drd_slots
+  import cal_pkg::*;
+  import cal_drd_pkg::*;
+#(
+    parameter int unsigned NumPorts = 8,
+    parameter int unsigned NumChannels = 6,
+    parameter int unsigned NumSlots = 32
+) (
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
+    input  logic                                         tick_i,
+    input  logic        [TimeoutWidth-1:0]               now_next_i,
+    input  logic        [TimeoutWidth-1:0]               quarantine_deadline_i,
+    input  logic        [    NumPorts-1:0]               flush_i,
+    input  alloc_evt_t  [    NumPorts-1:0]               alloc_i,
+    input  issue_evt_t  [ NumChannels-1:0]               issue_i,
+    input  land_evt_t   [ NumChannels-1:0]               land_i,
+    input  start_evt_t  [ NumChannels-1:0]               start_i,
+    input  slot_ref_t   [ NumChannels-1:0]               done_i,
+    input  peer_evt_t   [    NumPorts-1:0]               peer_i,
+    input  slot_ref_t                                    syn_load_i,
+    output slot_t       [    NumPorts-1:0][NumSlots-1:0] slot_o,
+    output quarantine_t [    NumPorts-1:0][NumSlots-1:0] quarantine_o
+);
+
+  slot_t [NumPorts-1:0][NumSlots-1:0] slot_q;
+  slot_t [NumPorts-1:0][NumSlots-1:0] slot_d;
+  quarantine_t [NumPorts-1:0][NumSlots-1:0] quarantine_q;
+  quarantine_t [NumPorts-1:0][NumSlots-1:0] quarantine_d;
+
+  function automatic logic hits(logic valid, logic [PortIdxWidth-1:0] port,
+                                logic [SlotIdxWidth-1:0] slot, logic [PortIdxWidth-1:0] p,
+                                logic [SlotIdxWidth-1:0] s);
+    return valid && (port == p) && (slot == s);
+  endfunction
+
+  // SLOT UPDATE
+  // Each event selects one slot, so only a few fields of each selected event are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    slot_d = slot_q;
+    quarantine_d = quarantine_q;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        slot_t cur;
+        slot_t nxt;
+        logic alloc_hit;
+        logic issue_hit;
+        logic land_hit;
+        logic start_hit;
+        logic done_hit;
+        logic peer_hit;
+        logic syn_hit;
+        logic tick_hit;
+        logic target_flush;
+        issue_evt_t issue_sel;
+        land_evt_t land_sel;
+        start_evt_t start_sel;
+        peer_evt_t peer_sel;
+
+        cur = slot_q[p][s];
+        nxt = cur;
+        alloc_hit = alloc_i[p].valid && (alloc_i[p].slot == SlotIdxWidth'(s));
+        issue_hit = 1'b0;
+        land_hit = 1'b0;
+        start_hit = 1'b0;
+        done_hit = 1'b0;
+        peer_hit = 1'b0;
+        issue_sel = '0;
+        land_sel = '0;
+        start_sel = '0;
+        peer_sel = '0;
+
+        // Event decode
+        for (int unsigned c = 0; c < NumChannels; c++) begin
+          if (hits(
+                  issue_i[c].valid,
+                  issue_i[c].port,
+                  issue_i[c].slot,
+                  PortIdxWidth'(p),
+                  SlotIdxWidth'(s)
+              )) begin
+            issue_hit = 1'b1;
+            issue_sel = issue_i[c];
+          end
+          if (hits(
+                  land_i[c].valid,
+                  land_i[c].port,
+                  land_i[c].slot,
+                  PortIdxWidth'(p),
+                  SlotIdxWidth'(s)
+              )) begin
+            land_hit = 1'b1;
+            land_sel = land_i[c];
+          end
+          if (hits(
+                  start_i[c].valid,
+                  start_i[c].port,
+                  start_i[c].slot,
+                  PortIdxWidth'(p),
+                  SlotIdxWidth'(s)
+              )) begin
+            start_hit = 1'b1;
+            start_sel = start_i[c];
+          end
+          if (hits(
+                  done_i[c].valid,
+                  done_i[c].port,
+                  done_i[c].slot,
+                  PortIdxWidth'(p),
+                  SlotIdxWidth'(s)
+              )) begin
+            done_hit = 1'b1;
+          end
+        end
+        for (int unsigned q = 0; q < NumPorts; q++) begin
+          if (hits(
+                  peer_i[q].valid,
+                  peer_i[q].port,
+                  peer_i[q].slot,
+                  PortIdxWidth'(p),
+                  SlotIdxWidth'(s)
+              )) begin
+            peer_hit = 1'b1;
+            peer_sel = peer_i[q];
+          end
+        end
+        syn_hit = hits(syn_load_i.valid, syn_load_i.port, syn_load_i.slot, PortIdxWidth'(p),
+                       SlotIdxWidth'(s));
+        tick_hit = tick_i && (cur.deadline == now_next_i);
+        target_flush = 1'b0;
+        for (int unsigned q = 0; q < NumPorts; q++) begin
+          if (flush_i[q] && (cur.target == PortIdxWidth'(q))) begin
+            target_flush = 1'b1;
+          end
+        end
+
+        // Quarantine expiry
+        if (quarantine_q[p][s].valid && tick_i && (quarantine_q[p][s].deadline == now_next_i)) begin
+          quarantine_d[p][s].valid = 1'b0;
+        end
+
+        unique case (cur.state)
+          SlotFree: begin
+            if (alloc_hit) begin
+              nxt = alloc_i[p].init;
+            end
+          end
+
+          SlotWait: begin
+            if (issue_hit) begin
+              nxt.state = SlotIssued;
+              nxt.base  = issue_sel.base;
+              nxt.order = issue_sel.order;
+              nxt.count = '0;
+              nxt.drop  = flush_i[p];
+            end else if (flush_i[p]) begin
+              nxt.state = SlotFree;
+            end
+          end
+
+          SlotIssued: begin
+            if (flush_i[p]) begin
+              nxt.drop = 1'b1;
+            end
+            if (land_hit) begin
+              nxt.count = cur.count + 1'b1;
+              nxt.rerr  = cur.rerr || land_sel.err;
+              unique case (land_sel.outcome)
+                LandReady: nxt.state = SlotLanded;
+                LandAbort: begin
+                  nxt.state = SlotSyn;
+                  nxt.status = CplCa;
+                  nxt.err = ErrAxiR;
+                end
+                LandDiscard: nxt.state = SlotFree;
+                default: ;
+              endcase
+            end
+          end
+
+          SlotLanded: begin
+            if (flush_i[p]) begin
+              nxt.drop = 1'b1;
+            end
+            if (start_hit) begin
+              nxt.state = start_sel.drop ? SlotFree : SlotPushing;
+            end
+          end
+
+          SlotPushing: begin
+            if (done_hit) begin
+              nxt.state = SlotFree;
+            end
+          end
+
+          SlotPeer: begin
+            // A completion taken in the cycle of expiry wins; the expiry is kept and
+            // closes the slot in a later cycle if bytes are still owed.
+            if (peer_hit) begin
+              if (peer_sel.last) begin
+                nxt.state = SlotFree;
+              end else begin
+                nxt.remain = peer_sel.remain;
+                nxt.lower_addr = peer_sel.lower_addr;
+                nxt.expired = cur.expired || tick_hit;
+              end
+            end else if (flush_i[p] || target_flush || cur.expired || tick_hit) begin
+              quarantine_d[p][s].valid = 1'b1;
+              quarantine_d[p][s].requester_id = cur.requester_id;
+              quarantine_d[p][s].tag = cur.tag;
+              quarantine_d[p][s].target = cur.target;
+              quarantine_d[p][s].deadline = quarantine_deadline_i;
+              if (flush_i[p]) begin
+                nxt.state = SlotFree;
+              end else if (target_flush) begin
+                nxt.state = SlotSyn;
+                nxt.status = CplUr;
+                nxt.err = ErrNone;
+              end else begin
+                nxt.state = SlotSyn;
+                nxt.status = CplCa;
+                nxt.err = ErrCplTimeout;
+              end
+            end
+          end
+
+          SlotSyn: begin
+            if (syn_hit || flush_i[p]) begin
+              nxt.state = SlotFree;
+            end
+          end
+
+          default: nxt.state = SlotFree;
+        endcase
+
+        slot_d[p][s] = nxt;
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        slot_q[p] <= '0;
+        quarantine_q[p] <= '0;
+      end
+    end else begin
+      slot_q <= slot_d;
+      quarantine_q <= quarantine_d;
+    end
+  end
+
+  assign slot_o = slot_q;
+  assign quarantine_o = quarantine_q;
+
+  // ASSERTIONS
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_checks
+    `CAL_ASSERT(alloc_to_free, alloc_i[p].valid |-> slot_q[p][alloc_i[p].slot].state == SlotFree)
+    `CAL_ASSERT(peer_to_open,
+                peer_i[p].valid |-> slot_q[peer_i[p].port][peer_i[p].slot].state == SlotPeer)
+  end
+
+  for (genvar c = 0; c < NumChannels; c++) begin : gen_chan_checks
+    `CAL_ASSERT(issue_to_wait,
+                issue_i[c].valid |-> slot_q[issue_i[c].port][issue_i[c].slot].state == SlotWait)
+    `CAL_ASSERT(land_to_issued,
+                land_i[c].valid |-> slot_q[land_i[c].port][land_i[c].slot].state == SlotIssued)
+    `CAL_ASSERT(start_to_landed,
+                start_i[c].valid |-> slot_q[start_i[c].port][start_i[c].slot].state == SlotLanded)
+    `CAL_ASSERT(done_to_pushing,
+                done_i[c].valid |-> slot_q[done_i[c].port][done_i[c].slot].state == SlotPushing)
+  end
+
+  `CAL_ASSERT(syn_to_pending,
+              syn_load_i.valid |-> slot_q[syn_load_i.port][syn_load_i.slot].state == SlotSyn)
+
+endmodule
