@@ -1,5 +1,6 @@
 +incdir+rtl/common
 rtl/pkg/cal_pkg.sv
+rtl/rx/cal_rx_pkg.sv
 rtl/common/cal_fifo.sv
 rtl/common/cal_skid.sv
 rtl/common/cal_rst_sync.sv
@@ -17,6 +18,8 @@ rtl/cdiv/cal_cdiv_mul25_low.sv
 rtl/cdiv/cal_cdiv_mul25_high.sv
 rtl/cdiv/cal_cdiv_chan.sv
 rtl/cdiv/cal_cdiv_ns.sv
+rtl/rx/cal_rx_parse.sv
+rtl/rx/cal_rx_hdrq.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 rtl/p2pcam/cal_p2pcam.sv

@@ -1,36 +1,437 @@
-// Interface stub of cal_route; its function is not built yet, and every output is held inactive.
+// Route pipeline of one root port: window decode, CAM lookup and host interleave.
+`include "cal_assert.svh"
+
 module cal_route
   import cal_pkg::*;
+  import cal_rx_pkg::*;
 #(
-  parameter build_e Build = BuildLarge,
-  parameter int unsigned PortIndex = 0
+    parameter build_e Build = BuildLarge,
+    parameter int unsigned PortIndex = 0,
+    localparam int unsigned NumPorts = build_ports(Build)
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  cal_cfg_t cfg_i,
-  input  port_ctl_t ctl_i,
-  input  logic req_valid_i,
-  output logic req_ready_o,
-  input  rx_route_req_t req_i,
-  output logic wb_valid_o,
-  output rx_route_wb_t wb_o,
-  output logic div_valid_o,
-  output logic [PageWidth-1:0] div_page_o,
-  input  logic div_chan_valid_i,
-  input  logic [2:0] div_chan_i,
-  input  logic div_quot_valid_i,
-  input  logic [PageWidth-1:0] div_quot_i,
-  output cam_req_t cam_req_o,
-  input  logic cam_gnt_i,
-  input  cam_rsp_t cam_rsp_i,
-  input  logic cam_version_i
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    // Only the windows and buses are read, and flush alone of the port control
+    // verilator lint_off UNUSEDSIGNAL
+    input  cal_cfg_t                      cfg_i,
+    input  port_ctl_t                     ctl_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          req_valid_i,
+    output logic                          req_ready_o,
+    input  rx_route_req_t                 req_i,
+    output logic                          wb_valid_o,
+    output rx_route_wb_t                  wb_o,
+    output logic                          div_valid_o,
+    output logic          [PageWidth-1:0] div_page_o,
+    input  logic                          div_chan_valid_i,
+    input  logic          [          2:0] div_chan_i,
+    input  logic                          div_quot_valid_i,
+    input  logic          [PageWidth-1:0] div_quot_i,
+    output cam_req_t                      cam_req_o,
+    input  logic                          cam_gnt_i,
+    // The matching entry index is not needed here
+    // verilator lint_off UNUSEDSIGNAL
+    input  cam_rsp_t                      cam_rsp_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                          cam_version_i
 );
 
-  assign req_ready_o = '0;
-  assign wb_valid_o = '0;
-  assign wb_o = '0;
-  assign div_valid_o = '0;
-  assign div_page_o = '0;
-  assign cam_req_o = '0;
+  localparam int unsigned Entries = 4;
+  localparam int unsigned EntryPtrWidth = $clog2(Entries);
+
+  // verilator lint_off UNUSEDSIGNAL
+  port_cfg_t own_cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  assign own_cfg = cfg_i.port[PortIndex];
+
+  // MSI WINDOW END
+  // The window end is a configuration sum, so it is registered off the decode path.
+  logic [PageWidth:0] msi_end_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      msi_end_q <= '0;
+    end else begin
+      msi_end_q <= {1'b0, cfg_i.msi_base} + (PageWidth + 1)'(cfg_i.msi_pages);
+    end
+  end
+
+  // DECODE
+  route_key_t                 key;
+  logic       [         63:0] address;
+  logic       [PageWidth-1:0] page;
+  logic                       need_cam;  // peer window, decided by the CAM or the cache
+  route_t                     decode_route;  // result of every other outcome
+  logic                       host_route;
+
+  always_comb begin
+    tlp_hdr_t hdr;
+    logic [7:0] fmt_type;
+    logic mem_read;
+    logic mem_write;
+    logic message;
+    logic completion;
+    logic high_zero;
+    logic msi_hit;
+    logic own_hit;
+    logic host_hit;
+    logic peer_hit;
+    logic cpu_id;
+    logic cpl_peer_hit;
+    logic [PortIdxWidth-1:0] cpl_port;
+    pcie_id_t cpl_requester;
+
+    hdr = req_i.hdr;
+    fmt_type = hdr[0][31:24];
+    address = hdr_address(hdr);
+    page = address[AddrWidth-1:PageShift];
+    high_zero = (address[63:AddrWidth] == '0);
+
+    mem_read = (fmt_type == TlpMemRd32) || (fmt_type == TlpMemRd64);
+    mem_write = (fmt_type == TlpMemWr32) || (fmt_type == TlpMemWr64);
+    message = (fmt_type[7:3] == 5'b00110) || (fmt_type[7:3] == 5'b01110);
+    completion = (fmt_type == TlpCpl) || (fmt_type == TlpCplD) ||
+                 (fmt_type == TlpCplLk) || (fmt_type == TlpCplDLk);
+
+    key.requester_id = hdr[1][31:16];
+    key.page = page;
+    key.write = mem_write;
+
+    // Windows
+    msi_hit = high_zero && (page >= cfg_i.msi_base) && ({1'b0, page} < msi_end_q);
+    own_hit = ((address[63:32] == '0) && (own_cfg.mem_base <= own_cfg.mem_limit) &&
+               (address[31:20] >= own_cfg.mem_base) && (address[31:20] <= own_cfg.mem_limit)) ||
+              ((own_cfg.pref_base <= own_cfg.pref_limit) &&
+               (address[63:20] >= own_cfg.pref_base) && (address[63:20] <= own_cfg.pref_limit));
+    peer_hit = 1'b0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (port != PortIndex) begin
+        if ((address[63:32] == '0) &&
+            (cfg_i.port[port].mem_base <= cfg_i.port[port].mem_limit) &&
+            (address[31:20] >= cfg_i.port[port].mem_base) &&
+            (address[31:20] <= cfg_i.port[port].mem_limit)) begin
+          peer_hit = 1'b1;
+        end
+        if ((cfg_i.port[port].pref_base <= cfg_i.port[port].pref_limit) &&
+            (address[63:20] >= cfg_i.port[port].pref_base) &&
+            (address[63:20] <= cfg_i.port[port].pref_limit)) begin
+          peer_hit = 1'b1;
+        end
+      end
+    end
+    host_hit = high_zero && (page >= cfg_i.host_base) && (page <= cfg_i.host_limit);
+
+    // Completions by requester ID
+    cpl_requester = hdr[2][31:16];
+    cpu_id = (cpl_requester.bus == own_cfg.pri_bus) &&
+             (cpl_requester.dev == 5'(PortIndex)) && (cpl_requester.func == 3'd0);
+    cpl_peer_hit = 1'b0;
+    cpl_port = '0;
+    for (int port = NumPorts - 1; port >= 0; port--) begin
+      if ((port != PortIndex) && (cpl_requester.bus >= cfg_i.port[port].sec_bus) &&
+          (cpl_requester.bus <= cfg_i.port[port].sub_bus)) begin
+        cpl_peer_hit = 1'b1;
+        cpl_port = PortIdxWidth'(port);
+      end
+    end
+
+    decode_route = '0;
+    decode_route.cam_version = cam_version_i;
+    decode_route.dest = RouteUr;
+    decode_route.err = ErrUnsupported;
+    need_cam = 1'b0;
+    host_route = 1'b0;
+
+    if (completion) begin
+      if (cpu_id) begin
+        decode_route.dest = RouteCpu;
+        decode_route.egress_port = PortIdxWidth'(PortIndex);
+        decode_route.err = ErrNone;
+      end else if (cpl_peer_hit) begin
+        decode_route.dest = RoutePeer;
+        decode_route.egress_port = cpl_port;
+        decode_route.err = ErrNone;
+      end else begin
+        decode_route.dest = RouteDrop;
+        decode_route.err  = ErrUnexpCpl;
+      end
+    end else if (message) begin
+      decode_route.dest = RouteLocal;
+      decode_route.err  = ErrNone;
+    end else if (!own_cfg.bus_master_en || !(mem_read || mem_write)) begin
+      decode_route.dest = RouteUr;
+      decode_route.err  = ErrUnsupported;
+    end else if (msi_hit) begin
+      if (mem_write && (hdr[0][LengthWidth-1:0] == 10'd1)) begin
+        decode_route.dest = RouteMsi;
+        decode_route.err  = ErrNone;
+      end
+    end else if (own_hit) begin
+      decode_route.err = ErrCamDeny;
+    end else if (peer_hit) begin
+      need_cam = 1'b1;
+    end else if (host_hit) begin
+      decode_route.dest = RouteHost;
+      decode_route.err = ErrNone;
+      host_route = 1'b1;
+    end
+  end
+
+  // LAST CAM DECISION
+  route_cache_t cache_q;
+  logic cache_hit;
+  route_t cache_route;
+
+  assign cache_hit = cache_q.valid && (cache_q.key == key) && (cache_q.version == cam_version_i);
+
+  always_comb begin
+    cache_route = '0;
+    cache_route.cam_version = cache_q.version;
+    if (cache_q.permit) begin
+      cache_route.dest = RoutePeer;
+      cache_route.egress_port = cache_q.egress_port;
+      cache_route.err = ErrNone;
+    end else begin
+      cache_route.dest = RouteUr;
+      cache_route.err  = ErrCamDeny;
+    end
+  end
+
+  // RESULT BUFFER
+  route_entry_t [Entries-1:0] entry_q;
+  logic [Entries-1:0] entry_valid_q;
+  logic [EntryPtrWidth-1:0] head_q;
+  logic [EntryPtrWidth-1:0] tail_q;
+  logic [EntryPtrWidth:0] count_q;
+  logic room;
+
+  assign room = (count_q != (EntryPtrWidth + 1)'(Entries));
+
+  // CAM REQUEST
+  // A request that was not granted is held, with its payload, until the grant.
+  // If the receive unit withdraws its offer meanwhile, the granted lookup
+  // becomes a ghost entry whose response only refreshes the cache.
+  logic cam_wait_q;
+  route_key_t cam_key_q;
+  logic lookup;
+  logic held_match;
+  logic accept;
+  logic ghost_push;
+  cam_req_t cam_req;
+
+  assign held_match = req_valid_i && need_cam && (key == cam_key_q);
+  assign lookup = cam_wait_q ? held_match : (req_valid_i && need_cam && !cache_hit);
+
+  always_comb begin
+    cam_req = '0;
+    if (cam_wait_q) begin
+      cam_req.valid = 1'b1;
+      cam_req.requester_id = cam_key_q.requester_id;
+      cam_req.page = cam_key_q.page;
+      cam_req.write = cam_key_q.write;
+    end else begin
+      cam_req.valid = lookup && room;
+      cam_req.requester_id = key.requester_id;
+      cam_req.page = key.page;
+      cam_req.write = key.write;
+    end
+  end
+
+  assign cam_req_o = cam_req;
+
+  always_comb begin
+    req_ready_o = 1'b0;
+    if (room) begin
+      if (cam_wait_q) begin
+        req_ready_o = held_match && cam_gnt_i;
+      end else if (lookup) begin
+        req_ready_o = cam_gnt_i;
+      end else begin
+        req_ready_o = 1'b1;
+      end
+    end
+  end
+
+  assign accept = req_valid_i && req_ready_o;
+  assign ghost_push = cam_wait_q && cam_gnt_i && !held_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cam_wait_q <= 1'b0;
+      cam_key_q  <= '0;
+    end else begin
+      if (cam_req.valid && !cam_gnt_i) begin
+        cam_wait_q <= 1'b1;
+        cam_key_q  <= cam_wait_q ? cam_key_q : key;
+      end else begin
+        cam_wait_q <= 1'b0;
+      end
+    end
+  end
+
+  // DIVIDER
+  // The channel returns one cycle and the channel page two cycles after launch;
+  // the entry index travels alongside.
+  logic div_launch;
+  logic [1:0] div_pending_q;
+  logic [1:0][EntryPtrWidth-1:0] div_entry_q;
+
+  assign div_launch  = accept && host_route && !need_cam;
+  assign div_valid_o = div_launch;
+  assign div_page_o  = page;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      div_pending_q <= '0;
+      div_entry_q   <= '0;
+    end else begin
+      div_pending_q <= {div_pending_q[0], div_launch};
+      div_entry_q   <= {div_entry_q[0], tail_q};
+    end
+  end
+
+  // CAM RESPONSE TARGET
+  // Responses return in grant order, so they go to the oldest entry still waiting.
+  logic [EntryPtrWidth-1:0] cam_target;
+  logic cam_target_found;
+
+  always_comb begin
+    cam_target = head_q;
+    cam_target_found = 1'b0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      logic [EntryPtrWidth-1:0] index;
+      index = head_q + EntryPtrWidth'(i);
+      if (entry_valid_q[index] && entry_q[index].cam_wait) begin
+        cam_target = index;
+        cam_target_found = 1'b1;
+      end
+    end
+  end
+
+  route_t cam_route;
+
+  always_comb begin
+    cam_route = '0;
+    cam_route.cam_version = cam_rsp_i.version;
+    if (cam_rsp_i.hit && cam_rsp_i.permit) begin
+      cam_route.dest = RoutePeer;
+      cam_route.egress_port = cam_rsp_i.egress_port;
+      cam_route.err = ErrNone;
+    end else begin
+      cam_route.dest = RouteUr;
+      cam_route.err  = ErrCamDeny;
+    end
+  end
+
+  // ENTRY UPDATES
+  route_entry_t new_entry;
+  logic push;
+  // The key and offset of the head entry are not written back
+  // verilator lint_off UNUSEDSIGNAL
+  route_entry_t head_entry;
+  // verilator lint_on UNUSEDSIGNAL
+  logic head_ready;
+  logic pop;
+
+  assign push = accept || ghost_push;
+
+  always_comb begin
+    new_entry = '0;
+    new_entry.ghost = ghost_push;
+    new_entry.cls = req_i.cls;
+    new_entry.slot = req_i.slot;
+    new_entry.key = ghost_push ? cam_key_q : key;
+    new_entry.offset = address[PageShift-1:0];
+    if (ghost_push || lookup) begin
+      new_entry.cam_wait = 1'b1;
+    end else if (need_cam) begin
+      new_entry.route = cache_route;
+    end else begin
+      new_entry.route = decode_route;
+      new_entry.quot_wait = host_route;
+    end
+  end
+
+  // Head entry with this cycle's results folded in, for write-back without delay
+  always_comb begin
+    head_entry = entry_q[head_q];
+    if (cam_rsp_i.valid && (cam_target == head_q)) begin
+      head_entry.route = cam_route;
+      head_entry.cam_wait = 1'b0;
+    end
+    if (div_pending_q[1] && (div_entry_q[1] == head_q)) begin
+      head_entry.route.chan_addr = {div_quot_i, head_entry.offset};
+      head_entry.quot_wait = 1'b0;
+    end
+  end
+
+  assign head_ready = entry_valid_q[head_q] && !head_entry.cam_wait && !head_entry.quot_wait;
+  assign pop = head_ready;
+
+  assign wb_valid_o = head_ready && !head_entry.ghost;
+  assign wb_o.cls = head_entry.cls;
+  assign wb_o.slot = head_entry.slot;
+  assign wb_o.route = head_entry.route;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (push) begin
+        entry_valid_q[tail_q] <= 1'b1;
+        tail_q <= tail_q + 1'b1;
+      end
+      if (pop) begin
+        entry_valid_q[head_q] <= 1'b0;
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + (EntryPtrWidth + 1)'(push) - (EntryPtrWidth + 1)'(pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      entry_q[tail_q] <= new_entry;
+    end
+    if (cam_rsp_i.valid) begin
+      entry_q[cam_target].route <= cam_route;
+      entry_q[cam_target].cam_wait <= 1'b0;
+    end
+    if (div_chan_valid_i && div_pending_q[0]) begin
+      entry_q[div_entry_q[0]].route.chan <= ChanIdxWidth'(div_chan_i);
+    end
+    if (div_quot_valid_i && div_pending_q[1]) begin
+      entry_q[div_entry_q[1]].route.chan_addr <= {div_quot_i, entry_q[div_entry_q[1]].offset};
+      entry_q[div_entry_q[1]].quot_wait <= 1'b0;
+    end
+  end
+
+  // CACHE UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cache_q <= '0;
+    end else if (ctl_i.flush) begin
+      cache_q.valid <= 1'b0;
+    end else if (cam_rsp_i.valid && cam_target_found) begin
+      cache_q.valid <= 1'b1;
+      cache_q.key <= entry_q[cam_target].key;
+      cache_q.version <= cam_rsp_i.version;
+      cache_q.permit <= cam_rsp_i.hit && cam_rsp_i.permit;
+      cache_q.egress_port <= cam_rsp_i.egress_port;
+    end
+  end
+
+  // ASSERTIONS
+  `CAL_ASSERT(route_rsp_expected, cam_rsp_i.valid |-> cam_target_found)
+  `CAL_ASSERT(route_div_chan_aligned, div_pending_q[0] |-> div_chan_valid_i)
+  `CAL_ASSERT(route_div_quot_aligned, div_pending_q[1] |-> div_quot_valid_i)
+  `CAL_ASSERT(route_no_push_when_full, push |-> room)
+  `CAL_ASSERT_HANDSHAKE(route_cam_handshake, cam_req_o.valid, cam_gnt_i, cam_req_o)
+  `CAL_ASSERT_KNOWN(route_wb_known, wb_valid_o)
+  `CAL_COVER(route_cover_ghost, ghost_push)
+  `CAL_COVER(route_cover_cache_hit, accept && need_cam && cache_hit)
 
 endmodule

@@ -1,46 +1,687 @@
-// Interface stub of cal_rx; its function is not built yet, and every output is held inactive.
+// Receive unit of one root port: TLP checks, class queues and credit return.
+`include "cal_assert.svh"
+
 module cal_rx
   import cal_pkg::*;
+  import cal_rx_pkg::*;
 #(
-  parameter build_e Build = BuildLarge,
-  parameter int unsigned PortIndex = 0
+    // Both builds keep the same per-port queue sizes
+    // verilator lint_off UNUSEDPARAM
+    parameter build_e Build = BuildLarge,
+    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned PortIndex = 0
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  tlp_beat_t link_rx_i,
-  input  logic link_up_i,
-  output fc_return_t fc_return_o,
-  input  cal_cfg_t cfg_i,
-  input  port_ctl_t ctl_i,
-  output logic route_valid_o,
-  input  logic route_ready_i,
-  output rx_route_req_t route_req_o,
-  input  logic route_wb_valid_i,
-  input  rx_route_wb_t route_wb_i,
-  output logic [2:0] head_valid_o,
-  output rx_entry_t [2:0] head_o,
-  input  logic [2:0] pop_i,
-  input  rx_data_rd_t p_rd_i,
-  output logic [DataWidth-1:0] p_data_o,
-  input  rx_data_rd_t cpl_rd_i,
-  output logic [DataWidth-1:0] cpl_data_o,
-  output logic [1:0] cam_inuse_o,
-  output err_report_t err_o,
-  output logic syn_valid_o,
-  input  logic syn_ready_i,
-  output syn_cpl_t syn_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  tlp_beat_t                     link_rx_i,
+    input  logic                          link_up_i,
+    output fc_return_t                    fc_return_o,
+    // Only this port's fields are read
+    // verilator lint_off UNUSEDSIGNAL
+    input  cal_cfg_t                      cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  port_ctl_t                     ctl_i,
+    output logic                          route_valid_o,
+    input  logic                          route_ready_i,
+    output rx_route_req_t                 route_req_o,
+    input  logic                          route_wb_valid_i,
+    input  rx_route_wb_t                  route_wb_i,
+    output logic          [          2:0] head_valid_o,
+    output rx_entry_t     [          2:0] head_o,
+    input  logic          [          2:0] pop_i,
+    input  rx_data_rd_t                   p_rd_i,
+    output logic          [DataWidth-1:0] p_data_o,
+    input  rx_data_rd_t                   cpl_rd_i,
+    output logic          [DataWidth-1:0] cpl_data_o,
+    output logic          [          1:0] cam_inuse_o,
+    output err_report_t                   err_o,
+    output logic                          syn_valid_o,
+    input  logic                          syn_ready_i,
+    output syn_cpl_t                      syn_o
 );
 
-  assign fc_return_o = '0;
-  assign route_valid_o = '0;
-  assign route_req_o = '0;
-  assign head_valid_o = '0;
-  assign head_o = '0;
-  assign p_data_o = '0;
-  assign cpl_data_o = '0;
-  assign cam_inuse_o = '0;
-  assign err_o = '0;
-  assign syn_valid_o = '0;
-  assign syn_o = '0;
+  localparam int unsigned NumClasses = 3;
+  localparam int unsigned ClassCodes = 4;  // arrays indexed by a class code, one code unused
+  localparam int unsigned PostedBeatWidth = $clog2(RxPostedBeats);
+  localparam int unsigned CplBeatWidth = $clog2(RxCplBeats);
+  localparam int unsigned OrderDepth = RxPostedHdrs + RxNonPostedHdrs + RxCplHdrs;
+  localparam int unsigned OrderPtrWidth = $clog2(OrderDepth);
+  localparam int unsigned InflightDepth = 8;
+  localparam int unsigned InflightPtrWidth = $clog2(InflightDepth);
+  localparam int unsigned SynDepth = RxNonPostedHdrs;
+
+  // Initial credits. Data credits stay below the RAM size because every TLP
+  // starts a new beat: N headers and D credits need at most (D + N) / 2 beats.
+  localparam logic [7:0] InitPh = 8'd64;
+  localparam logic [11:0] InitPd = 12'd448;
+  localparam logic [7:0] InitNph = 8'd32;
+  localparam logic [11:0] InitNpd = 12'd0;  // infinite, NP payload is discarded
+  localparam logic [7:0] InitCplh = 8'd32;
+  localparam logic [11:0] InitCpld = 12'd224;
+
+  `CAL_STATIC_ASSERT(
+      (RxPostedBeats * 2 >= int'(InitPd) + int'(InitPh)) && (RxCplBeats * 2 >= int'(InitCpld) + int'(InitCplh)),
+      "data RAM below the worst case of the advertised credits")
+
+  port_cfg_t port_cfg;
+  assign port_cfg = cfg_i.port[PortIndex];
+
+  // PORT STATE
+  logic normal_up;
+  logic advertised_q;
+  logic init_pulse;
+
+  assign normal_up  = (ctl_i.state == PortNormal) && link_up_i;
+  assign init_pulse = normal_up && !advertised_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      advertised_q <= 1'b0;
+    end else begin
+      advertised_q <= normal_up;
+    end
+  end
+
+  // INPUT REGISTER AND HEADER DECODE
+  logic beat_valid_q;
+  tlp_beat_t beat_payload_q;
+  tlp_beat_t beat_q;
+  rx_parse_t parse_d;
+  rx_parse_t parse_q;
+
+  cal_rx_parse u_parse (
+      .hdr_i     (link_rx_i.hdr),
+      .eop_i     (link_rx_i.eop),
+      .dw_valid_i(link_rx_i.dw_valid),
+      .port_cfg_i(port_cfg),
+      .parse_o   (parse_d)
+  );
+
+  always_comb begin
+    beat_q = beat_payload_q;
+    beat_q.valid = beat_valid_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= link_rx_i.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (link_rx_i.valid) begin
+      beat_payload_q <= link_rx_i;
+    end
+    if (link_rx_i.valid && link_rx_i.sop) begin
+      parse_q <= parse_d;
+    end
+  end
+
+  // CREDITS AVAILABLE TO THE PARTNER
+  logic       [     ClassCodes-1:0][ 7:0] hdr_free_q;
+  logic       [     ClassCodes-1:0][11:0] data_free_q;
+  fc_counts_t                             released;
+  // NP data credits are infinite, so their consumed field stays unused
+  // verilator lint_off UNUSEDSIGNAL
+  fc_counts_t                             consumed;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // RECEPTION CONTEXT
+  logic                                   cur_live_q;  // accepted TLP in reception
+  logic                                   cur_alloc_q;  // holds a queue slot
+  logic                                   cur_overflow_q;
+  rx_parse_t                              cur_info_q;
+  tlp_hdr_t                               cur_hdr_q;
+  logic       [DwordCountWidth-1:0]       cur_dwords_q;
+  logic       [ BeatCountWidth-1:0]       cur_beat_q;
+
+  logic                                   start;
+  logic                                   sop_accept;
+  logic                                   sop_overflow;
+  logic                                   sop_alloc;
+  logic                                   tlp_live;
+  logic                                   alloc_now;
+  logic                                   overflow_now;
+  // The queue and one-beat length fields are only read at sop
+  // verilator lint_off UNUSEDSIGNAL
+  rx_parse_t                              info;
+  // verilator lint_on UNUSEDSIGNAL
+  tlp_hdr_t                               tlp_hdr;
+  logic       [DwordCountWidth-1:0]       dwords_total;
+  logic       [ BeatCountWidth-1:0]       beat_index;
+  logic                                   eop;
+  logic                                   length_error;
+  err_type_e                              err_kind;
+  logic                                   commit;
+  logic                                   cancel;
+
+  assign start = beat_q.valid && beat_q.sop;
+  assign sop_accept = start && normal_up && advertised_q && !ctl_i.flush;
+
+  always_comb begin
+    sop_overflow = 1'b0;
+    if (hdr_free_q[parse_q.cls] == '0) begin
+      sop_overflow = 1'b1;
+    end
+    if ((parse_q.cls != ClassNonPosted) && (data_free_q[parse_q.cls] < parse_q.data_credits)) begin
+      sop_overflow = 1'b1;
+    end
+    sop_overflow = sop_overflow && sop_accept;
+  end
+
+  assign sop_alloc = sop_accept && !sop_overflow && parse_q.queued && !parse_q.malformed &&
+                     !parse_q.poisoned && !parse_q.src_invalid && !parse_q.length_error;
+
+  assign tlp_live = start ? sop_accept : (beat_q.valid && cur_live_q);
+  assign alloc_now = start ? sop_alloc : cur_alloc_q;
+  assign overflow_now = start ? sop_overflow : cur_overflow_q;
+  assign info = start ? parse_q : cur_info_q;
+  assign tlp_hdr = start ? beat_q.hdr : cur_hdr_q;
+  assign beat_index = start ? '0 : cur_beat_q;
+
+  always_comb begin
+    logic [DwordCountWidth:0] sum;
+    sum = {1'b0, (start ? '0 : cur_dwords_q)} + (DwordCountWidth + 1)'(popcount8(beat_q.dw_valid));
+    dwords_total = sum[DwordCountWidth] ? '1 : sum[DwordCountWidth-1:0];
+  end
+
+  assign eop = beat_q.valid && beat_q.eop && tlp_live && !ctl_i.flush;
+
+  always_comb begin
+    if (info.has_data) begin
+      length_error = (dwords_total != info.length_dw);
+    end else begin
+      length_error = !start || (dwords_total != '0);
+    end
+  end
+
+  // Precedence: overflow, malformed, poisoned, source validation
+  always_comb begin
+    err_kind = ErrNone;
+    if (overflow_now) begin
+      err_kind = ErrOverflow;
+    end else if (info.malformed || length_error) begin
+      err_kind = ErrMalformed;
+    end else if (info.poisoned) begin
+      err_kind = ErrPoisoned;
+    end else if (info.src_invalid) begin
+      err_kind = ErrSrcValid;
+    end else if (info.unsupported) begin
+      err_kind = ErrUnsupported;
+    end else if (info.msg_report) begin
+      err_kind = info.msg_err;
+    end
+  end
+
+  assign commit = eop && alloc_now && !length_error;
+  assign cancel = (eop && alloc_now && length_error) || (ctl_i.flush && cur_alloc_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_live_q <= 1'b0;
+      cur_alloc_q <= 1'b0;
+      cur_overflow_q <= 1'b0;
+      cur_dwords_q <= '0;
+      cur_beat_q <= '0;
+    end else if (ctl_i.flush) begin
+      cur_live_q  <= 1'b0;
+      cur_alloc_q <= 1'b0;
+    end else if (start) begin
+      cur_live_q <= sop_accept && !beat_q.eop;
+      cur_alloc_q <= sop_alloc && !beat_q.eop;
+      cur_overflow_q <= sop_overflow;
+      cur_dwords_q <= dwords_total;
+      cur_beat_q <= BeatCountWidth'(1);
+    end else if (beat_q.valid && cur_live_q) begin
+      cur_dwords_q <= dwords_total;
+      cur_beat_q   <= (cur_beat_q == '1) ? cur_beat_q : cur_beat_q + 1'b1;
+      if (beat_q.eop) begin
+        cur_live_q  <= 1'b0;
+        cur_alloc_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      cur_info_q <= parse_q;
+      cur_hdr_q  <= beat_q.hdr;
+    end
+  end
+
+  // HEADER QUEUES
+  logic [NumClasses-1:0] class_alloc;
+  logic [NumClasses-1:0] class_commit;
+  logic [NumClasses-1:0] class_cancel;
+  logic [ClassCodes-1:0] class_cancel_taken;
+  logic [NumClasses-1:0] class_take;
+  logic [NumClasses-1:0] class_wb;
+  logic [NumClasses-1:0] class_empty;
+  logic [ClassCodes-1:0][RxSlotWidth-1:0] write_slot;
+  logic [ClassCodes-1:0][RxSlotWidth-1:0] take_slot;
+  tlp_hdr_t [ClassCodes-1:0] take_hdr;
+  logic [NumClasses-1:0][1:0] class_inuse;
+  logic [NumClasses-1:0][RxDataPtrWidth-1:0] data_write_ptr;
+  logic [StampWidth-1:0] posted_count_q;
+  logic wb_apply;
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class
+    localparam int unsigned Depth = (cls == ClassPosted) ? RxPostedHdrs :
+                                    (cls == ClassNonPosted) ? RxNonPostedHdrs : RxCplHdrs;
+    localparam int unsigned SlotWidth = $clog2(Depth);
+
+    logic [SlotWidth-1:0] write_slot_narrow;
+    logic [SlotWidth-1:0] take_slot_narrow;
+
+    assign class_alloc[cls] = start && sop_alloc && (parse_q.cls == tlp_class_e'(cls));
+    assign class_commit[cls] = commit && (info.cls == tlp_class_e'(cls));
+    assign class_cancel[cls] = cancel && (info.cls == tlp_class_e'(cls));
+    assign class_wb[cls] = wb_apply && (route_wb_i.cls == tlp_class_e'(cls));
+
+    cal_rx_hdrq #(
+        .Depth(Depth)
+    ) u_hdrq (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .alloc_i         (class_alloc[cls]),
+        .alloc_hdr_i     (beat_q.hdr),
+        .alloc_data_ptr_i(data_write_ptr[cls]),
+        .commit_i        (class_commit[cls]),
+        .commit_stamp_i  (posted_count_q),
+        .cancel_i        (class_cancel[cls]),
+        .cancel_taken_o  (class_cancel_taken[cls]),
+        .write_slot_o    (write_slot_narrow),
+        .take_i          (class_take[cls]),
+        .take_slot_o     (take_slot_narrow),
+        .take_hdr_o      (take_hdr[cls]),
+        .wb_valid_i      (class_wb[cls]),
+        .wb_slot_i       (route_wb_i.slot[SlotWidth-1:0]),
+        .wb_route_i      (route_wb_i.route),
+        .head_valid_o    (head_valid_o[cls]),
+        .head_o          (head_o[cls]),
+        .pop_i           (pop_i[cls]),
+        .empty_o         (class_empty[cls]),
+        .inuse_o         (class_inuse[cls])
+    );
+
+    assign write_slot[cls] = RxSlotWidth'(write_slot_narrow);
+    assign take_slot[cls]  = RxSlotWidth'(take_slot_narrow);
+  end
+
+  assign class_cancel_taken[ClassCodes-1] = 1'b0;
+  assign write_slot[ClassCodes-1] = '0;
+  assign take_slot[ClassCodes-1] = '0;
+  assign take_hdr[ClassCodes-1] = '0;
+
+  assign cam_inuse_o = class_inuse[ClassPosted] | class_inuse[ClassNonPosted] |
+                       class_inuse[ClassCpl];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_count_q <= '0;
+    end else if (class_commit[ClassPosted]) begin
+      posted_count_q <= posted_count_q + 1'b1;
+    end
+  end
+
+  // ROUTE ORDER
+  // Classes of allocated headers not yet taken by the route pipeline, in arrival order
+  logic [OrderDepth-1:0][1:0] order_q;
+  logic [OrderPtrWidth-1:0] order_head_q;
+  logic [OrderPtrWidth-1:0] order_tail_q;
+  logic [OrderPtrWidth:0] order_count_q;
+  logic order_empty;
+  logic order_push;
+  logic order_pop;
+  logic order_unpush;
+  logic arrival_offer;
+  tlp_class_e offer_cls;
+  logic take;
+  logic cancel_taken;
+
+  assign order_empty = (order_count_q == '0);
+  assign arrival_offer = start && sop_alloc && order_empty;
+  assign offer_cls = order_empty ? parse_q.cls : tlp_class_e'(order_q[order_head_q]);
+
+  // In-flight requests, so that the write-back of a cancelled TLP is dropped
+  rx_inflight_t [InflightDepth-1:0] inflight_q;
+  logic [InflightPtrWidth-1:0] inflight_head_q;
+  logic [InflightPtrWidth-1:0] inflight_tail_q;
+  logic [InflightPtrWidth:0] inflight_count_q;
+  logic inflight_full;
+  rx_inflight_t inflight_push;
+  logic void_match_push;
+  rx_inflight_t inflight_head;
+  logic head_void;
+
+  assign inflight_full = (inflight_count_q == (InflightPtrWidth + 1)'(InflightDepth));
+
+  assign route_valid_o = (!order_empty || arrival_offer) && !inflight_full;
+  assign route_req_o.cls = offer_cls;
+  assign route_req_o.slot = order_empty ? write_slot[offer_cls] : take_slot[offer_cls];
+  assign route_req_o.hdr = order_empty ? beat_q.hdr : take_hdr[offer_cls];
+
+  assign take = route_valid_o && route_ready_i;
+  assign class_take = take ? (NumClasses'(1) << offer_cls) : '0;
+  assign cancel_taken = class_cancel_taken[info.cls];
+
+  assign order_push = start && sop_alloc && !(arrival_offer && take);
+  assign order_pop = take && !order_empty;
+  assign order_unpush = cancel && !cancel_taken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
+    end else begin
+      if (order_push) begin
+        order_tail_q <= (order_tail_q == OrderPtrWidth'(OrderDepth - 1)) ? '0 : order_tail_q + 1'b1;
+      end else if (order_unpush) begin
+        order_tail_q <= (order_tail_q == '0) ? OrderPtrWidth'(OrderDepth - 1) : order_tail_q - 1'b1;
+      end
+      if (order_pop) begin
+        order_head_q <= (order_head_q == OrderPtrWidth'(OrderDepth - 1)) ? '0 : order_head_q + 1'b1;
+      end
+      order_count_q <= order_count_q + (OrderPtrWidth + 1)'(order_push) -
+                       (OrderPtrWidth + 1)'(order_pop) - (OrderPtrWidth + 1)'(order_unpush);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (order_push) begin
+      order_q[order_tail_q] <= parse_q.cls;
+    end
+  end
+
+  // IN-FLIGHT ROUTE REQUESTS
+  assign void_match_push = cancel && cancel_taken && (offer_cls == info.cls) &&
+                           (route_req_o.slot == write_slot[info.cls]);
+
+  always_comb begin
+    inflight_push.cls = offer_cls;
+    inflight_push.slot = route_req_o.slot;
+    inflight_push.void_req = void_match_push;
+  end
+
+  assign inflight_head = inflight_q[inflight_head_q];
+  // A write-back in the very cycle its TLP is cancelled is let through: the
+  // cancel clears the slot's routed bit at the same edge, and the slot is not
+  // committed, so it never reaches a head. This keeps the take off this path.
+  assign head_void = inflight_head.void_req;
+  assign wb_apply = route_wb_valid_i && !head_void;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_head_q  <= '0;
+      inflight_tail_q  <= '0;
+      inflight_count_q <= '0;
+    end else begin
+      if (take) begin
+        inflight_tail_q <= inflight_tail_q + 1'b1;
+      end
+      if (route_wb_valid_i) begin
+        inflight_head_q <= inflight_head_q + 1'b1;
+      end
+      inflight_count_q <= inflight_count_q + (InflightPtrWidth + 1)'(take) -
+                          (InflightPtrWidth + 1)'(route_wb_valid_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cancel && cancel_taken) begin
+      for (int i = 0; i < InflightDepth; i++) begin
+        if ((inflight_q[i].cls == info.cls) && (inflight_q[i].slot == write_slot[info.cls])) begin
+          inflight_q[i].void_req <= 1'b1;
+        end
+      end
+    end
+    if (take) begin
+      inflight_q[inflight_tail_q] <= inflight_push;
+    end
+  end
+
+  // DATA RAMS
+  logic data_write;
+  logic posted_write;
+  logic cpl_write;
+  logic [PostedBeatWidth-1:0] posted_write_addr;
+  logic [CplBeatWidth-1:0] cpl_write_addr;
+  logic [PostedBeatWidth-1:0] posted_write_ptr_q;
+  logic [CplBeatWidth-1:0] cpl_write_ptr_q;
+
+  assign data_write_ptr[ClassPosted] = RxDataPtrWidth'(posted_write_ptr_q);
+  assign data_write_ptr[ClassNonPosted] = '0;
+  assign data_write_ptr[ClassCpl] = RxDataPtrWidth'(cpl_write_ptr_q);
+
+  assign data_write = tlp_live && alloc_now && info.has_data && !ctl_i.flush &&
+                      (beat_index < info.beats);
+  assign posted_write = data_write && (info.cls == ClassPosted);
+  assign cpl_write = data_write && (info.cls == ClassCpl);
+  assign posted_write_addr = posted_write_ptr_q + PostedBeatWidth'(beat_index);
+  assign cpl_write_addr = cpl_write_ptr_q + CplBeatWidth'(beat_index);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_write_ptr_q <= '0;
+      cpl_write_ptr_q <= '0;
+    end else begin
+      if (class_commit[ClassPosted]) begin
+        posted_write_ptr_q <= posted_write_ptr_q + PostedBeatWidth'(info.beats);
+      end
+      if (class_commit[ClassCpl]) begin
+        cpl_write_ptr_q <= cpl_write_ptr_q + CplBeatWidth'(info.beats);
+      end
+    end
+  end
+
+  cal_ram_1r1w #(
+      .Width(DataWidth),
+      .Depth(RxPostedBeats)
+  ) u_posted_data (
+      .clk_i  (clk_i),
+      .we_i   (posted_write),
+      .waddr_i(posted_write_addr),
+      .wdata_i(beat_q.data),
+      .re_i   (p_rd_i.en),
+      .raddr_i(p_rd_i.addr[PostedBeatWidth-1:0]),
+      .rdata_o(p_data_o)
+  );
+
+  cal_ram_1r1w #(
+      .Width(DataWidth),
+      .Depth(RxCplBeats)
+  ) u_cpl_data (
+      .clk_i  (clk_i),
+      .we_i   (cpl_write),
+      .waddr_i(cpl_write_addr),
+      .wdata_i(beat_q.data),
+      .re_i   (cpl_rd_i.en),
+      .raddr_i(cpl_rd_i.addr[CplBeatWidth-1:0]),
+      .rdata_o(cpl_data_o)
+  );
+
+  // ERROR REPORT
+  always_comb begin
+    err_o = '0;
+    err_o.valid = eop && (err_kind != ErrNone);
+    err_o.port = PortIdxWidth'(PortIndex);
+    err_o.err = err_kind;
+    err_o.has_hdr = 1'b1;
+    err_o.hdr = tlp_hdr;
+  end
+
+  // UNSUPPORTED REQUEST COMPLETIONS
+  // The header credit of a non-posted TLP answered here returns when the error
+  // unit takes the request, so the queue below can never overflow.
+  localparam int unsigned SynWidth = $bits(syn_cpl_t) + 1;
+
+  syn_cpl_t syn_new;
+  logic syn_push;
+  logic syn_full;
+  logic syn_empty;
+  logic syn_pop;
+  logic syn_release;
+  logic [SynWidth-1:0] syn_head;
+  logic [$clog2(SynDepth + 1)-1:0] syn_count;
+
+  always_comb begin
+    logic mem_read;
+    logic [6:2] low_address;
+    mem_read = (hdr_fmt_type(tlp_hdr) == TlpMemRd32) || (hdr_fmt_type(tlp_hdr) == TlpMemRd64) ||
+        (hdr_fmt_type(tlp_hdr) == TlpMemRdLk32) || (hdr_fmt_type(tlp_hdr) == TlpMemRdLk64);
+    low_address = hdr_is_4dw(tlp_hdr) ? tlp_hdr[3][6:2] : tlp_hdr[2][6:2];
+    syn_new = '0;
+    syn_new.port = PortIdxWidth'(PortIndex);
+    syn_new.requester_id = tlp_hdr[1][31:16];
+    syn_new.tag = tlp_hdr[1][15:8];
+    syn_new.tc = tlp_hdr[0][22:20];
+    syn_new.attr = {tlp_hdr[0][18], tlp_hdr[0][13:12]};
+    syn_new.status = CplUr;
+    if (mem_read) begin
+      syn_new.byte_count =
+          read_byte_count(tlp_hdr[0][LengthWidth-1:0], tlp_hdr[1][3:0], tlp_hdr[1][7:5]);
+      syn_new.lower_addr = {low_address, first_byte_offset(tlp_hdr[1][3:0])};
+    end else begin
+      syn_new.byte_count = ByteCountWidth'(4);
+    end
+  end
+
+  assign syn_push = eop && (info.cls == ClassNonPosted) && (err_kind != ErrNone) &&
+                    !(overflow_now && syn_full);
+  assign syn_pop = syn_valid_o && syn_ready_i;
+  assign syn_valid_o = !syn_empty;
+  assign syn_o = syn_cpl_t'(syn_head[SynWidth-1:1]);
+  assign syn_release = syn_pop && syn_head[0];
+
+  cal_fifo #(
+      .Width(SynWidth),
+      .Depth(SynDepth)
+  ) u_syn_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (syn_push),
+      .push_data_i({syn_new, !overflow_now}),
+      .full_o     (syn_full),
+      .pop_i      (syn_pop),
+      .pop_data_o (syn_head),
+      .empty_o    (syn_empty),
+      .count_o    (syn_count)
+  );
+
+  // CREDIT ACCOUNTING
+  logic [11:0] posted_head_credits;
+  logic [11:0] cpl_head_credits;
+
+  assign posted_head_credits = (payload_dwords(head_o[ClassPosted].hdr) + 12'd3) >> 2;
+  assign cpl_head_credits = (payload_dwords(head_o[ClassCpl].hdr) + 12'd3) >> 2;
+
+  always_comb begin
+    logic eop_release;
+    eop_release = eop && !overflow_now;
+
+    released = '0;
+    released.ph = 8'(pop_i[ClassPosted]);
+    released.pd = pop_i[ClassPosted] ? posted_head_credits : '0;
+    released.nph = 8'(pop_i[ClassNonPosted]) + 8'(syn_release);
+    released.cplh = 8'(pop_i[ClassCpl]);
+    released.cpld = pop_i[ClassCpl] ? cpl_head_credits : '0;
+
+    // TLPs consumed without a commit return their credits at the last beat
+    if (eop_release && !commit && (info.cls == ClassPosted)) begin
+      released.ph = released.ph + 8'd1;
+      released.pd = released.pd + info.data_credits;
+    end
+    if (eop_release && (info.cls == ClassNonPosted)) begin
+      released.npd = info.data_credits;
+    end
+    if (eop_release && !commit && (info.cls == ClassCpl)) begin
+      released.cplh = released.cplh + 8'd1;
+      released.cpld = released.cpld + info.data_credits;
+    end
+
+    consumed = '0;
+    if (sop_accept && !sop_overflow) begin
+      unique case (parse_q.cls)
+        ClassPosted: begin
+          consumed.ph = 8'd1;
+          consumed.pd = parse_q.data_credits;
+        end
+        ClassNonPosted: begin
+          consumed.nph = 8'd1;
+        end
+        default: begin
+          consumed.cplh = 8'd1;
+          consumed.cpld = parse_q.data_credits;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_free_q  <= '0;
+      data_free_q <= '0;
+    end else if (init_pulse) begin
+      hdr_free_q[ClassPosted] <= InitPh;
+      hdr_free_q[ClassNonPosted] <= InitNph;
+      hdr_free_q[ClassCpl] <= InitCplh;
+      data_free_q[ClassPosted] <= InitPd;
+      data_free_q[ClassNonPosted] <= InitNpd;
+      data_free_q[ClassCpl] <= InitCpld;
+    end else begin
+      hdr_free_q[ClassPosted] <= hdr_free_q[ClassPosted] + released.ph - consumed.ph;
+      hdr_free_q[ClassNonPosted] <= hdr_free_q[ClassNonPosted] + released.nph - consumed.nph;
+      hdr_free_q[ClassCpl] <= hdr_free_q[ClassCpl] + released.cplh - consumed.cplh;
+      data_free_q[ClassPosted] <= data_free_q[ClassPosted] + released.pd - consumed.pd;
+      data_free_q[ClassCpl] <= data_free_q[ClassCpl] + released.cpld - consumed.cpld;
+    end
+  end
+
+  // CREDIT RETURN
+  fc_return_t fc_return_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fc_return_q <= '0;
+    end else if (init_pulse) begin
+      fc_return_q.init <= 1'b1;
+      fc_return_q.count <= '{
+          ph: InitPh,
+          pd: InitPd,
+          nph: InitNph,
+          npd: InitNpd,
+          cplh: InitCplh,
+          cpld: InitCpld
+      };
+    end else begin
+      fc_return_q.init  <= 1'b0;
+      fc_return_q.count <= normal_up ? released : '0;
+    end
+  end
+
+  assign fc_return_o = fc_return_q;
+
+  // ASSERTIONS
+  `CAL_ASSERT(rx_route_stable,
+              route_valid_o && !route_ready_i && !cancel |=> route_valid_o && $stable(route_req_o))
+  `CAL_ASSERT_HANDSHAKE(rx_syn_handshake, syn_valid_o, syn_ready_i, syn_o)
+  `CAL_ASSERT(rx_syn_room, syn_push |-> !syn_full)
+  `CAL_ASSERT(rx_syn_bound, syn_count <= ($clog2(SynDepth + 1))'(SynDepth))
+  `CAL_ASSERT(rx_wb_expected, route_wb_valid_i |-> (inflight_count_q != '0))
+  `CAL_ASSERT(
+      rx_wb_in_order,
+      route_wb_valid_i |-> (route_wb_i.cls == inflight_head.cls) && (route_wb_i.slot == inflight_head.slot))
+  `CAL_ASSERT(rx_order_no_overflow,
+              order_push |-> (order_count_q < (OrderPtrWidth + 1)'(OrderDepth)))
+  `CAL_ASSERT(rx_one_offer_source, !(order_push && order_unpush))
+  `CAL_ASSERT(rx_empty_no_head, (class_empty & head_valid_o) == '0)
+  `CAL_ASSERT_KNOWN(rx_err_known, err_o.valid)
+  `CAL_ASSERT_KNOWN(rx_route_known, route_valid_o)
+  `CAL_COVER(rx_cover_cancel_taken, cancel && cancel_taken)
+  `CAL_COVER(rx_cover_overflow, err_o.valid && (err_o.err == ErrOverflow))
 
 endmodule

@@ -1,0 +1,264 @@
+Receive unit and route pipeline
+===============================
+
+Each root port has one ``cal_rx`` and one ``cal_route``. ``cal_rx`` checks
+every TLP that arrives from the link, stores the ones it accepts in three
+class queues (posted, non-posted, completion) and returns credits.
+``cal_route`` decides where each queued request or completion goes. The two
+units are designed as a pair, and the ``rx_route_req_t``/``rx_route_wb_t``
+pair in ``cal_pkg`` is used as it stands.
+
+The files are:
+
+========================== ==================================================
+File                       Contents
+========================== ==================================================
+``rtl/rx/cal_rx_pkg.sv``   parse record, route cache and result entry types
+``rtl/rx/cal_rx_parse.sv`` header decode and header-only checks
+``rtl/rx/cal_rx_hdrq.sv``  header queue of one class, in flops
+``rtl/rx/cal_rx.sv``       input register, checks, queues, data RAMs, credits
+``rtl/route/cal_route.sv`` window decode, CAM request, route result buffer
+========================== ==================================================
+
+Pipeline and latency
+--------------------
+
+We count cycles from the cycle in which a beat is on ``link_rx_i``.
+
+#. Input register. The beat is registered, and the header of a sop beat is
+   decoded into a parse record (class, payload size, credits, header-only
+   check results) in the same cycle.
+#. Arrival register. The header checks, credit check and length check are
+   finished, ``err_o`` is driven for a TLP in error, and the header is
+   written into its queue slot. When the route pipeline is idle the arrival
+   register itself is offered on ``route_req``. ``cal_route`` decodes the
+   windows and, for a peer window, requests the CAM in this same cycle. A
+   grant and the route request are taken together.
+#. The CAM compares. A host route has its channel from the divider.
+#. The CAM response, or the channel page from the divider, is folded into the
+   head of the route result buffer and written back. The write-back is passed
+   straight to ``head_o`` of the class queue in the same cycle.
+
+The unit test (``tb_rx``, run by ``make test``) measured the posted head
+valid 3 cycles after the last beat for a one-beat peer write that needs a CAM lookup (CAM response two
+cycles after grant), 3 cycles for a one-beat host write and 2 cycles for a
+peer write decided by the kept CAM decision. ``err_o`` was valid in the cycle
+after the last beat for every error case of the test.
+
+A TLP is committed at its last beat, so a multi-beat TLP is routed while its
+data is still arriving. The route result buffer holds 4 entries and writes
+back strictly in request order, one a cycle. A route waiting for the CAM
+holds back the routes behind it. The link is back-pressured only through
+credits.
+
+Queues
+------
+
+Each class has a header queue in flops, because it needs one write (at sop)
+and two reads (the route backlog and the issue head) in a cycle. A slot is
+written at sop, taken by the route pipeline, committed at the last beat and
+popped by the issue logic. The head of a class is valid when the oldest slot
+is both committed and routed.
+
+========== ======= =========== =============================================
+Class      Headers Data beats  Notes
+========== ======= =========== =============================================
+Posted     64      256 x 32 B  MemWr and the INTx messages
+Non-posted 32      none        payload of IO, configuration and atomic writes
+                               is discarded, their route is UR
+Completion 32      128 x 32 B
+========== ======= =========== =============================================
+
+Payload goes to a ``cal_ram_1r1w`` per class, starting on a new beat for
+every TLP. A reader adds the beat number to ``data_ptr`` and the unit takes
+the address modulo the RAM depth. Read data returns one cycle after ``en``.
+
+Popping an entry releases its credits, and the partner may then reuse the
+space. The issue side must therefore finish reading an entry's payload
+before it pops the entry.
+
+The route backlog is a FIFO of the classes of headers not yet taken, 128
+deep, with a per-class route pointer. A small FIFO of route requests in
+flight (8 entries) matches write-backs to slots. When a TLP whose route was
+already taken is cancelled at its last beat (length error or flush), its
+in-flight request is marked void and its write-back is dropped, because the
+slot is handed to the next TLP. A write-back that arrives in the very cycle of
+the cancel is let through, because the cancel clears the slot's routed bit at
+the same edge and the slot is never committed.
+
+``p_stamp`` of a non-posted or completion entry is the count, modulo 256, of
+posted commits before it. ``cam_inuse_o[v]`` is high while any live slot
+holds a route taken under CAM table version ``v``. Every routed slot counts,
+not only the peer ones, which keeps the commit busy at most until the entries
+queued before the commit have left.
+
+Credits
+-------
+
+================ ===== ==============================================
+Credit           Value Reason
+================ ===== ==============================================
+PH               64    posted headers
+PD               448   (448 + 64) / 2 = 256 beats, the posted RAM
+NPH              32    non-posted headers
+NPD              0     infinite, non-posted payload is discarded
+CplH             32    completion headers
+CplD             224   (224 + 32) / 2 = 128 beats, the completion RAM
+================ ===== ==============================================
+
+Because each TLP starts a new 32-byte beat, N headers and D data credits
+need at most (D + N) / 2 beats, so the data credits are below 16 B times the
+RAM size.
+
+The initial credits are advertised (``fc_return_o.init`` for one cycle) when
+the port enters normal with its link up, including the end of block reset.
+TLPs are accepted from the cycle after the advertisement. The receive side
+keeps its own copy of the credits it has granted, and a TLP that needs more
+than remains is a receiver overflow. Released credits appear on
+``fc_return_o.count`` one cycle after the pop or the last beat, because the
+output is registered.
+
+* A popped entry releases its header and data credits.
+* A TLP consumed without commit (a dropped TLP, a message handled here)
+  releases its credits at its last beat. The payload credits of a non-posted
+  TLP are released at its last beat.
+* The header credit of a non-posted TLP answered here with UR returns when
+  ``cal_err`` takes the completion request. The 32-entry request queue can
+  therefore never overflow.
+* An overflowing TLP consumed no credit and releases none.
+* TLPs cut by a flush release nothing.
+
+Checks and outcomes
+-------------------
+
+The header-only checks run in the input register. The dword count is added
+up beat by beat and compared at the last beat.
+
+* Malformed: reserved fmt/type values and TLP prefixes, TC other than 0,
+  payload over the port's MPS, a memory request crossing 4 KB, a read over
+  512 B, and a dword count that does not match the length (a TLP without
+  payload must be one beat with no dword valid).
+* Poisoned: EP set on a TLP with payload. EP on a TLP without payload is not
+  checked.
+* Source validation: the requester bus of a request or message outside the
+  port's secondary to subordinate range, when ``src_valid_en`` is set.
+  Completions are not checked by completer ID.
+* Overflow: more headers or data than the credits granted.
+
+Precedence is overflow, malformed, poisoned, source validation. Then an
+undefined message code gives ``ErrUnsupported`` and ERR_COR, ERR_NONFATAL and
+ERR_FATAL give ``ErrMsgCor``, ``ErrMsgNonFatal`` and ``ErrMsgFatal``.
+
+=============== ==================================================================
+TLP in error    Outcome
+=============== ==================================================================
+Posted          dropped, reported on ``err_o`` with its header
+Non-posted      reported, and a UR request is queued on ``syn_o`` for ``cal_err``
+Completion      dropped and reported
+=============== ==================================================================
+
+ERR messages are reported and not queued. INTx messages are committed to the
+posted queue and routed ``RouteLocal``. The other messages that cocotbext-pcie
+defines are consumed without a report.
+
+On ``ctl_i.flush`` the TLP in reception is cancelled and its remaining beats
+are ignored. Entries committed before stay and drain. While the port is not
+normal, or its link is down, no TLP is accepted.
+
+Route decode
+------------
+
+Requests are decoded in this order:
+
+#. MSI window, pages ``[msi_base, msi_base + msi_pages)``. A 1-DW MemWr goes
+   to ``RouteMsi``, anything else is ``RouteUr``/``ErrUnsupported``.
+#. The ingress port's own memory window (32-bit addresses, 1 MB granularity)
+   or prefetchable window. It is ``RouteUr``/``ErrCamDeny``.
+#. Another port's memory or prefetchable window. The CAM decides.
+   A hit with permit for the access type is ``RoutePeer`` with the CAM's
+   egress port, anything else is ``RouteUr``/``ErrCamDeny``.
+#. Host window, pages ``[host_base, host_limit]``. ``RouteHost`` with
+   ``chan`` = page % channels and ``chan_addr`` = {page / channels,
+   address[11:0]}, both from ``cal_cdiv_chan``.
+#. Otherwise ``RouteUr``/``ErrUnsupported``.
+
+A window is open when its base is not above its limit. Addresses above 48
+bits match only a prefetchable window. IO, configuration, locked and atomic
+requests, and every request while ``bus_master_en`` is clear, are
+``RouteUr``/``ErrUnsupported``. Completions go by requester ID: the root
+port's own ID ({``pri_bus``, device = port index, function 0}) is
+``RouteCpu``, a bus inside another port's secondary to subordinate range is
+``RoutePeer`` to that port (lowest index first), and anything else is
+``RouteDrop``/``ErrUnexpCpl``.
+
+The route pipeline keeps the last CAM decision, keyed by requester ID, page,
+access type and table version, so a run of writes to one page costs one
+lookup. A change of ``cam_version_i`` makes it miss, and a flush clears it.
+Lookups that are still in flight are not shared, so a burst of back-to-back
+writes to a new page can take a few lookups before the decision is kept.
+
+A CAM request that is not granted is held with its payload until the grant.
+If the receive unit withdraws the offer meanwhile (the TLP was cancelled),
+the granted lookup becomes a ghost entry in the result buffer. Its response
+only refreshes the kept decision.
+
+Unit test
+---------
+
+``dv/unit/rx/tb_rx.sv`` drives one port (index 2 of the large build) with the
+real ``cal_cdiv_chan``, a CAM responder that answers two cycles after a
+random grant, an issue model that pops heads at random, reads their payload
+and checks header, route, payload and ``p_stamp``, and a completion-request
+consumer with random ready. Headers are
+built in the testbench from the cocotbext-pcie dword layouts, and the
+expected routes come from a reference decode that uses plain ``/`` and ``%``.
+The testbench tracks the partner's credits from ``fc_return_o`` and sends
+only within them, except where overflow is the point.
+
+============================= =================================================================
+Phase                         Checked
+============================= =================================================================
+Reset and link up             no credits while the link is down, one advertisement after it
+Posted host writes            200 writes of random length, alignment and 32/64-bit address:
+                              header, route, channel, channel address and payload
+Error outcomes                every malformed case, poisoned, source validation, precedence,
+                              ERR messages, consumed and undefined messages, UR requests,
+                              report in the cycle after the last beat
+Dropped run                   150 poisoned writes and 75 source-invalid reads, then good
+                              traffic, within the partner's credits
+Overflow                      65th posted header with the queue full
+Decode                        MSI, own windows, peer hit/deny/miss, unclaimed, closed window,
+                              IO/config/locked/atomic, INTx, completions, bus master clear
+Kept decision                 12 writes to one page take one lookup, and a version change
+                              makes it miss
+Withdrawn CAM request         ghost lookup, routes held behind it, decision kept from it
+Slow lookup                   a 20-cycle lookup outlives its cancelled TLP, whose slot is
+                              reused by the next TLP before the write-back
+Latency and table use         unloaded head latency, ``cam_inuse_o`` with one entry queued
+Flush                         a TLP cut mid-way is discarded, later traffic is ignored,
+                              credits advertised again after link down and up
+============================= =================================================================
+
+After every phase the testbench waits for the queues to drain and checks that
+the partner holds exactly the initial credits again.
+
+The test passed in Verilator 5 with assertions on for seeds 1 to 12, and in
+the simulator for seeds 1 and 2. The whole top was linted with Verilator
+``-Wall`` and slang in both builds with no warning from these files.
+
+Known weaknesses:
+
+* Neither unit has been through the project's synthesis target. The arrival
+  stage (window compares of every port, kept-decision compare, CAM request
+  and grant, then the take in ``cal_rx``) is the deepest logic and is not yet
+  confirmed at 360 MHz.
+* The header queues and route results are in flops, about 27,000 bits a
+  port. Headers in duplicated 1R1W RAMs would save most of that area.
+* Released credits leave through a register, one cycle after the pop or the
+  last beat.
+* The initial credits reset the receive side's credit copy, so the queues
+  must be empty when a port returns to normal.
+* A non-posted TLP beyond the credits is answered only while the completion
+  request queue has room.
+* Framing is taken from the link layer as correct. A sop inside a TLP is not
+  checked.

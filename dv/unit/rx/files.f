@@ -1,0 +1,20 @@
++incdir+rtl/common
+rtl/pkg/cal_pkg.sv
+rtl/rx/cal_rx_pkg.sv
+rtl/common/cal_fifo.sv
+rtl/common/cal_ram_1r1w.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/cdiv/cal_cdiv_lut_pkg.sv
+rtl/cdiv/cal_cdiv_digit_residue.sv
+rtl/cdiv/cal_cdiv_rem3_tree.sv
+rtl/cdiv/cal_cdiv_div3_scan.sv
+rtl/cdiv/cal_cdiv_div3_digits.sv
+rtl/cdiv/cal_cdiv_div3_quot_residue.sv
+rtl/cdiv/cal_cdiv_chan_rem.sv
+rtl/cdiv/cal_cdiv_chan.sv
+rtl/rx/cal_rx_parse.sv
+rtl/rx/cal_rx_hdrq.sv
+rtl/rx/cal_rx.sv
+rtl/route/cal_route.sv
+dv/unit/rx/tb_rx.sv

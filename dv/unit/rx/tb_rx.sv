@@ -1,0 +1,1152 @@
+// Unit testbench of one port's receive unit and route pipeline.
+module tb_rx;
+  import cal_pkg::*;
+
+  localparam build_e Build = BuildLarge;
+  localparam int unsigned NumPorts = build_ports(Build);
+  localparam int unsigned NumChannels = build_channels(Build);
+  localparam int unsigned PortIndex = 2;
+  localparam int unsigned WatchdogCycles = 400000;
+
+  // Partner credit values the unit must advertise
+  localparam int InitPh = 64;
+  localparam int InitPd = 448;
+  localparam int InitNph = 32;
+  localparam int InitCplh = 32;
+  localparam int InitCpld = 224;
+
+  // TEST ADDRESS MAP
+  localparam logic [35:0] HostBasePage = 36'h1;
+  localparam logic [35:0] HostLimitPage = 36'hF_FFFF_FFFF;
+  localparam logic [35:0] MsiBasePage = 36'hFEE00;
+  localparam int MsiPages = 16;
+
+  function automatic logic [11:0] mem_base(int port);
+    return 12'h800 + 12'(port * 16);
+  endfunction
+
+  function automatic logic [43:0] pref_base(int port);
+    return 44'h20000 + 44'(port * 256);
+  endfunction
+
+  function automatic logic [7:0] sec_bus(int port);
+    return 8'(port * 16 + 1);
+  endfunction
+
+  function automatic logic [7:0] sub_bus(int port);
+    return 8'(port * 16 + 15);
+  endfunction
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int unsigned cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: test hung after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // DUT SIGNALS
+  tlp_beat_t link_rx = '0;
+  logic link_up = 1'b0;
+  fc_return_t fc_return;
+  cal_cfg_t cfg;
+  port_ctl_t ctl;
+  logic route_valid;
+  logic route_ready;
+  rx_route_req_t route_req;
+  logic route_wb_valid;
+  rx_route_wb_t route_wb;
+  logic [2:0] head_valid;
+  rx_entry_t [2:0] head;
+  logic [2:0] pop = '0;
+  rx_data_rd_t p_rd = '0;
+  logic [DataWidth-1:0] p_data;
+  rx_data_rd_t cpl_rd = '0;
+  logic [DataWidth-1:0] cpl_data;
+  logic [1:0] cam_inuse;
+  err_report_t err;
+  logic syn_valid;
+  logic syn_ready = 1'b0;
+  logic [2:0] issue_busy = '0;
+  syn_cpl_t syn;
+  logic div_valid;
+  logic [PageWidth-1:0] div_page;
+  logic div_chan_valid;
+  logic [2:0] div_chan;
+  logic div_quot_valid;
+  logic [PageWidth-1:0] div_quot;
+  cam_req_t cam_req;
+  logic cam_gnt = 1'b0;
+  cam_rsp_t cam_rsp = '0;
+  logic cam_version = 1'b0;
+
+  cal_rx #(
+      .Build    (Build),
+      .PortIndex(PortIndex)
+  ) u_rx (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .link_rx_i       (link_rx),
+      .link_up_i       (link_up),
+      .fc_return_o     (fc_return),
+      .cfg_i           (cfg),
+      .ctl_i           (ctl),
+      .route_valid_o   (route_valid),
+      .route_ready_i   (route_ready),
+      .route_req_o     (route_req),
+      .route_wb_valid_i(route_wb_valid),
+      .route_wb_i      (route_wb),
+      .head_valid_o    (head_valid),
+      .head_o          (head),
+      .pop_i           (pop),
+      .p_rd_i          (p_rd),
+      .p_data_o        (p_data),
+      .cpl_rd_i        (cpl_rd),
+      .cpl_data_o      (cpl_data),
+      .cam_inuse_o     (cam_inuse),
+      .err_o           (err),
+      .syn_valid_o     (syn_valid),
+      .syn_ready_i     (syn_ready),
+      .syn_o           (syn)
+  );
+
+  cal_route #(
+      .Build    (Build),
+      .PortIndex(PortIndex)
+  ) u_route (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .cfg_i           (cfg),
+      .ctl_i           (ctl),
+      .req_valid_i     (route_valid),
+      .req_ready_o     (route_ready),
+      .req_i           (route_req),
+      .wb_valid_o      (route_wb_valid),
+      .wb_o            (route_wb),
+      .div_valid_o     (div_valid),
+      .div_page_o      (div_page),
+      .div_chan_valid_i(div_chan_valid),
+      .div_chan_i      (div_chan),
+      .div_quot_valid_i(div_quot_valid),
+      .div_quot_i      (div_quot),
+      .cam_req_o       (cam_req),
+      .cam_gnt_i       (cam_gnt),
+      .cam_rsp_i       (cam_rsp),
+      .cam_version_i   (cam_version)
+  );
+
+  cal_cdiv_chan #(
+      .NumChannels(NumChannels)
+  ) u_cdiv_chan (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .valid_i     (div_valid),
+      .page_i      (div_page),
+      .chan_valid_o(div_chan_valid),
+      .chan_o      (div_chan),
+      .quot_valid_o(div_quot_valid),
+      .quot_o      (div_quot)
+  );
+
+  // CONFIGURATION
+  logic bus_master_en = 1'b1;
+  logic [1:0] mps_sel = 2'd2;
+
+  always_comb begin
+    cfg = '0;
+    cfg.host_base = HostBasePage;
+    cfg.host_limit = HostLimitPage;
+    cfg.msi_base = MsiBasePage;
+    cfg.msi_pages = 16'(MsiPages);
+    for (int port = 0; port < NumPorts; port++) begin
+      cfg.port[port].bus_master_en = 1'b1;
+      cfg.port[port].mem_space_en = 1'b1;
+      cfg.port[port].pri_bus = 8'h00;
+      cfg.port[port].sec_bus = sec_bus(port);
+      cfg.port[port].sub_bus = sub_bus(port);
+      cfg.port[port].mem_base = mem_base(port);
+      cfg.port[port].mem_limit = mem_base(port) + 12'hF;
+      cfg.port[port].pref_base = pref_base(port);
+      cfg.port[port].pref_limit = pref_base(port) + 44'hFF;
+      cfg.port[port].mps = Mps512;
+      cfg.port[port].src_valid_en = 1'b1;
+    end
+    // Port 6 has no windows open
+    cfg.port[6].mem_base = 12'hFFF;
+    cfg.port[6].mem_limit = 12'h000;
+    cfg.port[6].pref_base = '1;
+    cfg.port[6].pref_limit = '0;
+    cfg.port[PortIndex].bus_master_en = bus_master_en;
+    cfg.port[PortIndex].mps = mps_e'(mps_sel);
+  end
+
+  // HEADER BUILDERS
+  // Dword layouts as cocotbext-pcie packs them, each dword read big-endian.
+  function automatic logic [31:0] dw0(logic [7:0] fmt_type, int length, logic [2:0] tc = 3'd0,
+                                      logic ep = 1'b0, logic [1:0] attr = 2'b00);
+    logic [31:0] word;
+    word = '0;
+    word[31:24] = fmt_type;
+    word[22:20] = tc;
+    word[14] = ep;
+    word[13:12] = attr;
+    word[9:0] = 10'(length);
+    return word;
+  endfunction
+
+  function automatic tlp_hdr_t mem_hdr(logic write, logic [63:0] address, int length,
+                                       logic [15:0] rid, logic [7:0] tag = 8'h00);
+    tlp_hdr_t hdr;
+    logic is_64;
+    logic [3:0] last_be;
+    is_64 = (address[63:32] != '0);
+    last_be = (length == 1) ? 4'h0 : 4'hF;
+    hdr = '0;
+    hdr[0] = dw0({1'b0, write, is_64, 5'b00000}, length);
+    hdr[1] = {rid, tag, last_be, 4'hF};
+    if (is_64) begin
+      hdr[2] = address[63:32];
+      hdr[3] = {address[31:2], 2'b00};
+    end else begin
+      hdr[2] = {address[31:2], 2'b00};
+    end
+    return hdr;
+  endfunction
+
+  function automatic tlp_hdr_t msg_hdr(logic [15:0] rid, logic [7:0] code, logic [2:0] routing);
+    tlp_hdr_t hdr;
+    hdr = '0;
+    hdr[0] = dw0({3'b001, 2'b10, routing}, 0);
+    hdr[1] = {rid, 8'h00, code};
+    return hdr;
+  endfunction
+
+  function automatic tlp_hdr_t cpl_hdr(logic [15:0] completer, logic [15:0] requester,
+                                       logic [7:0] tag, int length);
+    tlp_hdr_t hdr;
+    hdr = '0;
+    hdr[0] = dw0((length > 0) ? TlpCplD : TlpCpl, length);
+    hdr[1] = {completer, 3'b000, 1'b0, 12'(length * 4)};
+    hdr[2] = {requester, tag, 8'h00};
+    return hdr;
+  endfunction
+
+  function automatic logic [15:0] dev_rid(int port, int device = 0);
+    return {sec_bus(port) + 8'(device), 5'd0, 3'd0};
+  endfunction
+
+  // REFERENCE ROUTE MODEL
+  typedef struct {
+    logic hit;
+    logic permit;
+    int   egress;
+  } cam_result_t;
+
+  function automatic cam_result_t cam_model(logic [35:0] page, logic write);
+    cam_result_t result;
+    logic [63:0] address;
+    address = {16'h0, page, 12'h000};
+    result.hit = 1'b0;
+    result.permit = 1'b0;
+    result.egress = 0;
+    if (address[63:20] >= 44'(mem_base(3)) && address[63:20] <= 44'(mem_base(3) + 12'hF)) begin
+      result.hit = 1'b1;
+      result.permit = 1'b1;
+      result.egress = 3;
+    end else if (address[63:20] >= 44'(mem_base(
+            4
+        )) && address[63:20] <= 44'(mem_base(
+            4
+        ) + 12'hF)) begin
+      result.hit = 1'b1;
+      result.permit = !write;
+      result.egress = 4;
+    end else if (address[63:20] >= pref_base(3) && address[63:20] <= pref_base(3) + 44'hFF) begin
+      result.hit = 1'b1;
+      result.permit = 1'b1;
+      result.egress = 3;
+    end
+    return result;
+  endfunction
+
+  function automatic logic in_window(logic [63:0] address, int port);
+    logic mem_hit;
+    logic pref_hit;
+    if (port == 6) begin
+      return 1'b0;
+    end
+    mem_hit = (address[63:32] == 0) && (address[31:20] >= mem_base(port)) &&
+        (address[31:20] <= mem_base(port) + 12'hF);
+    pref_hit = (address[63:20] >= pref_base(port)) && (address[63:20] <= pref_base(port) + 44'hFF);
+    return mem_hit || pref_hit;
+  endfunction
+
+  function automatic route_t model_route(tlp_hdr_t hdr);
+    route_t route;
+    logic [7:0] fmt_type;
+    logic [63:0] address;
+    logic [63:0] page;
+    logic peer;
+    cam_result_t cam;
+    fmt_type = hdr[0][31:24];
+    address = hdr[0][29] ? {hdr[2], hdr[3][31:2], 2'b00} : {32'h0, hdr[2][31:2], 2'b00};
+    page = address >> 12;
+    route = '0;
+    route.dest = RouteUr;
+    route.err = ErrUnsupported;
+    if (fmt_type == TlpCpl || fmt_type == TlpCplD) begin
+      route.dest = RouteDrop;
+      route.err  = ErrUnexpCpl;
+      if (hdr[2][31:16] == {8'h00, 5'(PortIndex), 3'd0}) begin
+        route.dest = RouteCpu;
+        route.egress_port = PortIdxWidth'(PortIndex);
+        route.err = ErrNone;
+      end else begin
+        for (int port = NumPorts - 1; port >= 0; port--) begin
+          if (port != PortIndex && hdr[2][31:24] >= sec_bus(
+                  port
+              ) && hdr[2][31:24] <= sub_bus(
+                  port
+              )) begin
+            route.dest = RoutePeer;
+            route.egress_port = PortIdxWidth'(port);
+            route.err = ErrNone;
+          end
+        end
+      end
+      return route;
+    end
+    if (fmt_type[7:3] == 5'b00110 || fmt_type[7:3] == 5'b01110) begin
+      route.dest = RouteLocal;
+      route.err  = ErrNone;
+      return route;
+    end
+    if (!bus_master_en) begin
+      return route;
+    end
+    if (!(fmt_type == TlpMemRd32 || fmt_type == TlpMemRd64 || fmt_type == TlpMemWr32 ||
+          fmt_type == TlpMemWr64)) begin
+      return route;
+    end
+    if (address < 64'h1_0000_0000_0000 && page >= 64'(MsiBasePage) &&
+        page < 64'(MsiBasePage) + 64'(MsiPages)) begin
+      if (fmt_type[6] && hdr[0][9:0] == 10'd1) begin
+        route.dest = RouteMsi;
+        route.err  = ErrNone;
+      end
+      return route;
+    end
+    if (in_window(address, PortIndex)) begin
+      route.err = ErrCamDeny;
+      return route;
+    end
+    peer = 1'b0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (port != PortIndex && in_window(address, port)) begin
+        peer = 1'b1;
+      end
+    end
+    if (peer) begin
+      cam = cam_model(page[35:0], fmt_type[6]);
+      route.cam_version = cam_version;
+      if (cam.hit && cam.permit) begin
+        route.dest = RoutePeer;
+        route.egress_port = PortIdxWidth'(cam.egress);
+        route.err = ErrNone;
+      end else begin
+        route.err = ErrCamDeny;
+      end
+      return route;
+    end
+    if (address < 64'h1_0000_0000_0000 && page >= 64'(HostBasePage) &&
+        page <= 64'(HostLimitPage)) begin
+      route.dest = RouteHost;
+      route.err = ErrNone;
+      route.chan = ChanIdxWidth'(page % NumChannels);
+      route.chan_addr = {36'(page / NumChannels), address[11:0]};
+    end
+    return route;
+  endfunction
+
+  // SCOREBOARD
+  class exp_tlp;
+    tlp_hdr_t hdr;
+    route_t route;
+    logic cam_route;
+    int stamp;
+    logic [31:0] payload[$];
+  endclass
+
+  exp_tlp expected[3][$];
+  err_type_e exp_err[$];
+  tlp_hdr_t exp_err_hdr[$];
+  tlp_hdr_t exp_syn[$];
+  int posted_commits = 0;
+  int errors_seen = 0;
+  int pops_seen = 0;
+  int syn_seen = 0;
+  int lookups = 0;
+  int last_beat_cycle = 0;
+  int max_err_delay = 0;
+
+  function automatic void fail(string msg);
+    $error("%s", msg);
+    $fatal(1, "check failed");
+  endfunction
+
+  function automatic void check_route(exp_tlp item, route_t got);
+    route_t want;
+    want = item.route;
+    if (got.dest != want.dest || got.err != want.err) begin
+      fail($sformatf(
+           "route dest/err %0d/%0d, expected %0d/%0d for header %h",
+           got.dest,
+           got.err,
+           want.dest,
+           want.err,
+           item.hdr
+           ));
+    end
+    if ((want.dest == RoutePeer || want.dest == RouteCpu) && got.egress_port != want.egress_port)
+    begin
+      fail($sformatf("egress port %0d, expected %0d", got.egress_port, want.egress_port));
+    end
+    if (want.dest == RouteHost && (got.chan != want.chan || got.chan_addr != want.chan_addr)) begin
+      fail($sformatf(
+           "host channel %0d address %h, expected %0d %h",
+           got.chan,
+           got.chan_addr,
+           want.chan,
+           want.chan_addr
+           ));
+    end
+    if (item.cam_route && got.cam_version != want.cam_version) begin
+      fail("CAM version of the decision differs");
+    end
+  endfunction
+
+  // PARTNER CREDITS
+  int limit_ph, limit_pd, limit_nph, limit_cplh, limit_cpld;
+  int used_ph, used_pd, used_nph, used_cplh, used_cpld;
+  int inits_seen = 0;
+
+  always @(negedge clk) begin
+    if (fc_return.init) begin
+      inits_seen++;
+      if (fc_return.count.ph != 8'(InitPh) || fc_return.count.pd != 12'(InitPd) ||
+          fc_return.count.nph != 8'(InitNph) || fc_return.count.npd != 12'd0 ||
+          fc_return.count.cplh != 8'(InitCplh) || fc_return.count.cpld != 12'(InitCpld)) begin
+        fail($sformatf("initial credits %p", fc_return.count));
+      end
+      limit_ph = InitPh;
+      limit_pd = InitPd;
+      limit_nph = InitNph;
+      limit_cplh = InitCplh;
+      limit_cpld = InitCpld;
+      used_ph = 0;
+      used_pd = 0;
+      used_nph = 0;
+      used_cplh = 0;
+      used_cpld = 0;
+    end else begin
+      limit_ph += int'(fc_return.count.ph);
+      limit_pd += int'(fc_return.count.pd);
+      limit_nph += int'(fc_return.count.nph);
+      limit_cplh += int'(fc_return.count.cplh);
+      limit_cpld += int'(fc_return.count.cpld);
+    end
+  end
+
+  function automatic logic credits_ok(tlp_class_e cls, int data_credits);
+    unique case (cls)
+      ClassPosted: return (limit_ph - used_ph >= 1) && (limit_pd - used_pd >= data_credits);
+      ClassNonPosted: return (limit_nph - used_nph >= 1);
+      default: return (limit_cplh - used_cplh >= 1) && (limit_cpld - used_cpld >= data_credits);
+    endcase
+  endfunction
+
+  function automatic void consume(tlp_class_e cls, int data_credits);
+    unique case (cls)
+      ClassPosted: begin
+        used_ph++;
+        used_pd += data_credits;
+      end
+      ClassNonPosted: used_nph++;
+      default: begin
+        used_cplh++;
+        used_cpld += data_credits;
+      end
+    endcase
+  endfunction
+
+  function automatic void check_credit_balance(string where);
+    if (limit_ph - used_ph != InitPh || limit_pd - used_pd != InitPd ||
+        limit_nph - used_nph != InitNph || limit_cplh - used_cplh != InitCplh ||
+        limit_cpld - used_cpld != InitCpld) begin
+      fail($sformatf(
+           "%s: partner credits PH %0d PD %0d NPH %0d CplH %0d CplD %0d",
+           where,
+           limit_ph - used_ph,
+           limit_pd - used_pd,
+           limit_nph - used_nph,
+           limit_cplh - used_cplh,
+           limit_cpld - used_cpld
+           ));
+    end
+  endfunction
+
+  function automatic tlp_class_e class_of(tlp_hdr_t hdr);
+    logic [7:0] fmt_type;
+    fmt_type = hdr[0][31:24];
+    if (fmt_type[4:0] == 5'b01010 || fmt_type[4:0] == 5'b01011) begin
+      return ClassCpl;
+    end
+    if (fmt_type[6] && fmt_type[4:3] == 2'b00 && fmt_type[2:0] == 3'b000) begin
+      return ClassPosted;
+    end
+    if (fmt_type[4:3] == 2'b10) begin
+      return ClassPosted;
+    end
+    return ClassNonPosted;
+  endfunction
+
+  // LINK DRIVER
+  logic ignore_credits = 1'b0;
+
+  task automatic send(tlp_hdr_t hdr, logic [31:0] payload[$], int gap = 0, int force_dwords = -1);
+    tlp_class_e cls;
+    int dwords;
+    int data_credits;
+    int beats;
+    dwords = (force_dwords >= 0) ? force_dwords : payload.size();
+    cls = class_of(hdr);
+    data_credits = (hdr[0][30]) ? ((((hdr[0][9:0] == 0) ? 1024 : int'(hdr[0][9:0])) + 3) / 4) : 0;
+    if (!ignore_credits) begin
+      while (!credits_ok(
+          cls, data_credits
+      )) begin
+        @(negedge clk);
+      end
+      consume(cls, data_credits);
+    end
+    beats = (dwords + 7) / 8;
+    if (beats == 0) begin
+      beats = 1;
+    end
+    for (int beat = 0; beat < beats; beat++) begin
+      tlp_beat_t item;
+      item = '0;
+      item.valid = 1'b1;
+      item.sop = (beat == 0);
+      item.eop = (beat == beats - 1);
+      item.hdr = (beat == 0) ? hdr : '0;
+      for (int lane = 0; lane < 8; lane++) begin
+        int index;
+        index = beat * 8 + lane;
+        if (index < dwords) begin
+          item.dw_valid[lane] = 1'b1;
+          item.data[32*lane+:32] = (index < payload.size()) ? payload[index] : 32'hDEAD_0000;
+        end
+      end
+      link_rx = item;
+      if (item.eop) begin
+        last_beat_cycle = cycle;
+      end
+      @(negedge clk);
+    end
+    link_rx = '0;
+    repeat (gap) @(negedge clk);
+  endtask
+
+  function automatic void random_payload(ref logic [31:0] payload[$], input int dwords);
+    payload.delete();
+    for (int i = 0; i < dwords; i++) begin
+      payload.push_back($urandom());
+    end
+  endfunction
+
+  // Sends a TLP the unit must commit, with its expected route
+  task automatic send_good(tlp_hdr_t hdr, logic [31:0] payload[$], int gap = 0,
+                           logic cam_route = 1'b0);
+    exp_tlp item;
+    item = new();
+    item.hdr = hdr;
+    item.route = model_route(hdr);
+    item.cam_route = cam_route;
+    item.payload = payload;
+    item.stamp = posted_commits % 256;
+    if (class_of(hdr) == ClassPosted) begin
+      posted_commits++;
+    end
+    expected[class_of(hdr)].push_back(item);
+    send(hdr, payload, gap);
+  endtask
+
+  // Sends a TLP the unit must report and not commit
+  task automatic send_bad(tlp_hdr_t hdr, logic [31:0] payload[$], err_type_e kind,
+                          int force_dwords = -1, int gap = 0);
+    exp_err.push_back(kind);
+    exp_err_hdr.push_back(hdr);
+    if (class_of(hdr) == ClassNonPosted && kind != ErrNone) begin
+      exp_syn.push_back(hdr);
+    end
+    send(hdr, payload, gap, force_dwords);
+  endtask
+
+  // ISSUE MODEL
+  logic issue_enable = 1'b1;
+  int   pop_percent = 60;
+
+  for (genvar cls = 0; cls < 3; cls++) begin : gen_issue
+    initial begin
+      forever begin
+        @(negedge clk);
+        if (rst_n && issue_enable && head_valid[cls] && ($urandom_range(99) < pop_percent)) begin
+          rx_entry_t entry;
+          exp_tlp item;
+          int beats;
+          issue_busy[cls] = 1'b1;
+          entry = head[cls];
+          if (expected[cls].size() == 0) begin
+            fail($sformatf("class %0d popped a TLP that was not expected: %h", cls, entry.hdr));
+          end
+          item = expected[cls].pop_front();
+          if (entry.hdr != item.hdr) begin
+            fail($sformatf("class %0d header %h, expected %h", cls, entry.hdr, item.hdr));
+          end
+          check_route(item, entry.route);
+          if (cls != ClassPosted && int'(entry.p_stamp) != item.stamp) begin
+            fail($sformatf("class %0d order stamp %0d, expected %0d", cls, entry.p_stamp, item.stamp
+                 ));
+          end
+          beats = (cls == ClassNonPosted) ? 0 : (item.payload.size() + 7) / 8;
+          for (int beat = 0; beat < beats; beat++) begin
+            if (cls == ClassPosted) begin
+              p_rd = '{en: 1'b1, addr: entry.data_ptr + RxDataPtrWidth'(beat)};
+            end else begin
+              cpl_rd = '{en: 1'b1, addr: entry.data_ptr + RxDataPtrWidth'(beat)};
+            end
+            @(negedge clk);
+            p_rd   = '0;
+            cpl_rd = '0;
+            @(negedge clk);
+            for (int lane = 0; lane < 8; lane++) begin
+              int index;
+              logic [31:0] got;
+              index = beat * 8 + lane;
+              got   = (cls == ClassPosted) ? p_data[32*lane+:32] : cpl_data[32*lane+:32];
+              if (index < item.payload.size() && got != item.payload[index]) begin
+                fail($sformatf(
+                     "class %0d dword %0d is %h, expected %h", cls, index, got, item.payload[index]
+                     ));
+              end
+            end
+          end
+          pop[cls] = 1'b1;
+          @(negedge clk);
+          pop[cls] = 1'b0;
+          issue_busy[cls] = 1'b0;
+          pops_seen++;
+        end
+      end
+    end
+  end
+
+  // ERROR AND COMPLETION MONITORS
+  always @(negedge clk) begin
+    if (rst_n && err.valid) begin
+      errors_seen++;
+      if (cycle - last_beat_cycle > max_err_delay) begin
+        max_err_delay = cycle - last_beat_cycle;
+      end
+      if (exp_err.size() == 0) begin
+        fail($sformatf("unexpected error report %0d for header %h", err.err, err.hdr));
+      end
+      if (err.err != exp_err[0] || err.hdr != exp_err_hdr[0] || !err.has_hdr ||
+          err.port != PortIdxWidth'(PortIndex)) begin
+        fail($sformatf(
+             "error report %0d for %h, expected %0d for %h",
+             err.err,
+             err.hdr,
+             exp_err[0],
+             exp_err_hdr[0]
+             ));
+      end
+      void'(exp_err.pop_front());
+      void'(exp_err_hdr.pop_front());
+    end
+  end
+
+  int syn_percent = 70;
+
+  // Ready is chosen at the falling edge, and the request it takes is checked then.
+  always @(negedge clk) begin
+    logic ready;
+    ready = ($urandom_range(99) < syn_percent);
+    if (rst_n && syn_valid && ready) begin
+      tlp_hdr_t hdr;
+      syn_seen++;
+      if (exp_syn.size() == 0) begin
+        fail("unexpected synthesized completion request");
+      end
+      hdr = exp_syn.pop_front();
+      if (syn.status != CplUr || syn.requester_id != hdr[1][31:16] || syn.tag != hdr[1][15:8] ||
+          syn.port != PortIdxWidth'(PortIndex)) begin
+        fail($sformatf("synthesized completion %p for header %h", syn, hdr));
+      end
+    end
+    syn_ready = ready;
+  end
+
+  // CAM RESPONDER
+  typedef struct {
+    int due;
+    cam_rsp_t rsp;
+  } cam_pending_t;
+
+  cam_pending_t cam_queue[$];
+  int gnt_percent = 70;
+  int cam_latency = 2;
+
+  // Responses change right after the rising edge, so that every falling-edge
+  // monitor sees one value for the whole cycle. The grant answers the request
+  // of the current cycle, so it is chosen at the falling edge.
+  always @(posedge clk) begin
+    cam_rsp <= '0;
+    if (cam_queue.size() > 0 && cam_queue[0].due <= int'(cycle)) begin
+      cam_pending_t item;
+      item = cam_queue.pop_front();
+      cam_rsp <= item.rsp;
+    end
+  end
+
+  always @(negedge clk) begin
+    cam_gnt <= 1'b0;
+    if (rst_n && cam_req.valid && ($urandom_range(99) < gnt_percent)) begin
+      cam_pending_t item;
+      cam_result_t  result;
+      result = cam_model(cam_req.page, cam_req.write);
+      item.due = int'(cycle) + cam_latency - 1;
+      item.rsp = '0;
+      item.rsp.valid = 1'b1;
+      item.rsp.hit = result.hit;
+      item.rsp.permit = result.permit;
+      item.rsp.egress_port = PortIdxWidth'(result.egress);
+      item.rsp.version = cam_version;
+      cam_queue.push_back(item);
+      cam_gnt <= 1'b1;
+      lookups++;
+    end
+  end
+
+  // QUIESCENCE
+  task automatic drain(string where);
+    int waited;
+    waited = 0;
+    while (expected[0].size() + expected[1].size() + expected[2].size() + exp_err.size() +
+           exp_syn.size() != 0 || cam_queue.size() != 0 || issue_busy != '0) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 20000) begin
+        fail($sformatf(
+             "%s: queues did not drain (P %0d NP %0d Cpl %0d err %0d syn %0d)",
+             where,
+             expected[0].size(),
+             expected[1].size(),
+             expected[2].size(),
+             exp_err.size(),
+             exp_syn.size()
+             ));
+      end
+    end
+    repeat (8) @(negedge clk);
+    if (head_valid != '0) begin
+      fail($sformatf("%s: heads left valid %b", where, head_valid));
+    end
+    check_credit_balance(where);
+    $display("%s: done at cycle %0d", where, cycle);
+  endtask
+
+  // TESTS
+  logic [31:0] payload[$];
+
+  task automatic test_posted_host(int count);
+    for (int i = 0; i < count; i++) begin
+      logic [63:0] address;
+      int dwords;
+      int max_dwords;
+      address = {16'h0, 36'($urandom_range(1, 32'hFFFF_FFFF)) | (36'($urandom()) << 32), 12'h0};
+      if ($urandom_range(3) == 0) begin
+        address[63:32] = 0;
+        address[31:12] = 20'($urandom_range(1, 20'h7FFFF));
+      end
+      address[11:2] = 10'($urandom());
+      max_dwords = 1024 - int'(address[11:2]);
+      if (max_dwords > 128) begin
+        max_dwords = 128;
+      end
+      dwords = $urandom_range(1, max_dwords);
+      random_payload(payload, dwords);
+      send_good(mem_hdr(1'b1, address, dwords, dev_rid(PortIndex, $urandom_range(3))), payload,
+                $urandom_range(2));
+    end
+    drain("posted host writes");
+  endtask
+
+  task automatic test_errors();
+    logic [15:0] rid;
+    rid = dev_rid(PortIndex);
+    // MPS exceeded
+    mps_sel = 2'd0;
+    random_payload(payload, 64);
+    send_bad(mem_hdr(1'b1, 64'h1000_0000, 64, rid), payload, ErrMalformed);
+    mps_sel = 2'd2;
+    // 4 KB crossing, write and read
+    random_payload(payload, 8);
+    send_bad(mem_hdr(1'b1, 64'h1000_0FF0, 8, rid), payload, ErrMalformed);
+    payload.delete();
+    send_bad(mem_hdr(1'b0, 64'h1000_0F00, 128, rid), payload, ErrMalformed);
+    // Read over 512 bytes
+    send_bad(mem_hdr(1'b0, 64'h1000_0000, 129, rid), payload, ErrMalformed);
+    // Length against the dwords received, short and long, one and several beats
+    random_payload(payload, 20);
+    send_bad(mem_hdr(1'b1, 64'h1000_0000, 24, rid), payload, ErrMalformed);
+    random_payload(payload, 3);
+    send_bad(mem_hdr(1'b1, 64'h1000_0000, 2, rid), payload, ErrMalformed);
+    random_payload(payload, 17);
+    send_bad(mem_hdr(1'b1, 64'h1000_0000, 16, rid), payload, ErrMalformed);
+    // Read carrying data
+    random_payload(payload, 1);
+    send_bad(mem_hdr(1'b0, 64'h1000_0000, 1, rid), payload, ErrMalformed);
+    // Reserved type and prefix
+    payload.delete();
+    begin
+      tlp_hdr_t hdr;
+      hdr = mem_hdr(1'b0, 64'h1000_0000, 1, rid);
+      hdr[0][28:24] = 5'b00111;
+      send_bad(hdr, payload, ErrMalformed);
+      hdr = mem_hdr(1'b0, 64'h1000_0000, 1, rid);
+      hdr[0][31:29] = 3'b100;
+      send_bad(hdr, payload, ErrMalformed);
+      // Traffic class other than 0
+      random_payload(payload, 4);
+      hdr = mem_hdr(1'b1, 64'h1000_0000, 4, rid);
+      hdr[0][22:20] = 3'd1;
+      send_bad(hdr, payload, ErrMalformed);
+      // Poisoned write and completion
+      hdr = mem_hdr(1'b1, 64'h1000_0000, 4, rid);
+      hdr[0][14] = 1'b1;
+      send_bad(hdr, payload, ErrPoisoned);
+      hdr = cpl_hdr(dev_rid(PortIndex), {8'h00, 5'(PortIndex), 3'd0}, 8'h05, 4);
+      hdr[0][14] = 1'b1;
+      send_bad(hdr, payload, ErrPoisoned);
+      // Malformed beats poisoned in precedence
+      hdr = mem_hdr(1'b1, 64'h1000_0FF8, 4, rid);
+      hdr[0][14] = 1'b1;
+      send_bad(hdr, payload, ErrMalformed);
+      // Source validation, write, read and message
+      send_bad(mem_hdr(1'b1, 64'h1000_0000, 4, dev_rid(3)), payload, ErrSrcValid);
+      payload.delete();
+      send_bad(mem_hdr(1'b0, 64'h1000_0000, 4, dev_rid(5), 8'h44), payload, ErrSrcValid);
+      send_bad(msg_hdr(dev_rid(1), MsgAssertIntA, 3'b100), payload, ErrSrcValid);
+      // Poisoned beats source validation
+      random_payload(payload, 4);
+      hdr = mem_hdr(1'b1, 64'h1000_0000, 4, dev_rid(3));
+      hdr[0][14] = 1'b1;
+      send_bad(hdr, payload, ErrPoisoned);
+      // Error messages, consumed messages and an undefined code
+      payload.delete();
+      send_bad(msg_hdr(rid, MsgErrCor, 3'b000), payload, ErrMsgCor);
+      send_bad(msg_hdr(rid, MsgErrNonFatal, 3'b000), payload, ErrMsgNonFatal);
+      send_bad(msg_hdr(rid, MsgErrFatal, 3'b000), payload, ErrMsgFatal);
+      send(msg_hdr(rid, MsgPmPme, 3'b000), payload, 0);
+      send(msg_hdr(rid, MsgLtr, 3'b100), payload, 0);
+      send_bad(msg_hdr(rid, 8'h60, 3'b100), payload, ErrUnsupported);
+      // Completion with a length that misses its beats
+      random_payload(payload, 5);
+      send_bad(cpl_hdr(dev_rid(PortIndex), {8'h00, 5'(PortIndex), 3'd0}, 8'h06, 6), payload,
+               ErrMalformed, 5);
+    end
+    drain("error outcomes");
+    $display("worst error report delay after the last beat: %0d cycles", max_err_delay);
+    if (max_err_delay > 1) begin
+      fail("an error was reported later than the cycle after the last beat");
+    end
+  endtask
+
+  task automatic test_dropped_run(int count);
+    tlp_hdr_t hdr;
+    random_payload(payload, 16);
+    for (int i = 0; i < count; i++) begin
+      hdr = mem_hdr(1'b1, 64'h2000_0000 + 64'(i * 64), 16, dev_rid(PortIndex));
+      hdr[0][14] = 1'b1;
+      send_bad(hdr, payload, ErrPoisoned);
+    end
+    payload.delete();
+    for (int i = 0; i < count / 2; i++) begin
+      send_bad(mem_hdr(1'b0, 64'h2000_0000, 8, dev_rid(7), 8'(i)), payload, ErrSrcValid);
+    end
+    random_payload(payload, 8);
+    for (int i = 0; i < 16; i++) begin
+      send_good(mem_hdr(1'b1, 64'h3000_0000 + 64'(i * 4096), 8, dev_rid(PortIndex)), payload);
+    end
+    drain("dropped run then good traffic");
+  endtask
+
+  task automatic test_overflow();
+    issue_enable = 1'b0;
+    payload.delete();
+    payload.push_back(32'h1234_5678);
+    for (int i = 0; i < InitPh; i++) begin
+      send_good(mem_hdr(1'b1, 64'h4000_0000 + 64'(i * 4), 1, dev_rid(PortIndex)), payload);
+    end
+    repeat (4) @(negedge clk);
+    ignore_credits = 1'b1;
+    send_bad(mem_hdr(1'b1, 64'h4000_1000, 1, dev_rid(PortIndex)), payload, ErrOverflow);
+    ignore_credits = 1'b0;
+    repeat (4) @(negedge clk);
+    issue_enable = 1'b1;
+    drain("receiver overflow");
+  endtask
+
+  task automatic test_decode();
+    logic [15:0] rid;
+    rid = dev_rid(PortIndex);
+    payload.delete();
+    payload.push_back(32'hCAFE_0001);
+    // MSI window
+    send_good(mem_hdr(1'b1, 64'hFEE0_0040, 1, rid), payload);
+    payload.push_back(32'hCAFE_0002);
+    send_good(mem_hdr(1'b1, 64'hFEE0_1040, 2, rid), payload);
+    payload.delete();
+    send_good(mem_hdr(1'b0, 64'hFEE0_0040, 1, rid), payload);
+    // Own bridge windows
+    random_payload(payload, 4);
+    send_good(mem_hdr(1'b1, {32'h0, mem_base(PortIndex), 20'h01000}, 4, rid), payload);
+    send_good(mem_hdr(1'b1, {pref_base(PortIndex), 20'h00100}, 4, rid), payload);
+    // Peer windows: hit with permit, hit without, miss, through both window types
+    send_good(mem_hdr(1'b1, {32'h0, mem_base(3), 20'h02000}, 4, rid), payload, 6, 1'b1);
+    send_good(mem_hdr(1'b1, {32'h0, mem_base(4), 20'h02000}, 4, rid), payload, 6, 1'b1);
+    send_good(mem_hdr(1'b1, {32'h0, mem_base(5), 20'h02000}, 4, rid), payload, 6, 1'b1);
+    send_good(mem_hdr(1'b1, {pref_base(3), 20'h03000}, 4, rid), payload, 6, 1'b1);
+    send_good(mem_hdr(1'b1, {pref_base(7), 20'h03000}, 4, rid), payload, 6, 1'b1);
+    payload.delete();
+    send_good(mem_hdr(1'b0, {32'h0, mem_base(4), 20'h02000}, 4, rid, 8'h21), payload, 6, 1'b1);
+    send_good(mem_hdr(1'b0, {32'h0, mem_base(3), 20'h02000}, 4, rid, 8'h22), payload, 6, 1'b1);
+    // Unclaimed below the host window and above the address width
+    random_payload(payload, 2);
+    send_good(mem_hdr(1'b1, 64'h0000_0100, 2, rid), payload);
+    send_good(mem_hdr(1'b1, 64'h0001_0000_0000_1000, 2, rid), payload);
+    // Window of port 6 is closed, so its range is host memory
+    send_good(mem_hdr(1'b1, {32'h0, mem_base(6), 20'h00000}, 2, rid), payload);
+    // IO, configuration, locked and atomic requests
+    payload.delete();
+    begin
+      tlp_hdr_t hdr;
+      hdr = mem_hdr(1'b0, 64'h0000_1000, 1, rid, 8'h30);
+      hdr[0][31:24] = TlpIoRd;
+      send_good(hdr, payload);
+      hdr[0][31:24] = TlpCfgRd0;
+      send_good(hdr, payload);
+      hdr[0][31:24] = TlpMemRdLk32;
+      send_good(hdr, payload);
+      random_payload(payload, 1);
+      hdr[0][31:24] = TlpIoWr;
+      send_good(hdr, payload);
+      hdr[0][31:24] = TlpFetchAdd32;
+      send_good(hdr, payload);
+    end
+    // INTx messages are queued for the issue logic
+    payload.delete();
+    send_good(msg_hdr(rid, MsgAssertIntB, 3'b100), payload);
+    send_good(msg_hdr(rid, MsgDeassertIntB, 3'b100), payload);
+    // Completions by requester ID
+    random_payload(payload, 3);
+    send_good(cpl_hdr(16'h0000, {8'h00, 5'(PortIndex), 3'd0}, 8'h11, 3), payload);
+    send_good(cpl_hdr(16'h0000, dev_rid(5, 2), 8'h12, 3), payload);
+    send_good(cpl_hdr(16'h0000, dev_rid(PortIndex), 8'h13, 3), payload);
+    send_good(cpl_hdr(16'h0000, {8'h00, 5'd1, 3'd0}, 8'h14, 3), payload);
+    payload.delete();
+    send_good(cpl_hdr(16'h0000, dev_rid(0), 8'h15, 0), payload);
+    drain("route decode");
+    // Bus master enable clear
+    bus_master_en = 1'b0;
+    random_payload(payload, 4);
+    send_good(mem_hdr(1'b1, 64'h1000_0000, 4, rid), payload);
+    send_good(mem_hdr(1'b1, {32'h0, mem_base(3), 20'h02000}, 4, rid), payload);
+    payload.delete();
+    send_good(mem_hdr(1'b0, 64'h1000_0000, 4, rid), payload);
+    drain("bus master disabled");
+    bus_master_en = 1'b1;
+  endtask
+
+  task automatic test_cache();
+    int lookups_before;
+    gnt_percent = 100;
+    random_payload(payload, 1);
+    repeat (2) begin
+      lookups_before = lookups;
+      for (int i = 0; i < 12; i++) begin
+        send_good(mem_hdr(1'b1, {32'h0, mem_base(3), 20'h05000} + 64'(i * 4), 1, dev_rid(PortIndex)
+                  ), payload, 8, 1'b1);
+      end
+      drain("peer write run");
+      if (lookups - lookups_before != 1) begin
+        fail($sformatf("a run of writes to one page took %0d lookups", lookups - lookups_before));
+      end
+      // A table commit must make the kept decision miss
+      cam_version = !cam_version;
+    end
+    gnt_percent = 70;
+  endtask
+
+  task automatic test_flush();
+    random_payload(payload, 4);
+    send_good(mem_hdr(1'b1, 64'h5000_0000, 4, dev_rid(PortIndex)), payload, 0);
+    // A long write is cut by containment in its third beat
+    random_payload(payload, 64);
+    fork
+      send(mem_hdr(1'b1, 64'h5000_1000, 64, dev_rid(PortIndex)), payload, 0);
+      begin
+        repeat (3) @(negedge clk);
+        ctl = '{state: PortContained, flush: 1'b1};
+        @(negedge clk);
+        ctl = '{state: PortContained, flush: 1'b0};
+      end
+    join
+    // Traffic after the flush is discarded
+    random_payload(payload, 2);
+    ignore_credits = 1'b1;
+    send(mem_hdr(1'b1, 64'h5000_2000, 2, dev_rid(PortIndex)), payload, 4);
+    ignore_credits = 1'b0;
+    while (expected[0].size() != 0) begin
+      @(negedge clk);
+    end
+    repeat (20) @(negedge clk);
+    if (head_valid != '0) begin
+      fail("a TLP received during containment reached a queue");
+    end
+    link_up = 1'b0;
+    ctl = '{state: PortDown, flush: 1'b0};
+    repeat (10) @(negedge clk);
+    ctl = '{state: PortNormal, flush: 1'b0};
+    repeat (5) @(negedge clk);
+    link_up = 1'b1;
+    repeat (5) @(negedge clk);
+    if (inits_seen != 2) begin
+      fail($sformatf("credits advertised %0d times, expected twice", inits_seen));
+    end
+    test_posted_host(20);
+  endtask
+
+  // Cycles from the last beat on the link to a valid posted head
+  task automatic measure_head_latency(tlp_hdr_t hdr, string what, logic cam_route);
+    int start;
+    issue_enable = 1'b0;
+    payload.delete();
+    payload.push_back(32'h600D_0001);
+    send_good(hdr, payload, 0, cam_route);
+    start = last_beat_cycle;
+    while (!head_valid[ClassPosted]) begin
+      @(negedge clk);
+    end
+    $display("%s: posted head valid %0d cycles after the last beat", what, cycle - start);
+    if (cam_inuse[cam_version] != 1'b1 || cam_inuse[!cam_version] != 1'b0) begin
+      fail($sformatf("CAM table use %b with one entry under version %0d", cam_inuse, cam_version));
+    end
+    issue_enable = 1'b1;
+    drain(what);
+    if (cam_inuse != '0) begin
+      fail("CAM table use left set with the queues empty");
+    end
+  endtask
+
+  task automatic test_ghost_and_latency();
+    int lookups_before;
+    logic [63:0] address;
+    address = {32'h0, mem_base(3), 20'h07000};
+    // A peer write waiting for the CAM is cut by a length error, so its lookup
+    // is granted after the offer was withdrawn.
+    gnt_percent = 0;
+    random_payload(payload, 20);
+    send_bad(mem_hdr(1'b1, address, 24, dev_rid(PortIndex)), payload, ErrMalformed);
+    random_payload(payload, 2);
+    send_good(mem_hdr(1'b1, 64'h7000_0000, 2, dev_rid(PortIndex)), payload);
+    repeat (10) @(negedge clk);
+    if (expected[ClassPosted].size() != 1 || head_valid[ClassPosted]) begin
+      fail("the route pipeline did not hold behind the waiting CAM request");
+    end
+    lookups_before = lookups;
+    gnt_percent = 100;
+    drain("withdrawn CAM request");
+    payload.delete();
+    payload.push_back(32'h600D_0000);
+    send_good(mem_hdr(1'b1, address + 64'h40, 1, dev_rid(PortIndex)), payload, 0, 1'b1);
+    drain("decision kept from the withdrawn request");
+    if (lookups - lookups_before != 1) begin
+      fail($sformatf(
+           "withdrawn request and its successor took %0d lookups", lookups - lookups_before));
+    end
+    // A slow lookup outlives its cancelled TLP, whose slot is already reused
+    cam_latency = 20;
+    random_payload(payload, 20);
+    send_bad(mem_hdr(1'b1, {32'h0, mem_base(3), 20'h09000}, 24, dev_rid(PortIndex)), payload,
+             ErrMalformed);
+    random_payload(payload, 2);
+    send_good(mem_hdr(1'b1, 64'h7200_0000, 2, dev_rid(PortIndex)), payload);
+    drain("slow lookup of a cancelled TLP");
+    cam_latency = 2;
+    // Unloaded latency to the queue head
+    measure_head_latency(mem_hdr(1'b1, {32'h0, mem_base(3), 20'h08000}, 1, dev_rid(PortIndex)),
+                         "one-beat peer write, CAM lookup", 1'b1);
+    measure_head_latency(mem_hdr(1'b1, {32'h0, mem_base(3), 20'h08040}, 1, dev_rid(PortIndex)),
+                         "one-beat peer write, kept decision", 1'b1);
+    measure_head_latency(mem_hdr(1'b1, 64'h7100_0000, 1, dev_rid(PortIndex)), "one-beat host write",
+                         1'b0);
+    gnt_percent = 70;
+  endtask
+
+  // MAIN
+  int seed;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    ctl = '{state: PortNormal, flush: 1'b0};
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+    if (inits_seen != 0) begin
+      fail("credits advertised while the link was down");
+    end
+    link_up = 1'b1;
+    repeat (4) @(negedge clk);
+    if (inits_seen != 1) begin
+      fail("initial credits not advertised after reset and link up");
+    end
+
+    test_posted_host(200);
+    test_errors();
+    test_dropped_run(150);
+    test_overflow();
+    test_decode();
+    test_cache();
+    test_ghost_and_latency();
+    test_flush();
+
+    $display("pops %0d, error reports %0d, completion requests %0d, CAM lookups %0d", pops_seen,
+             errors_seen, syn_seen, lookups);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,180 @@
+// Header queue of one receive class, in flops for one write and two reads a cycle.
+`include "cal_assert.svh"
+
+module cal_rx_hdrq
+  import cal_pkg::*;
+#(
+    parameter int unsigned Depth = 64,
+    localparam int unsigned SlotWidth = $clog2(Depth)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ARRIVAL
+    input  logic                          alloc_i,
+    input  tlp_hdr_t                      alloc_hdr_i,
+    input  logic     [RxDataPtrWidth-1:0] alloc_data_ptr_i,
+    input  logic                          commit_i,
+    input  logic     [    StampWidth-1:0] commit_stamp_i,
+    input  logic                          cancel_i,
+    output logic                          cancel_taken_o,
+    output logic     [     SlotWidth-1:0] write_slot_o,
+
+    // ROUTE
+    input  logic                     take_i,
+    output logic     [SlotWidth-1:0] take_slot_o,
+    output tlp_hdr_t                 take_hdr_o,
+    input  logic                     wb_valid_i,
+    input  logic     [SlotWidth-1:0] wb_slot_i,
+    input  route_t                   wb_route_i,
+
+    // ISSUE
+    output logic            head_valid_o,
+    output rx_entry_t       head_o,
+    input  logic            pop_i,
+    output logic            empty_o,
+    output logic      [1:0] inuse_o
+);
+
+  // POINTERS
+  logic [SlotWidth:0] write_q;
+  logic [SlotWidth:0] read_q;
+  logic [SlotWidth:0] route_q;
+  logic current_taken_q;
+
+  logic [SlotWidth-1:0] write_slot;
+  logic [SlotWidth-1:0] read_slot;
+  logic [SlotWidth-1:0] route_slot;
+  logic take_current;
+
+  assign write_slot = write_q[SlotWidth-1:0];
+  assign read_slot = read_q[SlotWidth-1:0];
+  assign route_slot = route_q[SlotWidth-1:0];
+  assign take_current = take_i && (route_q == write_q);
+
+  assign write_slot_o = write_slot;
+  assign take_slot_o = route_slot;
+  assign cancel_taken_o = current_taken_q || take_current;
+  assign empty_o = (read_q == write_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      read_q <= '0;
+      route_q <= '0;
+      current_taken_q <= 1'b0;
+    end else begin
+      if (commit_i) begin
+        write_q <= write_q + 1'b1;
+      end
+      if (pop_i) begin
+        read_q <= read_q + 1'b1;
+      end
+
+      // A cancelled slot is handed to the next TLP, so its route pointer steps back
+      if (cancel_i && cancel_taken_o) begin
+        route_q <= write_q;
+      end else if (take_i) begin
+        route_q <= route_q + 1'b1;
+      end
+
+      if (commit_i || cancel_i) begin
+        current_taken_q <= 1'b0;
+      end else if (take_current) begin
+        current_taken_q <= 1'b1;
+      end
+    end
+  end
+
+  // SLOT STATE
+  logic [Depth-1:0] live_q;  // allocated and not yet popped or cancelled
+  logic [Depth-1:0] committed_q;
+  logic [Depth-1:0] routed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+      committed_q <= '0;
+      routed_q <= '0;
+    end else begin
+      if (wb_valid_i) begin
+        routed_q[wb_slot_i] <= 1'b1;
+      end
+      if (alloc_i) begin
+        live_q[write_slot] <= 1'b1;
+        committed_q[write_slot] <= 1'b0;
+        routed_q[write_slot] <= 1'b0;
+      end
+      if (commit_i) begin
+        committed_q[write_slot] <= 1'b1;
+      end
+      if (cancel_i) begin
+        live_q[write_slot]   <= 1'b0;
+        routed_q[write_slot] <= 1'b0;
+      end
+      if (pop_i) begin
+        live_q[read_slot] <= 1'b0;
+        committed_q[read_slot] <= 1'b0;
+        routed_q[read_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // ENTRY STORAGE
+  tlp_hdr_t [Depth-1:0] hdr_q;
+  route_t [Depth-1:0] route_result_q;
+  logic [Depth-1:0][RxDataPtrWidth-1:0] data_ptr_q;
+  logic [Depth-1:0][StampWidth-1:0] stamp_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      hdr_q[write_slot] <= alloc_hdr_i;
+      data_ptr_q[write_slot] <= alloc_data_ptr_i;
+    end
+    if (commit_i) begin
+      stamp_q[write_slot] <= commit_stamp_i;
+    end
+    if (wb_valid_i) begin
+      route_result_q[wb_slot_i] <= wb_route_i;
+    end
+  end
+
+  assign take_hdr_o = hdr_q[route_slot];
+
+  // HEAD
+  // A write-back to the head slot is passed straight through to the issue logic.
+  logic head_wb;
+
+  assign head_wb = wb_valid_i && (wb_slot_i == read_slot);
+  assign head_valid_o = !empty_o && committed_q[read_slot] && (routed_q[read_slot] || head_wb);
+
+  always_comb begin
+    head_o = '0;
+    head_o.hdr = hdr_q[read_slot];
+    head_o.route = routed_q[read_slot] ? route_result_q[read_slot] : wb_route_i;
+    head_o.data_ptr = data_ptr_q[read_slot];
+    head_o.p_stamp = stamp_q[read_slot];
+  end
+
+  // CAM TABLE USE
+  always_comb begin
+    inuse_o = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (live_q[slot] && routed_q[slot]) begin
+        inuse_o[route_result_q[slot].cam_version] = 1'b1;
+      end
+    end
+    if (wb_valid_i) begin
+      inuse_o[wb_route_i.cam_version] = 1'b1;
+    end
+  end
+
+  // ASSERTIONS
+  `CAL_ASSERT(hdrq_pop_valid, pop_i |-> head_valid_o)
+  `CAL_ASSERT(hdrq_no_overrun, alloc_i |-> !live_q[write_slot])
+  `CAL_ASSERT(hdrq_commit_live, commit_i |-> (live_q[write_slot] || alloc_i))
+  `CAL_ASSERT(hdrq_take_live, take_i |-> (live_q[route_slot] || alloc_i))
+  `CAL_ASSERT(hdrq_wb_live, wb_valid_i |-> live_q[wb_slot_i] && !routed_q[wb_slot_i])
+  `CAL_ASSERT(hdrq_not_full, commit_i |-> ((write_q - read_q) < (SlotWidth + 1)'(Depth)))
+
+endmodule
