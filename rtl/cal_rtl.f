@@ -48,7 +48,13 @@ rtl/outb/cal_outb_rd.sv
 rtl/outb/cal_outb_wseg.sv
 rtl/outb/cal_outb_wr.sv
 rtl/outb/cal_outb.sv
+rtl/err/cal_err_contain.sv
+rtl/err/cal_err_port.sv
+rtl/err/cal_err_event.sv
+rtl/err/cal_err_syn.sv
 rtl/err/cal_err.sv
+rtl/time/cal_time_log.sv
 rtl/time/cal_time.sv
+rtl/regs/cal_regs_type1.sv
 rtl/regs/cal_regs.sv
 rtl/cal_top.sv

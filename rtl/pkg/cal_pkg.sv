@@ -17,15 +17,11 @@ package cal_pkg;
 
   localparam int unsigned MaxPorts = 8;
   localparam int unsigned MaxChannels = 6;
-  localparam int unsigned MaxCamEntries = 64;
-  localparam int unsigned MaxReadSlots = 32;
-  localparam int unsigned MaxTags = 32;
 
   localparam int unsigned PortIdxWidth = 3;
   localparam int unsigned ChanIdxWidth = 3;
   localparam int unsigned CamIdxWidth = 6;
   localparam int unsigned SlotIdxWidth = 5;
-  localparam int unsigned TagIdxWidth = 5;
 
   function automatic int unsigned build_ports(build_e build);
     return (build == BuildSmall) ? 2 : 8;
@@ -60,7 +56,6 @@ package cal_pkg;
   localparam int unsigned DoorbellDataWidth = 32;
   localparam int unsigned ApbAddrWidth = 16;
   localparam int unsigned ApbDataWidth = 32;
-  localparam int unsigned TlpTagWidth = 10;
   localparam int unsigned LengthWidth = 10;
   localparam int unsigned ByteCountWidth = 12;
 
@@ -649,6 +644,9 @@ package cal_pkg;
   } egr_data_rd_t;
 
   // HELPERS
+  // The helpers take the whole header for the callers' convenience and read
+  // dword 0 only.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic tlp_fmt_type_e hdr_fmt_type(tlp_hdr_t hdr);
     return tlp_fmt_type_e'(hdr[0][31:24]);
   endfunction
@@ -660,5 +658,6 @@ package cal_pkg;
   function automatic logic hdr_is_4dw(tlp_hdr_t hdr);
     return hdr[0][29];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -1,0 +1,455 @@
+// Unit test of the cycle counter, nanosecond read-out, tick and event log.
+
+module tb_time
+  import cal_pkg::*;
+;
+
+  localparam int unsigned TickCycles = 90;
+  localparam int unsigned LogDepth = 64;
+  localparam int unsigned SampleRounds = 200;
+  localparam int unsigned EventRounds = 400;
+  localparam int unsigned FloodEvents = 100;
+  localparam int unsigned WatchdogCycles = 300000;
+  localparam int unsigned MaxErrors = 10;
+
+  localparam logic [15:0] OffCtrl = 16'h4000;
+  localparam logic [15:0] OffCycleLo = 16'h4008;
+  localparam logic [15:0] OffCycleHi = 16'h400C;
+  localparam logic [15:0] OffSampleCycleLo = 16'h4010;
+  localparam logic [15:0] OffSampleCycleHi = 16'h4014;
+  localparam logic [15:0] OffSampleNsLo = 16'h4018;
+  localparam logic [15:0] OffSampleNsMid = 16'h401C;
+  localparam logic [15:0] OffSampleNsHi = 16'h4020;
+  localparam logic [15:0] OffEventCtrl = 16'h4030;
+  localparam logic [15:0] OffEventStatus = 16'h4034;
+  localparam logic [15:0] OffEventLost = 16'h4038;
+  localparam logic [15:0] OffEventPop = 16'h403C;
+  localparam logic [15:0] OffEventInfo = 16'h4040;
+  localparam logic [15:0] OffEventNsLo = 16'h4044;
+  localparam logic [15:0] OffEventNsMid = 16'h4048;
+  localparam logic [15:0] OffEventNsHi = 16'h404C;
+  localparam logic [15:0] OffEventCycleLo = 16'h4050;
+  localparam logic [15:0] OffEventCycleHi = 16'h4054;
+
+  // CLOCK, RESET, WATCHDOG
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $error("watchdog: test still running after %0d cycles", cycle);
+      $fatal(1, "tb_time watchdog");
+    end
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("%s", msg);
+    if (errors >= MaxErrors) begin
+      $fatal(1, "tb_time: too many errors");
+    end
+  endtask
+
+  // RANDOM SOURCE
+  logic [63:0] rng_state;
+
+  function automatic logic [63:0] rand64();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state;
+  endfunction
+
+  function automatic logic [31:0] rand32();
+    logic [63:0] value;
+    value = rand64();
+    return value[31:0];
+  endfunction
+
+  // Expected nanoseconds at full width
+  function automatic logic [66:0] expected_ns(logic [63:0] cycles);
+    logic [127:0] product;
+    product = 128'(cycles) * 128'd25;
+    return 67'(product / 128'd9);
+  endfunction
+
+  // DEVICES UNDER TEST
+  event_t err_event;
+  event_t msi_event;
+  logic div_valid;
+  logic [63:0] div_cycles;
+  logic div_out_valid;
+  logic [66:0] div_ns;
+  logic tick;
+  regbus_req_t reg_req;
+  regbus_rsp_t reg_rsp;
+  logic irq_event;
+
+  cal_time dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .err_event_i (err_event),
+      .msi_event_i (msi_event),
+      .div_valid_o (div_valid),
+      .div_cycles_o(div_cycles),
+      .div_valid_i (div_out_valid),
+      .div_ns_i    (div_ns),
+      .tick_250ns_o(tick),
+      .reg_req_i   (reg_req),
+      .reg_rsp_o   (reg_rsp),
+      .irq_event_o (irq_event)
+  );
+
+  cal_cdiv_ns u_cdiv_ns (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .valid_i (div_valid),
+      .cycles_i(div_cycles),
+      .valid_o (div_out_valid),
+      .ns_o    (div_ns)
+  );
+
+  // CYCLE COUNTER MODEL
+  logic [63:0] model_cycles;
+  logic [31:0] model_load_hi;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_cycles  <= '0;
+      model_load_hi <= '0;
+    end else begin
+      if (reg_req.valid && reg_req.write && reg_req.addr == OffCycleLo) begin
+        model_cycles <= {model_load_hi, reg_req.wdata};
+      end else begin
+        model_cycles <= model_cycles + 1;
+      end
+      if (reg_req.valid && reg_req.write && reg_req.addr == OffCycleHi) begin
+        model_load_hi <= reg_req.wdata;
+      end
+    end
+  end
+
+  // REGISTER BUS MASTER
+  logic [63:0] cycles_at_request;
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] wdata);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr = addr;
+    reg_req.wdata = wdata;
+    reg_req.strb = 4'hF;
+    cycles_at_request = model_cycles;
+    @(negedge clk);
+    reg_req = '0;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] rdata);
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b0;
+    reg_req.addr = addr;
+    reg_req.wdata = rand32();
+    reg_req.strb = 4'h0;
+    cycles_at_request = model_cycles;
+    @(negedge clk);
+    reg_req = '0;
+    rdata   = reg_rsp.rdata;
+  endtask
+
+  // TICK MONITOR
+  int unsigned last_tick;
+  int unsigned tick_count;
+
+  always @(posedge clk) begin
+    if (rst_n && tick) begin
+      if (tick_count > 0 && cycle - last_tick != TickCycles) begin
+        fail($sformatf("tick period %0d cycles", cycle - last_tick));
+      end
+      last_tick = cycle;
+      tick_count++;
+    end
+  end
+
+  // EVENT SOURCES AND MODEL
+  typedef struct {
+    logic [63:0] cycles;
+    event_t evt;
+  } logged_t;
+
+  logged_t expected_log[$];
+
+  function automatic event_t random_event(event_type_e kind);
+    event_t evt;
+    evt.valid  = 1'b1;
+    evt.kind   = kind;
+    evt.port   = PortIdxWidth'(rand32());
+    evt.detail = 16'(rand32());
+    return evt;
+  endfunction
+
+  // Error event first, then the MSI event of the same cycle
+  task automatic send_events(input logic send_err, input logic send_msi);
+    logged_t entry;
+    @(negedge clk);
+    if (send_err) begin
+      err_event = random_event(event_type_e'(1 + rand32() % 3));
+      entry.cycles = model_cycles;
+      entry.evt = err_event;
+      expected_log.push_back(entry);
+    end
+    if (send_msi) begin
+      msi_event = random_event(EventMsi);
+      entry.cycles = model_cycles;
+      entry.evt = msi_event;
+      expected_log.push_back(entry);
+    end
+    @(negedge clk);
+    err_event = '0;
+    msi_event = '0;
+  endtask
+
+  // Waits for the head entry, checks it against the model and pops it
+  task automatic check_head(input logged_t expected);
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] ns_lo;
+    logic [31:0] ns_mid;
+    logic [31:0] ns_hi;
+    logic [31:0] cyc_lo;
+    logic [31:0] cyc_hi;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      reg_read(OffEventStatus, status);
+      polls++;
+    end while (!status[8] && polls < 50);
+    if (!status[8]) begin
+      fail("event head never valid");
+      return;
+    end
+    reg_read(OffEventInfo, info);
+    reg_read(OffEventNsLo, ns_lo);
+    reg_read(OffEventNsMid, ns_mid);
+    reg_read(OffEventNsHi, ns_hi);
+    reg_read(OffEventCycleLo, cyc_lo);
+    reg_read(OffEventCycleHi, cyc_hi);
+    if (info != {expected.evt.detail, 7'h0, 1'b1, 1'b0, expected.evt.port, 2'b00,
+                 expected.evt.kind}) begin
+      fail($sformatf(
+           "event info %08h, expected kind %0d port %0d detail %04h",
+           info,
+           expected.evt.kind,
+           expected.evt.port,
+           expected.evt.detail
+           ));
+    end
+    if ({cyc_hi, cyc_lo} != expected.cycles) begin
+      fail($sformatf("event cycles %h, expected %h", {cyc_hi, cyc_lo}, expected.cycles));
+    end
+    if ({ns_hi[2:0], ns_mid, ns_lo} != expected_ns(expected.cycles) || ns_hi[31:3] != '0) begin
+      fail($sformatf(
+           "event ns %h, expected %h", {ns_hi[2:0], ns_mid, ns_lo}, expected_ns(expected.cycles)));
+    end
+    reg_write(OffEventPop, 32'h0);
+  endtask
+
+  // SAMPLE AND CHECK THE NANOSECOND READ-OUT
+  task automatic check_sample();
+    logic [63:0] sampled;
+    logic [31:0] rdata;
+    logic [31:0] ns_lo;
+    logic [31:0] ns_mid;
+    logic [31:0] ns_hi;
+    logic [31:0] cyc_lo;
+    logic [31:0] cyc_hi;
+    int unsigned polls;
+    reg_write(OffCtrl, 32'h1);
+    sampled = cycles_at_request;
+    polls   = 0;
+    do begin
+      reg_read(OffCtrl, rdata);
+      polls++;
+    end while (rdata[0] && polls < 50);
+    if (rdata[0]) fail("sample never finished");
+    reg_read(OffSampleCycleLo, cyc_lo);
+    reg_read(OffSampleCycleHi, cyc_hi);
+    reg_read(OffSampleNsLo, ns_lo);
+    reg_read(OffSampleNsMid, ns_mid);
+    reg_read(OffSampleNsHi, ns_hi);
+    if ({cyc_hi, cyc_lo} != sampled) begin
+      fail($sformatf("sampled cycles %h, expected %h", {cyc_hi, cyc_lo}, sampled));
+    end
+    if ({ns_hi[2:0], ns_mid, ns_lo} != expected_ns(sampled) || ns_hi[31:3] != '0) begin
+      fail($sformatf(
+           "ns of %h: %h, expected %h", sampled, {ns_hi[2:0], ns_mid, ns_lo}, expected_ns(sampled)
+           ));
+    end
+  endtask
+
+  task automatic check_live_counter();
+    logic [31:0] lo;
+    logic [31:0] hi;
+    logic [63:0] expected;
+    reg_read(OffCycleLo, lo);
+    expected = cycles_at_request;
+    repeat (rand32() % 4) @(negedge clk);
+    reg_read(OffCycleHi, hi);
+    if ({hi, lo} != expected) begin
+      fail($sformatf("cycle count %h, expected %h", {hi, lo}, expected));
+    end
+  endtask
+
+  task automatic load_counter(input logic [63:0] value);
+    reg_write(OffCycleHi, value[63:32]);
+    reg_write(OffCycleLo, value[31:0]);
+  endtask
+
+  // TEST SEQUENCE
+  int unsigned seed;
+  logic [31:0] rdata;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    rng_state = 64'h2545_F491_4F6C_DD1D ^ 64'(seed);
+    void'(rand64());
+    $display("tb_time: seed %0d", seed);
+    cycle = 0;
+    errors = 0;
+    tick_count = 0;
+    err_event = '0;
+    msi_event = '0;
+    reg_req = '0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // COUNTER FROM RESET
+    check_live_counter();
+    check_sample();
+
+    // SAMPLES AT RANDOM TIMES, WITH LOADED UPPER BITS
+    for (int unsigned round = 0; round < SampleRounds; round++) begin
+      unique case (rand32() % 4)
+        0: load_counter(rand64());
+        1: load_counter({rand32(), 32'hFFFF_FFF0 | 32'(rand32() % 16)});
+        2: load_counter(64'hFFFF_FFFF_FFFF_FF00 | 64'(rand32() % 256));
+        default: ;
+      endcase
+      repeat (rand32() % 40) @(negedge clk);
+      check_live_counter();
+      check_sample();
+    end
+    // A second sample request during a conversion is ignored
+    begin
+      logic [63:0] first;
+      logic [31:0] lo;
+      logic [31:0] hi;
+      reg_write(OffCtrl, 32'h1);
+      first = cycles_at_request;
+      reg_write(OffCtrl, 32'h1);
+      repeat (20) @(negedge clk);
+      reg_read(OffSampleCycleLo, lo);
+      reg_read(OffSampleCycleHi, hi);
+      if ({hi, lo} != first) fail("sample replaced during its conversion");
+    end
+    load_counter(64'hFFFF_FFFF_FFFF_FFF8);
+    repeat (4) @(negedge clk);
+    check_sample();
+    check_live_counter();
+
+    // TICK PERIOD
+    repeat (5 * TickCycles) @(negedge clk);
+    if (tick_count < 5) fail("too few ticks");
+
+    // EVENT LOG: random single and paired events, read while filling
+    reg_write(OffEventCtrl, 32'h1);
+    for (int unsigned round = 0; round < EventRounds; round++) begin
+      logic [31:0] choice;
+      choice = rand32();
+      if (choice[0]) load_counter(rand64());
+      send_events(choice[1] || !choice[2], choice[2]);
+      repeat (choice[7:4]) @(negedge clk);
+      // Read a little slower than the arrivals, but never let the log fill
+      if ((choice[9:8] != 0 || expected_log.size() > LogDepth / 2) && expected_log.size() > 0) begin
+        check_head(expected_log.pop_front());
+      end
+      if (expected_log.size() > LogDepth / 2) begin
+        check_head(expected_log.pop_front());
+      end
+    end
+    while (expected_log.size() > 0) begin
+      check_head(expected_log.pop_front());
+    end
+    repeat (3) @(negedge clk);
+    if (irq_event) fail("event interrupt with an empty log");
+    reg_read(OffEventLost, rdata);
+    if (rdata != 0) fail($sformatf("%0d events lost while the log had room", rdata));
+
+    // OVERFLOW: more events than the log holds, none read
+    for (int unsigned count = 0; count < FloodEvents; count++) begin
+      send_events(1'b1, 1'b0);
+    end
+    repeat (4) @(negedge clk);
+    if (!irq_event) fail("no event interrupt");
+    reg_read(OffEventStatus, rdata);
+    if (!rdata[16]) fail("overflow not flagged");
+    reg_read(OffEventLost, rdata);
+    begin
+      int unsigned kept;
+      kept = FloodEvents - rdata;
+      if (kept < LogDepth) fail($sformatf("only %0d events kept", kept));
+      $display("tb_time: %0d of %0d events kept, %0d counted lost", kept, FloodEvents, rdata);
+      for (int unsigned count = 0; count < kept; count++) begin
+        check_head(expected_log.pop_front());
+      end
+      reg_read(OffEventStatus, rdata);
+      if (rdata[8] || rdata[6:0] != 0) fail("entries left after the kept ones");
+    end
+    reg_write(OffEventLost, 32'h0);
+    reg_read(OffEventStatus, rdata);
+    if (rdata[16]) fail("overflow flag not cleared");
+    reg_read(OffEventLost, rdata);
+    if (rdata != 0) fail("lost count not cleared");
+
+    // Reset in the middle of traffic, then a read in the first cycle after
+    fork
+      begin
+        for (int unsigned count = 0; count < 10; count++) begin
+          send_events(1'b1, 1'b1);
+        end
+      end
+      begin
+        repeat (7) @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join_any
+    disable fork;
+    err_event = '0;
+    msi_event = '0;
+    expected_log.delete();
+    check_live_counter();
+    reg_read(OffEventStatus, rdata);
+    if (rdata != 0) fail($sformatf("event status %08h after reset", rdata));
+
+    if (errors != 0) begin
+      $fatal(1, "tb_time: %0d errors", errors);
+    end
+    $display("tb_time: %0d cycles", cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,162 @@
+// Containment state machine of one port, with its egress stall detector.
+`include "cal_assert.svh"
+
+module cal_err_contain
+  import cal_pkg::*;
+#(
+    parameter int unsigned DrainCycles = 360
+) (
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  contain_en_t        contain_en_i,
+    input  logic        [23:0] stall_limit_i,
+    input  logic               link_up_i,
+    input  err_report_t        rx_err_i,
+    input  logic               tx_waiting_i,
+    input  logic               tx_progress_i,
+    input  logic               release_i,
+    output port_ctl_t          ctl_o,
+    output logic               link_disable_o,
+    output logic               link_down_o,     // surprise link down seen
+    output logic               egress_stall_o,  // stall limit reached
+    output logic               contain_o,       // entered contained
+    output logic               release_o,       // released by software
+    output err_type_e          cause_o
+);
+
+  localparam int unsigned DrainWidth = $clog2(DrainCycles);
+  localparam int unsigned StallWidth = 24;
+
+  // TRIGGERS
+  logic tlp_trigger;
+  logic link_fall;
+  logic stalled;
+  logic stall_hit;
+  err_type_e tlp_cause;
+
+  always_comb begin
+    tlp_trigger = 1'b0;
+    if (rx_err_i.valid) begin
+      unique case (rx_err_i.err)
+        ErrMalformed: tlp_trigger = contain_en_i.malformed;
+        ErrOverflow: tlp_trigger = contain_en_i.overflow;
+        ErrPoisoned: tlp_trigger = contain_en_i.poisoned;
+        ErrSrcValid: tlp_trigger = contain_en_i.src_valid;
+        ErrMsgNonFatal: tlp_trigger = contain_en_i.err_nonfatal;
+        ErrMsgFatal: tlp_trigger = contain_en_i.err_fatal;
+        default: tlp_trigger = 1'b0;
+      endcase
+    end
+  end
+
+  assign tlp_cause = rx_err_i.err;
+
+  logic unused_report;
+  assign unused_report = ^{rx_err_i.port, rx_err_i.has_hdr, rx_err_i.hdr};
+
+  // STATE
+  port_state_e state_q;
+  logic flush_q;
+  logic disable_q;
+  logic link_up_q;
+  logic [DrainWidth-1:0] drain_q;
+  logic [StallWidth-1:0] stall_q;
+  logic link_down_q;
+  logic stall_event_q;
+  logic contain_q;
+  logic release_q;
+  err_type_e cause_q;
+
+  assign link_fall = link_up_q && !link_up_i;
+  assign stalled = tx_waiting_i && !tx_progress_i;
+  assign stall_hit = (state_q == PortNormal) && stalled && (stall_limit_i != '0) &&
+                     ((stall_q + 1'b1) == stall_limit_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= PortNormal;
+      flush_q <= 1'b0;
+      disable_q <= 1'b0;
+      link_up_q <= 1'b0;
+      drain_q <= '0;
+      stall_q <= '0;
+      link_down_q <= 1'b0;
+      stall_event_q <= 1'b0;
+      contain_q <= 1'b0;
+      release_q <= 1'b0;
+      cause_q <= ErrNone;
+    end else begin
+      link_up_q <= link_up_i;
+      flush_q <= 1'b0;
+      contain_q <= 1'b0;
+      release_q <= 1'b0;
+      link_down_q <= (state_q == PortNormal) && link_fall;
+      stall_event_q <= stall_hit;
+
+      // Consecutive stalled cycles, saturating
+      if ((state_q == PortNormal) && stalled) begin
+        if (stall_q != '1) begin
+          stall_q <= stall_q + 1'b1;
+        end
+      end else begin
+        stall_q <= '0;
+      end
+
+      unique case (state_q)
+        PortNormal: begin
+          if (tlp_trigger || (stall_hit && contain_en_i.egress_stall) ||
+              (link_fall && contain_en_i.link_down)) begin
+            state_q   <= PortContained;
+            flush_q   <= 1'b1;
+            disable_q <= 1'b1;
+            contain_q <= 1'b1;
+            drain_q   <= DrainWidth'(DrainCycles - 1);
+            cause_q   <= tlp_trigger ? tlp_cause : (link_fall ? ErrLinkDown : ErrEgressStall);
+          end else if (link_fall) begin
+            state_q <= PortDown;
+            flush_q <= 1'b1;
+            drain_q <= DrainWidth'(DrainCycles - 1);
+          end
+        end
+        PortContained, PortDown: begin
+          if (drain_q == '0) begin
+            state_q <= PortDrained;
+          end else begin
+            drain_q <= drain_q - 1'b1;
+          end
+        end
+        PortDrained: begin
+          if (disable_q) begin
+            if (release_i) begin
+              disable_q <= 1'b0;
+              release_q <= 1'b1;
+            end
+          end else if (link_up_i) begin
+            state_q <= PortNormal;
+          end
+        end
+        default: state_q <= PortNormal;
+      endcase
+    end
+  end
+
+  assign ctl_o.state = state_q;
+  assign ctl_o.flush = flush_q;
+  assign link_disable_o = disable_q;
+  assign link_down_o = link_down_q;
+  assign egress_stall_o = stall_event_q;
+  assign contain_o = contain_q;
+  assign release_o = release_q;
+  assign cause_o = cause_q;
+
+  // ASSERTIONS
+  `CAL_ASSERT(contain_flush_on_leave, ($past(state_q)
+                                      == PortNormal) && (state_q != PortNormal) |-> flush_q)
+  `CAL_ASSERT(contain_flush_one_cycle, flush_q |=> !flush_q)
+  `CAL_ASSERT(contain_disable_only_when_out, disable_q |-> (state_q != PortNormal))
+  `CAL_ASSERT(contain_down_no_disable, (state_q == PortDown) |-> !disable_q)
+  `CAL_ASSERT_KNOWN(contain_link_up_known, link_up_i)
+  `CAL_COVER(contain_cover_release, release_q)
+  `CAL_COVER(contain_cover_down, state_q == PortDown)
+
+endmodule
