@@ -42,11 +42,12 @@ Receive queue heads
 that is both committed (its last beat passed every check) and routed.
 
 * ``head_valid_o[cls]`` and ``head_o[cls]`` show the entry. ``pop_i[cls]``
-  removes it and releases its header and data credits.
+  removes it. A non-posted or completion pop releases its credits. A posted
+  entry keeps its slot, data and credits until ``p_release_i`` pulses for
+  it, one pulse per popped posted entry in pop order.
 * ``p_stamp`` of a non-posted or completion entry is the count, modulo
-  2^8, of posted entries the port committed before it. The issue logic
-  counts posted pops, so the entry has no older posted entry left when the
-  two are equal.
+  2^8, of posted entries the port committed before it. ``posted_clear`` is
+  set, and stays set, once every one of them has been popped.
 * Payload beats of an entry are contiguous from ``data_ptr``. A reader adds
   the beat number and the receive unit takes the address modulo the RAM
   depth (256 posted beats, 128 completion beats). ``p_rd_i`` and
@@ -60,7 +61,9 @@ For each port, ``cal_order`` offers the head posted write to the host on
 ``host_wr`` once its fences allow. ``cal_dwr`` takes it when the channel
 engine grants the port, then reads the payload through ``data_rd_o[port]``
 (``cal_order`` forwards these reads to the port's posted RAM and returns
-``data_i`` one cycle later). ``wr_done_o[port][dest]`` pulses once for each
+``data_i`` one cycle later). ``cal_order`` pulses ``rx_p_release_o[port]``
+for each popped posted entry, in pop order, after a host write's payload has
+been read, and the receive unit frees the entry's data space then. ``wr_done_o[port][dest]`` pulses once for each
 write whose B response arrived, with ``dest`` the channel, or
 ``DoorbellDest`` for an MSI. MSIs are offered on ``msi`` with their data
 dword already read.

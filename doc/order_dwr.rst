@@ -97,14 +97,12 @@ are assertions in ``cal_order_fence``.
 Stamps
 ------
 
-``p_stamp`` of an NP or Cpl entry is compared with the port's count of posted
-pops (8 bits). The entry has no older posted entry left when ``pops -
-p_stamp`` (modulo 256) has its top bit clear. Posted writes may pass a waiting
-NP or Cpl head, but at most 127 of them: the posted head stalls while a head
-has been passed 127 times. Without that bound an NP entry queued behind a held
-head could find its stamp passed by more than half the range and wait until
-the count wrapped, which hangs once posted traffic stops. The posted queue
-holds 64 headers, so an entry not yet reached is at most 64 pops ahead.
+An NP or Cpl head has no older posted entry left when its ``posted_clear``
+bit is set. The receive unit keeps that bit per queued entry and sets it
+exactly when the count of posted pops reaches the entry's ``p_stamp``, so
+any number of posted writes may pass a held NP or Cpl head and the posted
+head never waits for one. ``p_stamp`` itself is only passed on to
+``rd_req``.
 
 Posted data release
 -------------------
@@ -116,6 +114,10 @@ host write reads (``dwr_data_rd``) in ``cal_order_issue_release`` and raises
 a host write has been read.
 Other posted entries are released at their pop, since their payload was read
 before it. At most eight granted host writes may wait for their reads.
+``cal_order`` brings the releases out on ``rx_p_release_o``, and the receive
+unit frees the posted data space and returns the posted credits only then.
+Dropped entries, MSIs, INTx messages, peer writes and entries dropped by a
+flush are released like the others, one release per pop.
 
 Flush
 -----
@@ -200,13 +202,21 @@ the fence against its own record of earlier writes. Directed phases cover an
 MSI behind writes on all six channels and a peer port, a strict write to a
 new channel, an RO write that must not wait with a read behind it, 700
 one-dword writes to one channel (counter wrap), 200 writes to a slow channel
-(outstanding limit), posted writes passing a blocked read, and a flush with a
+(outstanding limit), 320 posted writes passing a held read and a held
+completion (a second pair queues behind them halfway), 160 posted entries
+whose host write payloads are read 300 or more cycles after the grant, and a
+flush with a
 held write, two reads and a completion. A random phase of 600 entries mixes
 every route outcome. Posted data releases are checked against the pop order
-and the host write reads.
+and the host write reads. The receive queue model writes a posted payload
+only into RAM space already released and reads host write payloads at their
+real address, checking every dword. It sets ``posted_clear`` from its own
+count of posted pops.
 
 Both tests were run with Verilator 5 (``--binary --timing --assert``) on
-seeds 1 to 7 and in the simulator on one seed each. Both pass. A fence
+seeds 1 to 7 and in the simulator on one seed each. Both pass. With the
+earlier pass bound of 127 (the earlier issue logic, in a copy),
+``dv/unit/order`` stops at the cycle watchdog in the posted pass phase. A fence
 removed in a copy of the RTL (strict write, NP snapshot, sticky met bit) made
 ``dv/unit/order`` fail each time.
 
@@ -221,23 +231,19 @@ strict write to a new channel, old B pulse to leaving       2 cycles          ``
 the queue                                                                     (unit/order)
 most writes outstanding on one channel                      127               ``make test``
                                                                               (unit/order)
-posted writes passing a blocked read                        127               ``make test``
+posted writes passing a held read and completion            320 of 320        ``make test``
                                                                               (unit/order)
 ==========================================================  ================  ===================
 
 Known issues
 ------------
 
-* The receive unit frees posted data credits at pop, not at ``p_release``,
-  and ``cal_order`` does not bring ``p_release`` to its ports yet. Until both
-  are changed, a host write that waits for its channel grant can have its
-  payload overwritten by later traffic on the same port.
 * The specification's throughput target (eight ports of strict 256-byte
   writes at 95% of link rate) needs the top level and was not measured here.
-* The posted pass bound of 127 makes a posted write wait for a held NP or Cpl
-  head after 127 passes, which the ordering rules do not ask for.
 * The push engine leaves one idle cycle between two TLPs of a port.
-* ``dv/unit/order`` does not include ``cal_dwr`` or the egress queues. Their
-  models take every offer in order.
+* ``dv/unit/order`` does not include ``cal_dwr``, the egress queues or the
+  receive unit. Their models take every offer in order. The release and
+  stamp paths between ``cal_rx`` and ``cal_order`` are tested on each side
+  separately, and together only by the top-level tests.
 * The testbenches draw their random numbers from one generator in several
   always blocks, so the stimulus of a seed differs between simulators.

@@ -73,9 +73,16 @@ Payload goes to a ``cal_ram_1r1w`` per class, starting on a new beat for
 every TLP. A reader adds the beat number to ``data_ptr`` and the unit takes
 the address modulo the RAM depth. Read data returns one cycle after ``en``.
 
-Popping an entry releases its credits, and the partner may then reuse the
-space. The issue side must therefore finish reading an entry's payload
-before it pops the entry.
+Popping a non-posted or completion entry releases its credits, and the
+partner may then reuse the space. The issue side must therefore finish
+reading a completion's payload before it pops it. A posted entry keeps its
+header slot, its header credit and its data credits after the pop, until
+``p_release_i`` pulses for it. The issue logic raises one release per popped
+posted entry, in pop order, once its payload has been read, because a host
+write is popped when it is offered and read only after its channel grant.
+Header credits are held as well, so that popped and queued posted entries
+together never exceed the 64 headers that the data RAM size assumes. The
+release reads the slot's header to find the data credits it frees.
 
 The route backlog is a FIFO of the classes of headers not yet taken, 128
 deep, with a per-class route pointer. A small FIFO of route requests in
@@ -87,7 +94,12 @@ the cancel is let through, because the cancel clears the slot's routed bit at
 the same edge and the slot is never committed.
 
 ``p_stamp`` of a non-posted or completion entry is the count, modulo 256, of
-posted commits before it. ``cam_inuse_o[v]`` is high while any live slot
+posted commits before it. Each queued non-posted and completion entry also
+keeps a sticky ``posted_clear`` bit. It is set at commit when every posted
+entry committed before has been popped, or later by the pop that brings the
+count of posted pops to the stamp. Pops move by one a cycle and an entry is
+at most 64 pops ahead, so the equality is exact however many posted writes
+pass the entry while it waits. ``cam_inuse_o[v]`` is high while any live slot
 holds a route taken under CAM table version ``v``. Every routed slot counts,
 not only the peer ones, which keeps the commit busy at most until the entries
 queued before the commit have left.
@@ -208,7 +220,9 @@ Unit test
 ``dv/unit/rx/tb_rx.sv`` drives one port (index 2 of the large build) with the
 real ``cal_cdiv_chan``, a CAM responder that answers two cycles after a
 random grant, an issue model that pops heads at random, reads their payload
-and checks header, route, payload and ``p_stamp``, and a completion-request
+and checks header, route, payload, ``p_stamp`` and ``posted_clear``, a
+release model that pulses ``p_release_i`` in pop order, and a
+completion-request
 consumer with random ready. Headers are
 built in the testbench from the cocotbext-pcie dword layouts, and the
 expected routes come from a reference decode that uses plain ``/`` and ``%``.
@@ -235,15 +249,23 @@ Withdrawn CAM request         ghost lookup, routes held behind it, decision kept
 Slow lookup                   a 20-cycle lookup outlives its cancelled TLP, whose slot is
                               reused by the next TLP before the write-back
 Latency and table use         unloaded head latency, ``cam_inuse_o`` with one entry queued
+Late release                  300 posted writes whose payload is read 200 to 300 cycles after
+                              the pop, while the partner sends on the returned credits
+Posted pass                   320 posted writes pass a held read and a held completion, a
+                              second pair queued behind them halfway, ``posted_clear`` of
+                              both heads set afterwards
 Flush                         a TLP cut mid-way is discarded, later traffic is ignored,
                               credits advertised again after link down and up
 ============================= =================================================================
 
 After every phase the testbench waits for the queues to drain and checks that
-the partner holds exactly the initial credits again.
+the partner holds exactly the initial credits again. At the end it checks
+one release for each posted commit.
 
-The test passed in Verilator 5 with assertions on for seeds 1 to 12, and in
-the simulator for seeds 1 and 2. The whole top was linted with Verilator
+The test passed in Verilator 5 with assertions on for seeds 1 to 7, and in
+the simulator for seeds 1 and 2. With the posted credits returned at the pop
+instead (the earlier receive unit, in a copy), the late release phase fails
+on overwritten payload. The whole top was linted with Verilator
 ``-Wall`` and slang in both builds with no warning from these files.
 
 Known weaknesses:
@@ -254,10 +276,14 @@ Known weaknesses:
   confirmed at 360 MHz.
 * The header queues and route results are in flops, about 27,000 bits a
   port. Headers in duplicated 1R1W RAMs would save most of that area.
-* Released credits leave through a register, one cycle after the pop or the
-  last beat.
+* Released credits leave through a register, one cycle after the pop, the
+  release or the last beat.
+* The release of the oldest popped posted entry holds the releases of every
+  later one, so a host write waiting for its channel also holds the credits
+  of later peer writes and drops.
 * The initial credits reset the receive side's credit copy, so the queues
-  must be empty when a port returns to normal.
+  must be empty when a port returns to normal. An assertion
+  (``rx_release_before_init``) checks that no posted release is pending then.
 * A non-posted TLP beyond the credits is answered only while the completion
   request queue has room.
 * Framing is taken from the link layer as correct. A sop inside a TLP is not

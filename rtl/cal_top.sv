@@ -113,6 +113,7 @@ module cal_top
   logic          [NumPorts-1:0][             2:0] rx_head_valid;
   rx_entry_t     [NumPorts-1:0][             2:0] rx_head;
   logic          [NumPorts-1:0][             2:0] rx_pop;
+  logic          [NumPorts-1:0]                   rx_p_release;
   rx_data_rd_t   [NumPorts-1:0]                   rx_p_rd;
   logic          [NumPorts-1:0][   DataWidth-1:0] rx_p_data;
   rx_data_rd_t   [NumPorts-1:0]                   rx_cpl_rd;
@@ -220,6 +221,7 @@ module cal_top
         .head_valid_o    (rx_head_valid[port]),
         .head_o          (rx_head[port]),
         .pop_i           (rx_pop[port]),
+        .p_release_i     (rx_p_release[port]),
         .p_rd_i          (rx_p_rd[port]),
         .p_data_o        (rx_p_data[port]),
         .cpl_rd_i        (rx_cpl_rd[port]),
@@ -317,6 +319,7 @@ module cal_top
       .rx_head_valid_i  (rx_head_valid),
       .rx_head_i        (rx_head),
       .rx_pop_o         (rx_pop),
+      .rx_p_release_o   (rx_p_release),
       .rx_p_rd_o        (rx_p_rd),
       .rx_p_data_i      (rx_p_data),
       .rx_cpl_rd_o      (rx_cpl_rd),

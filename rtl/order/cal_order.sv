@@ -14,6 +14,7 @@ module cal_order
     input logic [NumPorts-1:0][2:0] rx_head_valid_i,
     input rx_entry_t [NumPorts-1:0][2:0] rx_head_i,
     output logic [NumPorts-1:0][2:0] rx_pop_o,
+    output logic [NumPorts-1:0] rx_p_release_o,
     output rx_data_rd_t [NumPorts-1:0] rx_p_rd_o,
     input logic [NumPorts-1:0][DataWidth-1:0] rx_p_data_i,
     output rx_data_rd_t [NumPorts-1:0] rx_cpl_rd_o,
@@ -67,17 +68,10 @@ module cal_order
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_ingress
     rx_data_rd_t ingress_p_rd;
-    logic p_release;
 
     // Host write data reads take the posted RAM first, because cal_dwr cannot wait
     assign rx_p_rd_o[p]  = dwr_data_rd_i[p].en ? dwr_data_rd_i[p] : ingress_p_rd;
     assign dwr_data_o[p] = rx_p_data_i[p];
-
-    // The receive unit frees posted data at pop and does not take the release yet
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic p_release_unused;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign p_release_unused = p_release;
 
     cal_order_ingress #(
         .NumPorts (NumPorts),
@@ -92,7 +86,7 @@ module cal_order
         .pop_o           (rx_pop_o[p]),
         .p_rd_o          (ingress_p_rd),
         .dwr_rd_i        (dwr_data_rd_i[p]),
-        .p_release_o     (p_release),
+        .p_release_o     (rx_p_release_o[p]),
         .p_data_i        (rx_p_data_i[p]),
         .cpl_rd_o        (rx_cpl_rd_o[p]),
         .cpl_data_i      (rx_cpl_data_i[p]),

@@ -76,7 +76,6 @@ module cal_order_ingress
   localparam int unsigned IdoBit = 18;
   localparam int unsigned NsBit = 12;
   localparam int unsigned EndDepth = 8;
-  localparam logic [StampWidth-1:0] StampLimit = (1 << (StampWidth - 1)) - 1;
 
   typedef enum logic [1:0] {
     NpIdle = 2'd0,
@@ -106,7 +105,10 @@ module cal_order_ingress
   rx_entry_t p_head;
   /* verilator lint_on UNUSEDSIGNAL */
   rx_entry_t np_head;
+  // A completion's stamp is not passed on
+  /* verilator lint_off UNUSEDSIGNAL */
   rx_entry_t cpl_head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic drop_mode;
 
   assign p_head = head_i[ClsP];
@@ -144,19 +146,6 @@ module cal_order_ingress
   /* verilator lint_on UNUSEDSIGNAL */
 
   // COMPLETION TRACKING
-  logic [StampWidth-1:0] p_count_q;
-  logic [StampWidth-1:0] np_passed;
-  logic [StampWidth-1:0] cpl_passed;
-  logic stamp_hold;
-
-  // Posted pops beyond a head's stamp. A head has no older posted entry left
-  // when the difference is non-negative. Later posted writes may pass a waiting
-  // head, but only up to half the stamp range, so that the difference of every
-  // queued entry stays unambiguous.
-  assign np_passed = p_count_q - np_head.p_stamp;
-  assign cpl_passed = p_count_q - cpl_head.p_stamp;
-  assign stamp_hold = (head_valid_i[ClsNp] && (np_passed == StampLimit))
-                    || (head_valid_i[ClsCpl] && (cpl_passed == StampLimit));
   logic fence_issue;
   logic [DestWidth-1:0] fence_dest;
   logic [NumDest-1:0] fence_done;
@@ -336,7 +325,7 @@ module cal_order_ingress
   msi_req_t msi_q;
   logic msi_valid_q;
 
-  assign p_ready = head_valid_i[ClsP] && !p_busy_q && !msi_read_q && !stamp_hold;
+  assign p_ready = head_valid_i[ClsP] && !p_busy_q && !msi_read_q;
   assign p_ro = p_head.hdr[0][RoBit];
   assign p_msg = p_head.hdr[1][7:0];
   assign p_all_clear = &dest_clear;
@@ -421,7 +410,6 @@ module cal_order_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p_count_q <= '0;
       p_busy_q <= 1'b0;
       msi_read_q <= 1'b0;
       host_wr_valid_q <= 1'b0;
@@ -431,9 +419,6 @@ module cal_order_ingress
       intx_valid_o <= 1'b0;
       intx_o <= '0;
     end else begin
-      if (p_pop) begin
-        p_count_q <= p_count_q + 1'b1;
-      end
       if (engine_grant[ClsP]) begin
         p_busy_q <= 1'b1;
       end else if (p_pop) begin
@@ -518,7 +503,7 @@ module cal_order_ingress
   logic np_pop;
   logic np_routed;
 
-  assign np_stamp_ok = !np_passed[StampWidth-1];
+  assign np_stamp_ok = np_head.posted_clear;
   assign np_fence_ok = np_stamp_ok && snap_met[SnapNp];
   assign np_routed = (np_head.route.dest == RouteHost) || (np_head.route.dest == RoutePeer);
   assign snap_take[SnapNp] = head_valid_i[ClsNp] && (np_state_q == NpIdle) && np_stamp_ok
@@ -619,7 +604,7 @@ module cal_order_ingress
   logic cpl_pop;
   logic cpl_routed;
 
-  assign cpl_stamp_ok = !cpl_passed[StampWidth-1];
+  assign cpl_stamp_ok = cpl_head.posted_clear;
   assign cpl_ro = cpl_head.hdr[0][RoBit];
   assign cpl_fence_ok = cpl_stamp_ok && (cpl_ro || snap_met[SnapCpl]);
   assign cpl_routed = (cpl_head.route.dest == RouteCpu) || (cpl_head.route.dest == RoutePeer);
@@ -743,17 +728,12 @@ module cal_order_ingress
   end
 
   // ASSERTIONS
-  logic np_stamp_near;
-  logic cpl_stamp_near;
-
-  assign np_stamp_near = !np_passed[StampWidth-1] || (32'(StampWidth'(-np_passed)) <= RxPostedHdrs);
-  assign cpl_stamp_near = !cpl_passed[StampWidth-1] || (32'(StampWidth'(-cpl_passed)) <= RxPostedHdrs);
-
   `CAL_ASSERT(ingress_pop_valid, (pop_o & ~head_valid_i) == '0)
   `CAL_ASSERT(ingress_one_issue, $onehot0({host_load, msi_load, engine_grant[ClsP]}))
   `CAL_ASSERT(ingress_engine_onehot, $onehot0(engine_grant))
-  `CAL_ASSERT(ingress_np_stamp_range, head_valid_i[ClsNp] |-> np_stamp_near)
-  `CAL_ASSERT(ingress_cpl_stamp_range, head_valid_i[ClsCpl] |-> cpl_stamp_near)
+  `CAL_ASSERT(ingress_np_clear_held, head_valid_i[ClsNp] && np_stamp_ok && !np_pop |=> np_stamp_ok)
+  `CAL_ASSERT(ingress_cpl_clear_held,
+              head_valid_i[ClsCpl] && cpl_stamp_ok && !cpl_pop |=> cpl_stamp_ok)
   `CAL_ASSERT(ingress_rsp_expected, peer_rsp_valid_i |-> (cpl_state_q == CplWait))
 
   // Offers are withdrawn only when the port leaves normal

@@ -401,8 +401,9 @@ package cal_pkg;
   typedef struct packed {
     tlp_hdr_t                  hdr;
     route_t                    route;
-    logic [RxDataPtrWidth-1:0] data_ptr;  // first beat in the class data RAM
-    logic [StampWidth-1:0]     p_stamp;   // posted commits ahead of this entry
+    logic [RxDataPtrWidth-1:0] data_ptr;      // first beat in the class data RAM
+    logic [StampWidth-1:0]     p_stamp;       // posted commits ahead of this entry
+    logic                      posted_clear;  // every posted entry ahead of it has popped
   } rx_entry_t;
 
   // Receive data RAM read: data returns one cycle after en

@@ -29,6 +29,8 @@ module cal_rx
     output logic          [          2:0] head_valid_o,
     output rx_entry_t     [          2:0] head_o,
     input  logic          [          2:0] pop_i,
+    // Oldest popped posted entry's data has been read
+    input  logic                          p_release_i,
     input  rx_data_rd_t                   p_rd_i,
     output logic          [DataWidth-1:0] p_data_o,
     input  rx_data_rd_t                   cpl_rd_i,
@@ -265,7 +267,20 @@ module cal_rx
   logic [NumClasses-1:0][1:0] class_inuse;
   logic [NumClasses-1:0][RxDataPtrWidth-1:0] data_write_ptr;
   logic [StampWidth-1:0] posted_count_q;
+  logic [StampWidth-1:0] posted_pops_q;
+  logic [StampWidth-1:0] posted_pops_next_q;
+  logic commit_clear;
+  // Only the posted queue holds popped slots until their release
+  // verilator lint_off UNUSEDSIGNAL
+  tlp_hdr_t [NumClasses-1:0] release_hdr;
+  logic [NumClasses-1:0] class_released;
+  // verilator lint_on UNUSEDSIGNAL
   logic wb_apply;
+
+  // A queued NP or Cpl entry is clear of posted entries once the posted pops
+  // reach its stamp. A commit can meet a pop in the same cycle.
+  assign commit_clear = (posted_count_q == posted_pops_q) ||
+                        (pop_i[ClassPosted] && (posted_count_q == posted_pops_next_q));
 
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_class
     localparam int unsigned Depth = (cls == ClassPosted) ? RxPostedHdrs :
@@ -281,29 +296,38 @@ module cal_rx
     assign class_wb[cls] = wb_apply && (route_wb_i.cls == tlp_class_e'(cls));
 
     cal_rx_hdrq #(
-        .Depth(Depth)
+        .Depth           (Depth),
+        .HoldUntilRelease(cls == ClassPosted),
+        .TrackPosted     (cls != ClassPosted)
     ) u_hdrq (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .alloc_i         (class_alloc[cls]),
-        .alloc_hdr_i     (beat_q.hdr),
-        .alloc_data_ptr_i(data_write_ptr[cls]),
-        .commit_i        (class_commit[cls]),
-        .commit_stamp_i  (posted_count_q),
-        .cancel_i        (class_cancel[cls]),
-        .cancel_taken_o  (class_cancel_taken[cls]),
-        .write_slot_o    (write_slot_narrow),
-        .take_i          (class_take[cls]),
-        .take_slot_o     (take_slot_narrow),
-        .take_hdr_o      (take_hdr[cls]),
-        .wb_valid_i      (class_wb[cls]),
-        .wb_slot_i       (route_wb_i.slot[SlotWidth-1:0]),
-        .wb_route_i      (route_wb_i.route),
-        .head_valid_o    (head_valid_o[cls]),
-        .head_o          (head_o[cls]),
-        .pop_i           (pop_i[cls]),
-        .empty_o         (class_empty[cls]),
-        .inuse_o         (class_inuse[cls])
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .alloc_i           (class_alloc[cls]),
+        .alloc_hdr_i       (beat_q.hdr),
+        .alloc_data_ptr_i  (data_write_ptr[cls]),
+        .commit_i          (class_commit[cls]),
+        .commit_stamp_i    (posted_count_q),
+        .commit_clear_i    (commit_clear),
+        .cancel_i          (class_cancel[cls]),
+        .cancel_taken_o    (class_cancel_taken[cls]),
+        .write_slot_o      (write_slot_narrow),
+        .take_i            (class_take[cls]),
+        .take_slot_o       (take_slot_narrow),
+        .take_hdr_o        (take_hdr[cls]),
+        .wb_valid_i        (class_wb[cls]),
+        .wb_slot_i         (route_wb_i.slot[SlotWidth-1:0]),
+        .wb_route_i        (route_wb_i.route),
+        .head_valid_o      (head_valid_o[cls]),
+        .head_o            (head_o[cls]),
+        .pop_i             (pop_i[cls]),
+        .empty_o           (class_empty[cls]),
+        .inuse_o           (class_inuse[cls]),
+        .release_i         ((cls == ClassPosted) && p_release_i),
+        .posted_pop_i      (pop_i[ClassPosted]),
+        .posted_pops_i     (posted_pops_q),
+        .posted_pops_next_i(posted_pops_next_q),
+        .release_hdr_o     (release_hdr[cls]),
+        .released_o        (class_released[cls])
     );
 
     assign write_slot[cls] = RxSlotWidth'(write_slot_narrow);
@@ -323,6 +347,16 @@ module cal_rx
       posted_count_q <= '0;
     end else if (class_commit[ClassPosted]) begin
       posted_count_q <= posted_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posted_pops_q <= '0;
+      posted_pops_next_q <= StampWidth'(1);
+    end else if (pop_i[ClassPosted]) begin
+      posted_pops_q <= posted_pops_next_q;
+      posted_pops_next_q <= posted_pops_next_q + 1'b1;
     end
   end
 
@@ -573,10 +607,14 @@ module cal_rx
   );
 
   // CREDIT ACCOUNTING
-  logic [11:0] posted_head_credits;
+  // Posted header and data credits return at the release, not at the pop,
+  // because a host write's payload is read long after the pop. Holding the
+  // header credit too keeps the popped and queued entries within 64 headers,
+  // which the data RAM size relies on.
+  logic [11:0] posted_release_credits;
   logic [11:0] cpl_head_credits;
 
-  assign posted_head_credits = (payload_dwords(head_o[ClassPosted].hdr) + 12'd3) >> 2;
+  assign posted_release_credits = (payload_dwords(release_hdr[ClassPosted]) + 12'd3) >> 2;
   assign cpl_head_credits = (payload_dwords(head_o[ClassCpl].hdr) + 12'd3) >> 2;
 
   always_comb begin
@@ -584,8 +622,8 @@ module cal_rx
     eop_release = eop && !overflow_now;
 
     released = '0;
-    released.ph = 8'(pop_i[ClassPosted]);
-    released.pd = pop_i[ClassPosted] ? posted_head_credits : '0;
+    released.ph = 8'(p_release_i);
+    released.pd = p_release_i ? posted_release_credits : '0;
     released.nph = 8'(pop_i[ClassNonPosted]) + 8'(syn_release);
     released.cplh = 8'(pop_i[ClassCpl]);
     released.cpld = pop_i[ClassCpl] ? cpl_head_credits : '0;
@@ -679,6 +717,10 @@ module cal_rx
               order_push |-> (order_count_q < (OrderPtrWidth + 1)'(OrderDepth)))
   `CAL_ASSERT(rx_one_offer_source, !(order_push && order_unpush))
   `CAL_ASSERT(rx_empty_no_head, (class_empty & head_valid_o) == '0)
+  `CAL_ASSERT(rx_release_popped, p_release_i |-> !class_released[ClassPosted])
+  `CAL_ASSERT(rx_release_before_init, init_pulse |-> class_released[ClassPosted])
+  `CAL_ASSERT(rx_pops_behind_commits,
+              32'(StampWidth'(posted_count_q - posted_pops_q)) <= RxPostedHdrs)
   `CAL_ASSERT_KNOWN(rx_err_known, err_o.valid)
   `CAL_ASSERT_KNOWN(rx_route_known, route_valid_o)
   `CAL_COVER(rx_cover_cancel_taken, cancel && cancel_taken)

@@ -5,6 +5,8 @@ module cal_rx_hdrq
   import cal_pkg::*;
 #(
     parameter int unsigned Depth = 64,
+    parameter bit HoldUntilRelease = 1'b0,  // posted: a popped slot is kept until its data is freed
+    parameter bit TrackPosted = 1'b0,  // NP and Cpl: keep a posted clear bit per entry
     localparam int unsigned SlotWidth = $clog2(Depth)
 ) (
     input logic clk_i,
@@ -16,6 +18,10 @@ module cal_rx_hdrq
     input  logic     [RxDataPtrWidth-1:0] alloc_data_ptr_i,
     input  logic                          commit_i,
     input  logic     [    StampWidth-1:0] commit_stamp_i,
+    // No earlier posted entry is left. The posted queue ignores it.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                          commit_clear_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          cancel_i,
     output logic                          cancel_taken_o,
     output logic     [     SlotWidth-1:0] write_slot_o,
@@ -33,7 +39,18 @@ module cal_rx_hdrq
     output rx_entry_t       head_o,
     input  logic            pop_i,
     output logic            empty_o,
-    output logic      [1:0] inuse_o
+    output logic      [1:0] inuse_o,
+
+    // POSTED RELEASE AND ORDER STAMPS
+    // Only the instances that hold slots or track stamps read these
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                      release_i,
+    input  logic                      posted_pop_i,
+    input  logic     [StampWidth-1:0] posted_pops_i,
+    input  logic     [StampWidth-1:0] posted_pops_next_i,  // posted_pops_i + 1
+    /* verilator lint_on UNUSEDSIGNAL */
+    output tlp_hdr_t                  release_hdr_o,
+    output logic                      released_o           // every popped slot has been released
 );
 
   // POINTERS
@@ -86,8 +103,42 @@ module cal_rx_hdrq
     end
   end
 
+  // ENTRY STORAGE
+  tlp_hdr_t [Depth-1:0] hdr_q;
+  route_t [Depth-1:0] route_result_q;
+  logic [Depth-1:0][RxDataPtrWidth-1:0] data_ptr_q;
+  logic [Depth-1:0][StampWidth-1:0] stamp_q;
+
+  // RELEASE POINTER
+  logic free_valid;
+  logic [SlotWidth-1:0] free_slot;
+  logic [SlotWidth:0] release_ptr;
+
+  if (HoldUntilRelease) begin : gen_release
+    logic [SlotWidth:0] release_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        release_q <= '0;
+      end else if (release_i) begin
+        release_q <= release_q + 1'b1;
+      end
+    end
+
+    assign release_ptr = release_q;
+    assign free_valid  = release_i;
+    assign free_slot   = release_q[SlotWidth-1:0];
+  end else begin : gen_no_release
+    assign release_ptr = read_q;
+    assign free_valid  = pop_i;
+    assign free_slot   = read_slot;
+  end
+
+  assign released_o = (release_ptr == read_q);
+  assign release_hdr_o = hdr_q[free_slot];
+
   // SLOT STATE
-  logic [Depth-1:0] live_q;  // allocated and not yet popped or cancelled
+  logic [Depth-1:0] live_q;  // allocated and not yet freed or cancelled
   logic [Depth-1:0] committed_q;
   logic [Depth-1:0] routed_q;
 
@@ -113,19 +164,41 @@ module cal_rx_hdrq
         routed_q[write_slot] <= 1'b0;
       end
       if (pop_i) begin
-        live_q[read_slot] <= 1'b0;
         committed_q[read_slot] <= 1'b0;
         routed_q[read_slot] <= 1'b0;
+      end
+      if (free_valid) begin
+        live_q[free_slot] <= 1'b0;
       end
     end
   end
 
-  // ENTRY STORAGE
-  tlp_hdr_t [Depth-1:0] hdr_q;
-  route_t [Depth-1:0] route_result_q;
-  logic [Depth-1:0][RxDataPtrWidth-1:0] data_ptr_q;
-  logic [Depth-1:0][StampWidth-1:0] stamp_q;
+  // POSTED CLEAR
+  // Posted pops move by one a cycle, so an entry is clear from the pop that
+  // brings the count to its stamp, and the bit stays set however far later
+  // posted pops run past the stamp.
+  logic [Depth-1:0] clear_q;
 
+  if (TrackPosted) begin : gen_clear
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        clear_q <= '0;
+      end else begin
+        for (int slot = 0; slot < Depth; slot++) begin
+          if (committed_q[slot] && posted_pop_i && (stamp_q[slot] == posted_pops_next_i)) begin
+            clear_q[slot] <= 1'b1;
+          end
+        end
+        if (commit_i) begin
+          clear_q[write_slot] <= commit_clear_i;
+        end
+      end
+    end
+  end else begin : gen_no_clear
+    assign clear_q = '0;
+  end
+
+  // ENTRY WRITES
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       hdr_q[write_slot] <= alloc_hdr_i;
@@ -154,6 +227,7 @@ module cal_rx_hdrq
     head_o.route = routed_q[read_slot] ? route_result_q[read_slot] : wb_route_i;
     head_o.data_ptr = data_ptr_q[read_slot];
     head_o.p_stamp = stamp_q[read_slot];
+    head_o.posted_clear = clear_q[read_slot];
   end
 
   // CAM TABLE USE
@@ -176,5 +250,22 @@ module cal_rx_hdrq
   `CAL_ASSERT(hdrq_take_live, take_i |-> (live_q[route_slot] || alloc_i))
   `CAL_ASSERT(hdrq_wb_live, wb_valid_i |-> live_q[wb_slot_i] && !routed_q[wb_slot_i])
   `CAL_ASSERT(hdrq_not_full, commit_i |-> ((write_q - read_q) < (SlotWidth + 1)'(Depth)))
+  if (HoldUntilRelease) begin : gen_release_assert
+    `CAL_ASSERT(hdrq_release_popped, release_i |-> !released_o)
+  end else begin : gen_no_release_assert
+    `CAL_ASSERT(hdrq_no_release, !release_i)
+  end
+  `CAL_ASSERT(hdrq_release_room, commit_i |-> ((write_q - release_ptr) < (SlotWidth + 1)'(Depth)))
+
+  // Each waiting entry is at most one posted queue ahead of the pop count
+  if (TrackPosted) begin : gen_clear_assert
+    for (genvar slot = 0; slot < Depth; slot++) begin : gen_slot
+      logic [StampWidth-1:0] ahead;
+      assign ahead = stamp_q[slot] - posted_pops_i;
+      `CAL_ASSERT(
+          hdrq_stamp_ahead,
+          committed_q[slot] && !clear_q[slot] |-> (ahead != '0) && (32'(ahead) <= RxPostedHdrs))
+    end
+  end
 
 endmodule

@@ -16,6 +16,9 @@ module tb_order;
   localparam int unsigned WrapWrites = 700;
   localparam int unsigned LimitWrites = 200;
   localparam int unsigned MaxOutstanding = 127;
+  localparam int unsigned PassWrites = 320;
+  localparam int unsigned DelayWrites = 160;
+  localparam int unsigned ReadDelay = 300;
   localparam logic [AddrWidth-1:PageShift] MsiBase = 36'h0_FEE0_0;
 
   // CLOCK, RESET, WATCHDOG
@@ -169,6 +172,7 @@ module tb_order;
     int signed   offered;        // cycle the entry left on its path, -1 before
     int signed   completed;      // cycle a write completed for the fences, -1 before
     int signed   read_end;       // host write beats read by then, -1 before its grant
+    int signed   granted;        // cycle of the host write grant, -1 before
     logic        flushed;
   } item_t;
 
@@ -187,8 +191,15 @@ module tb_order;
   int unsigned accepted_beats;
   int unsigned read_beats;
   int unsigned releases;
+  int unsigned posted_pops;
+  int unsigned posted_used;      // posted RAM beats not yet released
+  int unsigned read_queue[$];    // granted host writes, in grant order
+  int unsigned read_beat;
+  int unsigned read_delay;
+  int unsigned late_reads;
   logic host_block;
   logic read_block;
+  logic cpl_block;
   int unsigned posted_count;
   int unsigned next_posted_ptr;
   int unsigned next_cpl_ptr;
@@ -233,6 +244,17 @@ module tb_order;
     logic [63:0] addr;
     logic [31:0] dw1;
     int unsigned id;
+    int unsigned posted_beats;
+    // The partner sends a posted TLP only into released RAM space and headers
+    if (kind == KindHostWr || kind == KindMsi || kind == KindPeerWr || kind == KindIntx
+        || kind == KindPostedDrop) begin
+      posted_beats = (kind == KindMsi) ? 1 : (len + 7) / 8;
+      while (posted_used + posted_beats > PostedBeats
+             || queue_ids[0].size() + popped_posted.size() >= RxPostedHdrs) begin
+        @(posedge clk);
+      end
+      posted_used += posted_beats;
+    end
     id = items.size();
     it.kind = kind;
     it.ro = ro;
@@ -243,6 +265,7 @@ module tb_order;
     it.offered = -1;
     it.completed = -1;
     it.read_end = -1;
+    it.granted = -1;
     it.flushed = 1'b0;
     it.posted_before = posted_count;
     it.dest = chan;
@@ -384,6 +407,9 @@ module tb_order;
     for (int unsigned cls = 0; cls < 3; cls++) begin
       head_valid[cls] = (queue_ids[cls].size() > 0);
       head[cls] = head_valid[cls] ? items[queue_ids[cls][0]].entry : '0;
+      if (head_valid[cls] && cls != 0) begin
+        head[cls].posted_clear = (posted_pops >= items[queue_ids[cls][0]].posted_before);
+      end
     end
   end
 
@@ -410,6 +436,7 @@ module tb_order;
             id = queue_ids[cls].pop_front();
             if (cls == 0) begin
               popped_posted.push_back(id);
+              posted_pops++;
             end
             if (items[id].offered < 0) begin
               items[id].offered = int'(cycle);
@@ -428,6 +455,10 @@ module tb_order;
   logic cpu_seen;
 
   // HOST WRITE AND DOORBELL MODEL
+  logic [1:0] check_valid;
+  int unsigned check_id[2];
+  int unsigned check_beat[2];
+
   task automatic schedule_done(int unsigned id, int unsigned dest);
     done_t d;
     d.id  = id;
@@ -475,6 +506,8 @@ module tb_order;
           schedule_done(id, items[id].chan);
           accepted_beats += (items[id].len + 7) / 8;
           items[id].read_end = int'(accepted_beats);
+          items[id].granted = int'(cycle);
+          read_queue.push_back(id);
         end
       end
       // MSI offers
@@ -510,12 +543,45 @@ module tb_order;
       end
       host_wr_ready <= !host_block && (rand_below(100) >= stall_pct);
 
-      // Host write payload reads, in grant order
+      // Host write payload reads, in grant order, at least read_delay cycles
+      // after the grant. Data returns two edges after the read is set.
       if (dwr_rd.en) begin
         read_beats++;
       end
-      dwr_rd.en   <= (read_beats < accepted_beats) && (rand_below(100) >= 40);
-      dwr_rd.addr <= RxDataPtrWidth'(rand_below(PostedBeats));
+      if (check_valid[1]) begin
+        for (int unsigned lane = 0; lane < 8; lane++) begin
+          int unsigned index;
+          index = check_beat[1] * 8 + lane;
+          if (index < items[check_id[1]].len
+              && p_data[32*lane+:32] != payload(check_id[1], index)) begin
+            fail($sformatf("host write %0d dword %0d read as %h", check_id[1], index,
+                           p_data[32*lane+:32]));
+          end
+        end
+      end
+      check_valid[1] = check_valid[0];
+      check_id[1] = check_id[0];
+      check_beat[1] = check_beat[0];
+      check_valid[0] = 1'b0;
+      dwr_rd.en <= 1'b0;
+      if (read_queue.size() > 0 && int'(cycle) >= items[read_queue[0]].granted + int'(read_delay)
+          && (rand_below(100) >= 40)) begin
+        int unsigned id;
+        id = read_queue[0];
+        if (read_beat == 0 && int'(cycle) - items[id].granted >= int'(ReadDelay)) begin
+          late_reads++;
+        end
+        dwr_rd.en <= 1'b1;
+        dwr_rd.addr <= RxDataPtrWidth'((items[id].ptr + read_beat) % PostedBeats);
+        check_valid[0] = 1'b1;
+        check_id[0] = id;
+        check_beat[0] = read_beat;
+        read_beat++;
+        if (read_beat == (items[id].len + 7) / 8) begin
+          read_beat = 0;
+          void'(read_queue.pop_front());
+        end
+      end
 
       // Posted data release, in pop order
       if (p_release) begin
@@ -525,6 +591,7 @@ module tb_order;
         end else begin
           int unsigned id;
           id = popped_posted.pop_front();
+          posted_used -= (items[id].kind == KindMsi) ? 1 : (items[id].len + 7) / 8;
           if (items[id].kind == KindHostWr && !items[id].flushed
               && (items[id].read_end < 0 || int'(read_beats) < items[id].read_end)) begin
             fail($sformatf("host write %0d released before its payload was read", id));
@@ -734,7 +801,7 @@ module tb_order;
       rd_req_ready <= !read_block && (rand_below(100) >= stall_pct);
       peer_chk_ready <= (rand_below(100) >= stall_pct);
       push_ready <= (rand_below(100) >= stall_pct);
-      cpu_cpl_ready <= (rand_below(100) >= stall_pct);
+      cpu_cpl_ready <= !cpl_block && (rand_below(100) >= stall_pct);
       syn_ready <= (rand_below(100) >= stall_pct);
     end
   end
@@ -746,7 +813,8 @@ module tb_order;
     while (busy) begin
       @(posedge clk);
       busy = (queue_ids[0].size() + queue_ids[1].size() + queue_ids[2].size() > 0)
-          || host_wr_valid || msi_valid || rsp_pending || push_valid || cpu_cpl_valid;
+          || host_wr_valid || msi_valid || rsp_pending || push_valid || cpu_cpl_valid
+          || (read_queue.size() > 0) || (popped_posted.size() > 0);
       for (int unsigned dest = 0; dest < NumWriteDest; dest++) begin
         if (done_queue[dest].size() > 0) begin
           busy = 1'b1;
@@ -791,6 +859,13 @@ module tb_order;
     accepted_beats = 0;
     read_beats = 0;
     releases = 0;
+    posted_pops = 0;
+    posted_used = 0;
+    read_beat = 0;
+    read_delay = 0;
+    late_reads = 0;
+    check_valid = '0;
+    cpl_block = 1'b0;
     host_block = 1'b0;
     p_data = '0;
     cpl_data = '0;
@@ -898,36 +973,71 @@ module tb_order;
       fail("more writes outstanding than the counters allow");
     end
 
-    // Posted writes pass a blocked read only up to half the stamp range
+    // Posted writes pass a held read and a held completion without bound. A
+    // second read and completion queue behind them halfway through the run.
     set_latency(10, 0);
     read_block = 1'b1;
+    cpl_block = 1'b1;
     mark = items.size();
     add_item(KindHostRd, 0, 0, 1'b0, 1);
-    fork
-      begin
-        for (int unsigned index = 0; index < 200; index++) begin
-          add_item(KindHostWr, 0, 0, 1'b0, 1);
+    add_item(KindCpuCpl, 0, 0, 1'b0, 4);
+    for (int unsigned index = 0; index < PassWrites; index++) begin
+      add_item(KindHostWr, 0, 0, 1'b0, 1);
+      if (index == PassWrites / 2) begin
+        add_item(KindHostRd, 1, 0, 1'b0, 1);
+        add_item(KindCpuCpl, 0, 0, 1'b0, 4);
+      end
+    end
+    begin
+      int unsigned passed;
+      int unsigned waited;
+      passed = 0;
+      waited = 0;
+      while (passed < PassWrites && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+        passed = 0;
+        for (int unsigned id = mark; id < items.size(); id++) begin
+          if (items[id].kind == KindHostWr && items[id].offered >= 0) begin
+            passed++;
+          end
         end
       end
-      begin
-        repeat (3000) @(posedge clk);
-        begin
-          int unsigned passed;
-          passed = 0;
-          for (int unsigned id = mark + 1; id < items.size(); id++) begin
-            if (items[id].offered >= 0) begin
-              passed++;
-            end
-          end
-          $display("order: %0d posted writes passed a blocked read", passed);
-          if (passed != 127) begin
-            fail($sformatf("%0d posted writes passed a blocked read, expected 127", passed));
-          end
-        end
-        read_block = 1'b0;
+      $display("order: %0d posted writes passed a held read and completion", passed);
+      if (passed != PassWrites) begin
+        fail($sformatf("%0d of %0d posted writes passed a held read and completion", passed,
+                       PassWrites));
       end
-    join
+    end
+    read_block = 1'b0;
+    cpl_block = 1'b0;
     wait_idle();
+    for (int unsigned id = mark; id < items.size(); id++) begin
+      if (items[id].offered < 0) begin
+        fail($sformatf("entry %0d did not issue after the held read and completion", id));
+      end
+    end
+
+    // Host write payloads read long after the grant while the partner keeps sending
+    set_latency(20, 0);
+    read_delay = ReadDelay;
+    for (int unsigned index = 0; index < DelayWrites; index++) begin
+      int unsigned pick;
+      pick = rand_below(100);
+      if (pick < 80) begin
+        add_item(KindHostWr, 0, 0, 1'b0, 1 + rand_below(64));
+      end else if (pick < 90) begin
+        add_item(KindPeerWr, 0, rand_below(NumPorts), 1'b0, 1 + rand_below(64));
+      end else if (pick < 95) begin
+        add_item(KindIntx, rand_below(8), 0, 1'b0, 0);
+      end else begin
+        add_item(KindPostedDrop, 0, 0, 1'b0, 1 + rand_below(64));
+      end
+    end
+    wait_idle();
+    read_delay = 0;
+    $display("order: %0d host write payloads read %0d or more cycles after the grant", late_reads,
+             ReadDelay);
 
     // A flush drops unissued entries and answers reads with UR
     set_latency(10, 0);

@@ -66,6 +66,7 @@ module tb_rx;
   logic [2:0] head_valid;
   rx_entry_t [2:0] head;
   logic [2:0] pop = '0;
+  logic p_release = 1'b0;
   rx_data_rd_t p_rd = '0;
   logic [DataWidth-1:0] p_data;
   rx_data_rd_t cpl_rd = '0;
@@ -106,6 +107,7 @@ module tb_rx;
       .head_valid_o    (head_valid),
       .head_o          (head),
       .pop_i           (pop),
+      .p_release_i     (p_release),
       .p_rd_i          (p_rd),
       .p_data_o        (p_data),
       .cpl_rd_i        (cpl_rd),
@@ -381,6 +383,7 @@ module tb_rx;
     route_t route;
     logic cam_route;
     int stamp;
+    int posted_before;
     logic [31:0] payload[$];
   endclass
 
@@ -582,6 +585,7 @@ module tb_rx;
     item.cam_route = cam_route;
     item.payload = payload;
     item.stamp = posted_commits % 256;
+    item.posted_before = posted_commits;
     if (class_of(hdr) == ClassPosted) begin
       posted_commits++;
     end
@@ -601,14 +605,39 @@ module tb_rx;
   endtask
 
   // ISSUE MODEL
+  // A posted entry is released after its pop, in pop order. With late_read
+  // set, its payload is read only at the release, release_delay cycles or
+  // more after the pop, as a host write waiting for its channel would be.
+  typedef struct {
+    exp_tlp item;
+    rx_entry_t entry;
+    int due;
+    logic late;
+  } held_t;
+
   logic issue_enable = 1'b1;
   int   pop_percent = 60;
+  logic [2:0] class_hold = '0;
+  logic late_read = 1'b0;
+  int   release_delay = 0;
+  held_t held[$];
+  int   posted_pops = 0;
+  int   releases_seen = 0;
+  int   clear_seen = 0;
+  int   not_clear_seen = 0;
+
+  always @(posedge clk) begin
+    if (pop[ClassPosted]) begin
+      posted_pops <= posted_pops + 1;
+    end
+  end
 
   for (genvar cls = 0; cls < 3; cls++) begin : gen_issue
     initial begin
       forever begin
         @(negedge clk);
-        if (rst_n && issue_enable && head_valid[cls] && ($urandom_range(99) < pop_percent)) begin
+        if (rst_n && issue_enable && !class_hold[cls] && head_valid[cls] &&
+            ($urandom_range(99) < pop_percent)) begin
           rx_entry_t entry;
           exp_tlp item;
           int beats;
@@ -626,7 +655,24 @@ module tb_rx;
             fail($sformatf("class %0d order stamp %0d, expected %0d", cls, entry.p_stamp, item.stamp
                  ));
           end
-          beats = (cls == ClassNonPosted) ? 0 : (item.payload.size() + 7) / 8;
+          if (cls != ClassPosted) begin
+            if (entry.posted_clear != (posted_pops >= item.posted_before)) begin
+              fail($sformatf(
+                   "class %0d posted clear %0d after %0d posted pops, entry behind %0d posted",
+                   cls,
+                   entry.posted_clear,
+                   posted_pops,
+                   item.posted_before
+                   ));
+            end
+            if (entry.posted_clear) begin
+              clear_seen++;
+            end else begin
+              not_clear_seen++;
+            end
+          end
+          beats = (cls == ClassNonPosted || (cls == ClassPosted && late_read)) ? 0 :
+              (item.payload.size() + 7) / 8;
           for (int beat = 0; beat < beats; beat++) begin
             if (cls == ClassPosted) begin
               p_rd = '{en: 1'b1, addr: entry.data_ptr + RxDataPtrWidth'(beat)};
@@ -649,12 +695,59 @@ module tb_rx;
               end
             end
           end
+          if (cls == ClassPosted) begin
+            held_t h;
+            h.item = item;
+            h.entry = entry;
+            h.late = late_read;
+            h.due = int'(cycle) + (late_read ? release_delay + $urandom_range(100) :
+                1 + $urandom_range(3));
+            held.push_back(h);
+          end
           pop[cls] = 1'b1;
           @(negedge clk);
           pop[cls] = 1'b0;
           issue_busy[cls] = 1'b0;
           pops_seen++;
         end
+      end
+    end
+  end
+
+  // POSTED RELEASE MODEL
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && held.size() > 0 && int'(cycle) >= held[0].due) begin
+        held_t h;
+        h = held[0];
+        if (h.late) begin
+          for (int beat = 0; beat < (h.item.payload.size() + 7) / 8; beat++) begin
+            p_rd = '{en: 1'b1, addr: h.entry.data_ptr + RxDataPtrWidth'(beat)};
+            @(negedge clk);
+            p_rd = '0;
+            @(negedge clk);
+            for (int lane = 0; lane < 8; lane++) begin
+              int index;
+              index = beat * 8 + lane;
+              if (index < h.item.payload.size() && p_data[32*lane+:32] != h.item.payload[index])
+              begin
+                fail($sformatf(
+                     "late read of header %h: dword %0d is %h, expected %h",
+                     h.item.hdr,
+                     index,
+                     p_data[32*lane+:32],
+                     h.item.payload[index]
+                     ));
+              end
+            end
+          end
+        end
+        void'(held.pop_front());
+        p_release = 1'b1;
+        @(negedge clk);
+        p_release = 1'b0;
+        releases_seen++;
       end
     end
   end
@@ -751,10 +844,11 @@ module tb_rx;
     int waited;
     waited = 0;
     while (expected[0].size() + expected[1].size() + expected[2].size() + exp_err.size() +
-           exp_syn.size() != 0 || cam_queue.size() != 0 || issue_busy != '0) begin
+           exp_syn.size() != 0 || cam_queue.size() != 0 || issue_busy != '0 || held.size() != 0 ||
+           p_release) begin
       @(negedge clk);
       waited++;
-      if (waited > 20000) begin
+      if (waited > 40000) begin
         fail($sformatf(
              "%s: queues did not drain (P %0d NP %0d Cpl %0d err %0d syn %0d)",
              where,
@@ -1113,6 +1207,56 @@ module tb_rx;
     gnt_percent = 70;
   endtask
 
+  // Posted host writes whose payload is read hundreds of cycles after the pop,
+  // while the partner keeps sending on the credits the unit returns
+  task automatic test_late_release(int count);
+    late_read = 1'b1;
+    release_delay = 200;
+    for (int i = 0; i < count; i++) begin
+      int dwords;
+      dwords = $urandom_range(1, 64);
+      random_payload(payload, dwords);
+      send_good(mem_hdr(1'b1, 64'h6000_0000 + 64'(i) * 256, dwords, dev_rid(PortIndex)), payload,
+                0);
+    end
+    drain("late posted release");
+    late_read = 1'b0;
+    release_delay = 0;
+  endtask
+
+  // Posted writes pass a held read and a held completion, with a second read
+  // and completion queued behind them halfway through the run
+  task automatic test_posted_pass(int count);
+    logic [15:0] cpu_requester;
+    cpu_requester = {8'h00, 5'(PortIndex), 3'd0};
+    class_hold = 3'b110;
+    payload.delete();
+    send_good(mem_hdr(1'b0, 64'h7300_0000, 1, dev_rid(PortIndex)), payload);
+    random_payload(payload, 4);
+    send_good(cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h21, 4), payload);
+    for (int i = 0; i < count; i++) begin
+      random_payload(payload, 1);
+      send_good(mem_hdr(1'b1, 64'h7400_0000 + 64'(i) * 64, 1, dev_rid(PortIndex)), payload, 0);
+      if (i == count / 2) begin
+        payload.delete();
+        send_good(mem_hdr(1'b0, 64'h7300_1000, 1, dev_rid(PortIndex)), payload);
+        random_payload(payload, 4);
+        send_good(cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h22, 4), payload);
+      end
+    end
+    while (expected[ClassPosted].size() != 0 || held.size() != 0) begin
+      @(negedge clk);
+    end
+    if (!head_valid[ClassNonPosted] || !head[ClassNonPosted].posted_clear ||
+        !head_valid[ClassCpl] || !head[ClassCpl].posted_clear) begin
+      fail($sformatf("held heads valid %b, posted clear NP %0d Cpl %0d after %0d posted pops",
+                     head_valid, head[ClassNonPosted].posted_clear, head[ClassCpl].posted_clear,
+                     posted_pops));
+    end
+    class_hold = '0;
+    drain("posted writes passing a held read and completion");
+  endtask
+
   // MAIN
   int seed;
 
@@ -1135,6 +1279,8 @@ module tb_rx;
     end
 
     test_posted_host(200);
+    test_late_release(300);
+    test_posted_pass(320);
     test_errors();
     test_dropped_run(150);
     test_overflow();
@@ -1145,6 +1291,11 @@ module tb_rx;
 
     $display("pops %0d, error reports %0d, completion requests %0d, CAM lookups %0d", pops_seen,
              errors_seen, syn_seen, lookups);
+    $display("posted releases %0d, NP and Cpl pops with posted clear %0d, without %0d",
+             releases_seen, clear_seen, not_clear_seen);
+    if (releases_seen != posted_commits) begin
+      fail($sformatf("%0d posted releases for %0d posted commits", releases_seen, posted_commits));
+    end
     $display("TEST PASSED");
     $finish;
   end
