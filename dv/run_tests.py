@@ -51,7 +51,8 @@ class Runner:
         if self.args.sim != "verilator":
             return obj, 0, log
         cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-O2", "-j", str(self.args.compile_jobs), "--top-module", top,
+               "-Wno-style", "-j", str(self.args.compile_jobs), "--output-split", "20000", "--output-split-cfuncs", "5000",
+               "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0", "--top-module", top,
                "-Mdir", obj, "-o", "sim"] + params + files
         return obj, run(cmd, log, self.args.compile_timeout), log
 

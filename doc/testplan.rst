@@ -1,0 +1,280 @@
+Top-level test plan
+===================
+
+The top-level testbench checks the block at its ports against a reference
+model that was written from ``interface.rst`` and ``registers.rst`` alone.
+Expected values come from the model, never from the design. Each test is a
+task in ``dv/tests`` that ``tb_top`` runs by name (``+test=NAME``,
+``+seed=N``, ``+max_cycles=N``, and ``+verbose`` to print every TLP sent).
+A test ends with ``TEST PASSED`` as its last
+line, or with ``$error`` and ``$fatal``. A cycle watchdog fails a test that
+does not finish. ``dv/tests/list.txt`` lists every run with its build and
+seed, and marks known issues.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Role
+   * - Link model, one per root port
+     - ``dv/tb/cal_link_bfm.sv``
+     - Sends TLPs within the credits that the port advertises, paced at
+       the Gen4 x4 rate (21.9 bytes a cycle with 8 bytes of framing per
+       TLP, about 20 bytes a cycle of payload for 256-byte writes). Drives
+       the partner credit limits (finite, infinite or frozen), stalls TX
+       ready, takes the link down and up, drops the link while link
+       disable is asserted, and can send malformed, poisoned and
+       over-credit TLPs. Records every TLP that leaves the port.
+   * - Host memory model, one per channel
+     - ``dv/tb/cal_axi_mem_model.sv``
+     - Byte-accurate sparse memory with AR-to-R and last-W-to-B latencies,
+       reordering of R and B across IDs, random READY stalls, held AWREADY
+       and SLVERR on chosen pages.
+   * - Doorbell model
+     - ``dv/tb/cal_doorbell_model.sv``
+     - Records every MSI (address, data, AWUSER) in arrival order and
+       answers B after a set latency.
+   * - APB and CPU masters
+     - ``dv/tb/cal_apb_master.sv``, ``dv/tb/cal_cpu_master.sv``
+     - Register access tasks. The CPU master also issues AR and AW with W
+       without waiting, and records every R beat and B with its cycle.
+   * - Reference model
+     - ``dv/ref/cal_ref_pkg.sv``
+     - Receive checks, decode order, host interleave with plain ``/`` and
+       ``%``, MSI window, peer windows, CAM lookup (lowest index wins),
+       expected AXI write from a posted TLP, MSI doorbell write, completion
+       split at the 64-byte RCB, timestamp ``floor(cycles x 25 / 9)``.
+       It decodes the same APB writes that the tests send to the block.
+   * - Scoreboard and ordering checker
+     - ``dv/ref/cal_scoreboard_pkg.sv``
+     - Checks every AXI write (channel, AWID, address, beats, data,
+       strobes), every MSI, every TLP that leaves a port and every host
+       read. Checks the ordering rules at the moment a transfer becomes
+       visible (see below). Error counters and the first-error log of
+       every port are read over APB and compared with the errors that the
+       model expects.
+   * - Golden headers
+     - ``dv/scripts/gen_golden_tlp.py``, ``dv/tests/cases/golden_tlp.hex``
+     - Headers packed by cocotbext-pcie, one per supported TLP kind, read
+       by ``test_golden_tlp`` and compared with the testbench's own packing.
+
+The ordering checker works per ingress port on the send order of its TLPs:
+
+* When the AW of a strictly ordered write appears on channel c, every
+  earlier write of the port to any other channel or to the doorbell must
+  already have its B.
+* When an MSI appears at the doorbell (AW), or a host read appears (AR),
+  every earlier write of the port must have its B.
+* At an egress port, a read or completion without RO must not pass a
+  posted TLP from the same source that was queued before it, and posted
+  TLPs of one source keep their order.
+
+Peer writes complete when they are queued at the egress port, which is not
+visible at the ports, so the checker leaves them out of the first two rules.
+
+Checks made at the end of every test:
+
+* every expected AXI write, MSI, read and outgoing TLP was seen;
+* every credit that the link model consumed has been returned;
+* the error counters, status and first-error log of every port match the
+  model (types 16 and 17 have no outcome in the specification and are not
+  compared);
+* no interface accepts a transfer or drives a valid during reset.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 30 20
+
+   * - Test
+     - Stimulus
+     - Checks and cover points
+     - Review case
+   * - ``test_posted_smoke``
+     - APB set-up (host window, Type 1 bus numbers and command register
+       through the per-port alias), one 64-byte write from port 0.
+     - The write on the expected channel and channel address, data and
+       strobes. Credits returned, empty error log.
+     -
+   * - ``test_posted_random``
+     - 200 writes per port, random length (1 to 512 bytes), alignment,
+       byte enables and RO, 30% AWREADY and WREADY stalls, random B
+       latency with reordering across IDs.
+     - Every write, strict-order rule at each AW. Cover: every channel,
+       one-beat and 17-beat bursts, first and last byte enables.
+     -
+   * - ``test_msi``
+     - Eight rounds per port of one write on every channel, then an MSI.
+       Channels answer B at different latencies.
+     - MSI address, data and AWUSER. Each MSI appears only after every B
+       of its port.
+     - MSI queued behind writes on all six channels
+   * - ``test_unclaimed``
+     - Writes and reads outside every window, non-1-DW accesses to the MSI
+       window, requests with Bus Master Enable clear.
+     - UR completions for reads, dropped writes, error counts and logs.
+     -
+   * - ``test_host_read``
+     - 16 reads per port of 4 to 512 bytes over all channels with
+       reordered R.
+     - AR after every earlier B of the port, CplD split at 64-byte
+       boundaries, byte count, lower address and data from the model's
+       memory.
+     - DR-3 (reads of one port on every channel)
+   * - ``test_errors``
+     - Malformed (length, MPS, 4 KB crossing, TC), poisoned, source-invalid
+       and unexpected TLPs, error messages; 300 poisoned writes followed by
+       good ones; a malformed TLP with containment enabled followed by
+       traffic, release and new traffic; a receiver overflow with AWREADY
+       held.
+     - Error counts and logs, UR for non-posted errors, credits returned
+       after the dropped run, link disable within 4 cycles of the trigger's
+       last beat, nothing sent behind the trigger reaches AXI, drained
+       state, initial credits after release.
+     - DR-7
+   * - ``test_reset_mid_traffic``
+     - Block reset while every port streams writes, with every model reset.
+     - APB read in the first cycle after reset ends returns the ID, initial
+       credits are advertised again, traffic after reset is correct.
+     -
+   * - ``test_seq_write_throughput``
+     - Large build. Every port sends 384 strictly ordered 256-byte
+       sequential writes, buffers 1 MB apart, B after 64 cycles.
+     - Each port's drained rate from its 64th to its last B against 95% of
+       the link's offered rate. The figures are printed.
+     - Budget of the sequential write target
+   * - ``test_peer``
+     - CAM entries for a permitted range, a lower-index deny over a
+       higher-index permit, a write-only entry, an unmatched window and the
+       ingress port's own window. A forwarded peer read is answered by the
+       target, and the completion is sent twice.
+     - Forwarded TLPs unchanged at the target port, CAM denial logs, UR
+       for denied reads, the completion forwarded to the requester once
+       and the second one logged as unexpected.
+     -
+   * - ``test_latency_p2p``
+     - Unloaded CAM-hit posted writes of one dword and 256 bytes, each to a
+       new page.
+     - Cycles from the last beat in to the first beat out, at most 10. The
+       figures are printed.
+     - DR-9
+   * - ``test_cam_commit_inflight``
+     - A stream of 200 one-dword peer writes; the permitting entry is
+       rewritten to deny and committed mid-stream.
+     - Every write is forwarded or denied as a whole; once one is denied,
+       no later one is forwarded; the commit status clears; everything
+       after the commit is denied.
+     - CAM entry rewritten during a lookup
+   * - ``test_p2p_small_writes``
+     - Every port streams 400 one-dword peer writes into one page of the
+       next port's window.
+     - Each egress port's rate from its 64th to its last TLP against 95% of
+       the offered link rate (4 bytes of payload, a 3-DW header and 8 bytes
+       of framing per TLP). The review case asks for link rate and gives no
+       figure, so the test uses the margin of the sequential write target.
+       The decision cache missing after a commit is covered by
+       ``test_cam_commit_inflight``, whose stream stays on four pages.
+     - DR-11
+   * - ``test_timestamp``
+     - Counter sampled free running and after loads at word boundaries and
+       random 64-bit values; one MSI per port.
+     - Nanoseconds equal ``floor(cycles x 25 / 9)``; MSI events in the
+       event log with timestamps that follow the same rule.
+     -
+   * - ``test_golden_tlp``
+     - Reads the golden header file; LTR messages from every port.
+     - Every testbench header equals its golden line; messages are
+       consumed and their credits returned.
+     -
+   * - ``test_cpu_reset``
+     - Reset only.
+     - CPU slave ready and response valids stay low.
+     -
+   * - ``test_cpu_mmio``
+     - ECAM base set over APB, peer windows and memory space enable set
+       through the Type 1 alias. Three single-beat CPU writes per port with
+       full, inner and two-byte strobes, then reads of one, two and four
+       beats, each with its own AXI ID. The link model acts as the device,
+       keeps a memory image and answers every memory read with completions
+       split at each 64-byte boundary.
+     - B is OKAY. Each posted MemWr at its port in order with header
+       dword 0, requester ID (the root port's own ID), byte enables,
+       address and payload as the strobes give (tag not compared). Every
+       request is a memory read inside the port's windows. R data, RRESP
+       and RLAST of every beat against the device image.
+     -
+     - DR-4
+   * - ``test_cpl_timeout``
+     - CPL_TIMEOUT written below the minimum, then set to 200 and 347
+       ticks. A CPU read to a device that never answers, then a read after
+       the device answers again.
+     - The register clamps to 200. SLVERR with all-ones data, exactly
+       once, no earlier than the programmed time after the AR handshake
+       and within 1 us after the MemRd left the port. The read after the
+       timeouts returns OKAY. The error log is not compared.
+     - Completion timeout
+     - DR-1
+   * - ``test_intx``
+     - One 128-byte write per channel with B latencies of 200 to 400
+       cycles, then ASSERT_INTA from the last port; the same with
+       DEASSERT_INTA.
+     - ``intx_o[0]`` changes only after every earlier write of the port
+       has its B. The INTX register shows the port's state.
+     -
+     - DR-6
+     - DR-8
+
+Not written yet
+---------------
+
+These cases need parts of the design that are not built (the CPU path) or
+tests that are not written yet. They are listed here so that the gap is
+visible.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it will do
+     - Review case
+   * - ``test_egress_fanin``
+     - Two ports stream peer writes into a third at twice its link rate
+       while it receives completions and CPU reads; their latency is
+       bounded.
+     - DR-2
+   * - ``test_contain_split_read``
+     - Containment of the target while a split peer read still has a
+       completion queued; the requester gets one UR and nothing after it.
+     - DR-5
+   * - ``test_contain_fenced_reads``
+     - Containment while other ports hold fenced reads for the contained
+       port; UR within 1 us.
+     - DR-10
+
+Known weaknesses of the environment
+-----------------------------------
+
+* AWADDR is compared on bits [47:2]. The specification names the address
+  of the first byte, and the model accepts bits [1:0] as zero or as the
+  first byte enable offset, because the text does not settle which.
+* Expected UR completions are compared on all header fields, with lower
+  address zero and a byte count of the request's bytes (4 for anything but
+  a memory read). The specification does not state these two fields for UR.
+* Read completion data outside the enabled bytes of the first and last
+  dwords is compared with the memory contents.
+* Writes of different ports to one address are avoided, because their order
+  is free and the model's memory image would not know the winner.
+* The CPU path tests check the root port's own requests and their
+  completions themselves. The scoreboard leaves them out while
+  ``cpu_path_test`` is set, and ``test_peer_timeout`` checks Completer
+  Aborts itself.
+* A completion that arrives in the same cycle as its timeout's expiry is
+  not tested. The expiry cycle is not visible at the ports, and the sweep
+  of completion arrival times around it was not written.
+* ``test_egress_fanin`` (DR-2) is not written.

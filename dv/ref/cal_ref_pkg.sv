@@ -1,0 +1,642 @@
+// Transaction-level reference model of the root complex, written from the interface specification.
+package cal_ref_pkg;
+  import cal_pkg::*;
+
+  localparam int unsigned RefMaxCamEntries = 64;
+
+  // TLP OBJECT
+  class cal_tlp;
+    tlp_hdr_t        hdr;
+    bit [31:0]       data[$];        // payload dwords, first dword first
+    int unsigned     port;           // ingress port when sent, egress port when seen
+    longint unsigned cycle;          // cycle of the last beat
+    int unsigned     seq;            // per-port send order
+    bit              ignore_credits; // send beyond the advertised credits
+
+    function automatic cal_tlp copy();
+      cal_tlp t = new();
+      t.hdr = hdr;
+      t.data = data;
+      t.port = port;
+      t.cycle = cycle;
+      t.seq = seq;
+      t.ignore_credits = ignore_credits;
+      return t;
+    endfunction
+  endclass
+
+  // HEADER FIELDS
+  function automatic tlp_fmt_type_e ref_fmt_type(tlp_hdr_t hdr);
+    return tlp_fmt_type_e'(hdr[0][31:24]);
+  endfunction
+
+  function automatic bit ref_is_4dw(tlp_hdr_t hdr);
+    return hdr[0][29];
+  endfunction
+
+  function automatic bit ref_has_data(tlp_hdr_t hdr);
+    return hdr[0][30];
+  endfunction
+
+  // Length in dwords with 0 read as 1024
+  function automatic int unsigned ref_length(tlp_hdr_t hdr);
+    return (hdr[0][9:0] == 0) ? 1024 : int'(hdr[0][9:0]);
+  endfunction
+
+  function automatic bit [63:0] ref_addr(tlp_hdr_t hdr);
+    if (ref_is_4dw(hdr)) return {hdr[2], hdr[3][31:2], 2'b00};
+    return {32'h0, hdr[2][31:2], 2'b00};
+  endfunction
+
+  function automatic bit [15:0] ref_requester_id(tlp_hdr_t hdr);
+    // Requests and messages carry it in dword 1, completions in dword 2
+    if (hdr[0][28:24] == 5'h0A || hdr[0][28:24] == 5'h0B) return hdr[2][31:16];
+    return hdr[1][31:16];
+  endfunction
+
+  function automatic bit [7:0] ref_tag(tlp_hdr_t hdr);
+    if (hdr[0][28:24] == 5'h0A || hdr[0][28:24] == 5'h0B) return hdr[2][15:8];
+    return hdr[1][15:8];
+  endfunction
+
+  function automatic bit [3:0] ref_first_be(tlp_hdr_t hdr);
+    return hdr[1][3:0];
+  endfunction
+
+  function automatic bit [3:0] ref_last_be(tlp_hdr_t hdr);
+    return hdr[1][7:4];
+  endfunction
+
+  function automatic bit ref_ro(tlp_hdr_t hdr);
+    return hdr[0][13];
+  endfunction
+
+  function automatic bit ref_ep(tlp_hdr_t hdr);
+    return hdr[0][14];
+  endfunction
+
+  function automatic bit [2:0] ref_tc(tlp_hdr_t hdr);
+    return hdr[0][22:20];
+  endfunction
+
+  function automatic tlp_class_e ref_class(tlp_hdr_t hdr);
+    bit [4:0] t = hdr[0][28:24];
+    if (t == 5'h0A || t == 5'h0B) return ClassCpl;
+    if (t[4:3] == 2'b10) return ClassPosted;
+    if (t == 5'h00 && ref_has_data(hdr)) return ClassPosted;
+    return ClassNonPosted;
+  endfunction
+
+  function automatic bit ref_is_mem_write(tlp_hdr_t hdr);
+    return hdr[0][31:24] == TlpMemWr32 || hdr[0][31:24] == TlpMemWr64;
+  endfunction
+
+  function automatic bit ref_is_mem_read(tlp_hdr_t hdr);
+    return hdr[0][31:24] == TlpMemRd32 || hdr[0][31:24] == TlpMemRd64;
+  endfunction
+
+  function automatic bit ref_is_msg(tlp_hdr_t hdr);
+    return hdr[0][28:27] == 2'b10;
+  endfunction
+
+  // Bytes enabled by a request, as PCIe counts them
+  function automatic int unsigned ref_first_offset(bit [3:0] be);
+    if (be[0]) return 0;
+    if (be[1]) return 1;
+    if (be[2]) return 2;
+    return 3;
+  endfunction
+
+  function automatic int unsigned ref_byte_count(tlp_hdr_t hdr);
+    int unsigned len = ref_length(hdr);
+    bit [3:0] fbe = ref_first_be(hdr);
+    bit [3:0] lbe = ref_last_be(hdr);
+    bit [3:0] end_be = (len == 1) ? fbe : lbe;
+    int unsigned tail;
+    if (len == 1 && fbe == 0) return 1;
+    if (end_be[3]) tail = 0;
+    else if (end_be[2]) tail = 1;
+    else if (end_be[1]) tail = 2;
+    else tail = 3;
+    return len * 4 - ref_first_offset(fbe) - tail;
+  endfunction
+
+  // Credits a TLP consumes: one header, one data credit per 16 bytes
+  function automatic int unsigned ref_data_credits(tlp_hdr_t hdr);
+    if (!ref_has_data(hdr)) return 0;
+    return (ref_length(hdr) + 3) / 4;
+  endfunction
+
+  // Bytes on the wire: payload, header, and 8 bytes of framing, sequence and LCRC
+  function automatic int unsigned ref_wire_bytes(cal_tlp t);
+    return t.data.size() * 4 + (ref_is_4dw(t.hdr) ? 16 : 12) + 8;
+  endfunction
+
+  // HEADER BUILDERS
+  function automatic bit [31:0] ref_dw0(tlp_fmt_type_e ft, int unsigned length, bit ro, bit ep,
+                                        bit [2:0] tc);
+    bit [31:0] dw = '0;
+    dw[31:24] = ft;
+    dw[22:20] = tc;
+    dw[14] = ep;
+    dw[13] = ro;
+    dw[9:0] = length[9:0];
+    return dw;
+  endfunction
+
+  function automatic tlp_hdr_t ref_mem_hdr(bit write, bit [63:0] addr, int unsigned length,
+                                           bit [3:0] first_be, bit [3:0] last_be, bit [15:0] rid,
+                                           bit [7:0] tag, bit ro = 0, bit ep = 0, bit [2:0] tc = 0);
+    tlp_hdr_t h = '0;
+    bit wide = addr[63:32] != 0;
+    tlp_fmt_type_e ft;
+    if (write) ft = wide ? TlpMemWr64 : TlpMemWr32;
+    else ft = wide ? TlpMemRd64 : TlpMemRd32;
+    h[0] = ref_dw0(ft, length, ro, ep, tc);
+    h[1] = {rid, tag, last_be, first_be};
+    if (wide) begin
+      h[2] = addr[63:32];
+      h[3] = {addr[31:2], 2'b00};
+    end else begin
+      h[2] = {addr[31:2], 2'b00};
+    end
+    return h;
+  endfunction
+
+  function automatic tlp_hdr_t ref_cpl_hdr(bit with_data, bit [15:0] completer, cpl_status_e status,
+                                           int unsigned byte_count, bit [15:0] rid, bit [7:0] tag,
+                                           bit [6:0] lower_addr, int unsigned length, bit ro = 0);
+    tlp_hdr_t h = '0;
+    h[0] = ref_dw0(with_data ? TlpCplD : TlpCpl, with_data ? length : 0, ro, 0, 0);
+    h[1] = {completer, status, 1'b0, byte_count[11:0]};
+    h[2] = {rid, tag, 1'b0, lower_addr};
+    return h;
+  endfunction
+
+  function automatic tlp_hdr_t ref_cfg_hdr(bit write, bit type1, bit [15:0] target, bit [11:0] reg_addr,
+                                           bit [15:0] rid, bit [7:0] tag, bit [3:0] first_be);
+    tlp_hdr_t h = '0;
+    tlp_fmt_type_e ft;
+    if (type1) ft = write ? TlpCfgWr1 : TlpCfgRd1;
+    else ft = write ? TlpCfgWr0 : TlpCfgRd0;
+    h[0] = ref_dw0(ft, 1, 0, 0, 0);
+    h[1] = {rid, tag, 4'h0, first_be};
+    h[2] = {target, 4'h0, reg_addr[11:2], 2'b00};
+    return h;
+  endfunction
+
+  // Messages: routing in the low type bits; the words after dword 1 are zero here
+  function automatic tlp_hdr_t ref_msg_hdr(bit [2:0] routing, msg_code_e code, bit [15:0] rid,
+                                           bit [7:0] tag, bit with_data = 0, int unsigned length = 0);
+    tlp_hdr_t h = '0;
+    h[0] = ref_dw0(tlp_fmt_type_e'({with_data ? 3'b011 : 3'b001, 2'b10, routing}), length, 0, 0, 0);
+    h[1] = {rid, tag, code};
+    return h;
+  endfunction
+
+  // CONFIGURATION MODEL
+  // The model decodes the APB writes it is given, so tests program the block and
+  // the model through the same register writes.
+  class ref_cfg;
+    int unsigned ports;
+    int unsigned channels;
+    int unsigned cam_entries;
+
+    bit [35:0]   host_base_page;
+    bit [35:0]   host_limit_page;
+    bit [35:0]   msi_base_page;
+    bit [15:0]   msi_pages;
+    bit [47:0]   doorbell_base;
+    bit [31:0]   cpl_timeout;
+    bit [31:0]   stall_limit;
+
+    bit [31:0]   type1[MaxPorts][16];
+    bit [31:0]   port_ctrl[MaxPorts];
+    bit [7:0]    contain_en[MaxPorts];
+
+    bit [31:0]   cam_shadow[RefMaxCamEntries][8];
+    bit [31:0]   cam_active[RefMaxCamEntries][8];
+    bit          cam_version;
+
+    function new();
+      reset();
+    endfunction
+
+    function automatic void reset();
+      host_base_page = '1;
+      host_limit_page = '0;
+      msi_base_page = '1;
+      msi_pages = '0;
+      doorbell_base = '0;
+      cpl_timeout = '0;
+      stall_limit = '0;
+      cam_version = 0;
+      for (int p = 0; p < MaxPorts; p++) begin
+        for (int d = 0; d < 16; d++) type1[p][d] = '0;
+        port_ctrl[p] = '0;
+        contain_en[p] = 8'hA3;
+      end
+      for (int i = 0; i < RefMaxCamEntries; i++) begin
+        for (int w = 0; w < 8; w++) begin
+          cam_shadow[i][w] = '0;
+          cam_active[i][w] = '0;
+        end
+      end
+    endfunction
+
+    function automatic void apb_write(bit [15:0] addr, bit [31:0] data);
+      int unsigned p;
+      int unsigned e;
+      if (addr < 16'h1000) begin
+        case (addr)
+          16'h010: host_base_page[19:0] = data[31:12];
+          16'h014: host_base_page[35:20] = data[15:0];
+          16'h018: host_limit_page[19:0] = data[31:12];
+          16'h01C: host_limit_page[35:20] = data[15:0];
+          16'h020: msi_base_page[19:0] = data[31:12];
+          16'h024: msi_base_page[35:20] = data[15:0];
+          16'h028: msi_pages = data[15:0];
+          16'h030: doorbell_base[31:0] = data;
+          16'h034: doorbell_base[47:32] = data[15:0];
+          16'h050: cpl_timeout = data;
+          16'h054: stall_limit = data;
+          default: ;
+        endcase
+      end else if (addr < 16'h1000 + 16'h100 * MaxPorts) begin
+        p = (addr - 16'h1000) >> 8;
+        case (addr[7:0]) inside
+          8'h00: port_ctrl[p] = data;
+          8'h04: contain_en[p] = data[7:0];
+          [8'h40 : 8'h7C]: type1[p][(addr[7:0] - 8'h40) >> 2] = data;
+          default: ;
+        endcase
+      end else if (addr == 16'h2000) begin
+        if (data[0]) begin
+          cam_active = cam_shadow;
+          cam_version = !cam_version;
+        end
+      end else if (addr >= 16'h2100 && addr < 16'h2100 + 16'h20 * RefMaxCamEntries) begin
+        e = (addr - 16'h2100) >> 5;
+        cam_shadow[e][addr[4:2]] = data;
+      end
+    endfunction
+
+    // Derived fields
+    function automatic bit bme(int unsigned p);
+      return type1[p][1][2];
+    endfunction
+
+    function automatic bit [7:0] pri_bus(int unsigned p);
+      return type1[p][6][7:0];
+    endfunction
+
+    function automatic bit [7:0] sec_bus(int unsigned p);
+      return type1[p][6][15:8];
+    endfunction
+
+    function automatic bit [7:0] sub_bus(int unsigned p);
+      return type1[p][6][23:16];
+    endfunction
+
+    function automatic bit [15:0] port_id(int unsigned p);
+      return {pri_bus(p), 5'(p), 3'b000};
+    endfunction
+
+    function automatic int unsigned mps_bytes(int unsigned p);
+      case (port_ctrl[p][1:0])
+        2'd1: return 256;
+        2'd2: return 512;
+        default: return 128;
+      endcase
+    endfunction
+
+    function automatic bit src_valid_en(int unsigned p);
+      return port_ctrl[p][4];
+    endfunction
+
+    // Memory window as byte addresses, limit inclusive; empty when base is above limit
+    function automatic bit in_mem_window(int unsigned p, bit [63:0] addr);
+      bit [31:0] base = {type1[p][8][15:4], 20'h0};
+      bit [31:0] limit = {type1[p][8][31:20], 20'hFFFFF};
+      if (addr[63:32] != 0) return 0;
+      if (type1[p][8][15:4] > type1[p][8][31:20]) return 0;
+      return addr[31:0] >= base && addr[31:0] <= limit;
+    endfunction
+
+    function automatic bit in_pref_window(int unsigned p, bit [63:0] addr);
+      bit [63:0] base = {type1[p][10], type1[p][9][15:4], 20'h0};
+      bit [63:0] limit = {type1[p][11], type1[p][9][31:20], 20'hFFFFF};
+      if (base[63:20] > limit[63:20]) return 0;
+      return addr >= base && addr <= limit;
+    endfunction
+
+    function automatic bit in_window(int unsigned p, bit [63:0] addr);
+      return in_mem_window(p, addr) || in_pref_window(p, addr);
+    endfunction
+
+    function automatic bit bus_in_range(int unsigned p, bit [7:0] bus);
+      return bus >= sec_bus(p) && bus <= sub_bus(p);
+    endfunction
+  endclass
+
+  ref_cfg cfg = new();
+
+  function automatic void ref_init(build_e build);
+    cfg.ports = build_ports(build);
+    cfg.channels = build_channels(build);
+    cfg.cam_entries = build_cam_entries(build);
+    cfg.reset();
+  endfunction
+
+  // Unwritten host memory reads back a pattern of its channel and channel address
+  function automatic bit [7:0] ref_mem_pattern(int unsigned chan, bit [47:0] addr);
+    return 8'(addr[7:0] ^ addr[15:8] ^ addr[23:16] ^ 8'(chan * 37));
+  endfunction
+
+  // HOST INTERLEAVE
+  // Plain / and % on purpose: the model is the independent implementation.
+  function automatic int unsigned ref_channel(bit [63:0] addr);
+    bit [35:0] page = addr[47:12];
+    return int'(page % cfg.channels);
+  endfunction
+
+  function automatic bit [47:0] ref_chan_addr(bit [63:0] addr);
+    bit [35:0] page = addr[47:12];
+    bit [47:0] quot = 48'(page / cfg.channels);
+    return (quot << 12) | 48'(addr[11:0]);
+  endfunction
+
+  // Host address of a channel address, used to read the memory models back
+  function automatic bit [47:0] ref_host_addr(int unsigned chan, bit [47:0] chan_addr);
+    bit [47:0] page = (chan_addr >> 12) * cfg.channels + chan;
+    return (page << 12) | 48'(chan_addr[11:0]);
+  endfunction
+
+  // CAM
+  typedef struct packed {
+    bit          hit;
+    bit          permit;
+    bit [2:0]    egress;
+    bit [5:0]    entry;
+  } ref_cam_result_t;
+
+  function automatic ref_cam_result_t ref_cam_lookup(bit [15:0] rid, bit [35:0] page, bit write);
+    ref_cam_result_t r = '0;
+    for (int i = 0; i < cfg.cam_entries; i++) begin
+      bit [15:0] id = cfg.cam_active[i][0][15:0];
+      bit [15:0] mask = cfg.cam_active[i][0][31:16];
+      bit [35:0] base = {cfg.cam_active[i][2][15:0], cfg.cam_active[i][1][31:12]};
+      bit [35:0] limit = {cfg.cam_active[i][4][15:0], cfg.cam_active[i][3][31:12]};
+      bit [31:0] ctrl = cfg.cam_active[i][5];
+      if (ctrl[0] && ((rid & mask) == (id & mask)) && page >= base && page <= limit) begin
+        r.hit = 1;
+        r.entry = 6'(i);
+        r.egress = ctrl[10:8];
+        r.permit = write ? ctrl[2] : ctrl[1];
+        return r;
+      end
+    end
+    return r;
+  endfunction
+
+  // ROUTING
+  typedef enum int unsigned {
+    DestHost,
+    DestMsi,
+    DestPeer,
+    DestUr,        // non-posted answered with UR, posted dropped and logged
+    DestCpu,
+    DestPeerCpl,
+    DestDrop,      // dropped and logged without an answer
+    DestLocal,     // message handled on receipt
+    DestCount      // message counted and discarded
+  } ref_dest_e;
+
+  typedef struct packed {
+    ref_dest_e   dest;
+    err_type_e   err;
+    bit [2:0]    chan;
+    bit [47:0]   chan_addr;
+    bit [2:0]    egress;
+    bit          cam_hit;
+    bit [5:0]    cam_entry;
+  } ref_route_t;
+
+  // Receive checks in order of precedence; overflow is known only to the link model
+  function automatic err_type_e ref_rx_check(int unsigned port, cal_tlp t, bit overflow);
+    tlp_hdr_t h = t.hdr;
+    bit [7:0] ft = h[0][31:24];
+    bit [63:0] addr;
+    int unsigned len;
+    bit known;
+    if (overflow) return ErrOverflow;
+
+    // Malformed
+    if (h[0][31:29] == 3'b100) return ErrMalformed;
+    known = ft inside {TlpMemRd32, TlpMemRd64, TlpMemRdLk32, TlpMemRdLk64, TlpMemWr32, TlpMemWr64,
+                       TlpIoRd, TlpIoWr, TlpCfgRd0, TlpCfgWr0, TlpCfgRd1, TlpCfgWr1,
+                       TlpCpl, TlpCplD, TlpCplLk, TlpCplDLk, TlpFetchAdd32, TlpFetchAdd64,
+                       TlpSwap32, TlpSwap64, TlpCas32, TlpCas64}
+            || (h[0][28:27] == 2'b10 && h[0][29] == 1'b1);
+    if (!known) return ErrMalformed;
+    if (ref_tc(h) != 0) return ErrMalformed;
+    len = ref_length(h);
+    if (ref_has_data(h)) begin
+      if (t.data.size() != len) return ErrMalformed;
+      if (len * 4 > cfg.mps_bytes(port)) return ErrMalformed;
+    end else if (t.data.size() != 0) begin
+      return ErrMalformed;
+    end
+    if (ref_is_mem_read(h) || ref_is_mem_write(h)) begin
+      addr = ref_addr(h);
+      if ((addr[11:0] + len * 4) > 4096) return ErrMalformed;
+      if (ref_is_mem_read(h) && len * 4 > 512) return ErrMalformed;
+    end
+
+    if (ref_ep(h)) return ErrPoisoned;
+
+    if (ref_class(h) != ClassCpl && cfg.src_valid_en(port)
+        && !cfg.bus_in_range(port, ref_requester_id(h)[15:8])) return ErrSrcValid;
+    return ErrNone;
+  endfunction
+
+  // Route of a request that passed the receive checks
+  function automatic ref_route_t ref_route_request(int unsigned port, tlp_hdr_t h);
+    ref_route_t r = '0;
+    bit [63:0] addr = ref_addr(h);
+    bit [35:0] page = addr[47:12];
+    bit write = ref_is_mem_write(h);
+    ref_cam_result_t cam;
+    r.dest = DestUr;
+    r.err = ErrUnsupported;
+
+    if (!(ref_is_mem_read(h) || write)) return r;
+    if (!cfg.bme(port)) return r;
+
+    // MSI window
+    if (addr[63:48] == 0 && page >= cfg.msi_base_page
+        && page < cfg.msi_base_page + 36'(cfg.msi_pages)) begin
+      if (write && ref_length(h) == 1) begin
+        r.dest = DestMsi;
+        r.err = ErrNone;
+      end
+      return r;
+    end
+
+    // Own bridge window
+    if (cfg.in_window(port, addr)) begin
+      r.err = ErrCamDeny;
+      return r;
+    end
+
+    // Other ports' windows, lowest index first
+    for (int q = 0; q < cfg.ports; q++) begin
+      if (q != port && cfg.in_window(q, addr)) begin
+        cam = ref_cam_lookup(ref_requester_id(h), page, write);
+        r.cam_hit = cam.hit;
+        r.cam_entry = cam.entry;
+        if (cam.hit && cam.permit) begin
+          r.dest = DestPeer;
+          r.err = ErrNone;
+          r.egress = cam.egress;
+        end else begin
+          r.err = ErrCamDeny;
+        end
+        return r;
+      end
+    end
+
+    // Host window
+    if (addr[63:48] == 0 && page >= cfg.host_base_page && page <= cfg.host_limit_page) begin
+      r.dest = DestHost;
+      r.err = ErrNone;
+      r.chan = 3'(ref_channel(addr));
+      r.chan_addr = ref_chan_addr(addr);
+    end
+    return r;
+  endfunction
+
+  // EXPECTED HOST WRITE
+  class cal_axi_exp;
+    int unsigned     port;
+    int unsigned     chan;
+    bit [47:0]       addr;
+    int unsigned     beats;
+    bit [255:0]      data[$];
+    bit [31:0]       strb[$];
+    bit              ro;
+    int unsigned     seq;
+    bit [63:0]       host_addr;
+    bit [1:0]        first_offset;   // lane of the first enabled byte in the first dword
+    bit              aw_seen;
+    bit              b_seen;
+    longint unsigned aw_cycle;
+    longint unsigned b_cycle;
+  endclass
+
+  // One posted write becomes one AXI write starting at the first dword's lane
+  function automatic cal_axi_exp ref_expected_write(int unsigned port, cal_tlp t);
+    cal_axi_exp x = new();
+    bit [63:0] addr = ref_addr(t.hdr);
+    int unsigned len = ref_length(t.hdr);
+    int unsigned lane = addr[4:2];
+    bit [3:0] fbe = ref_first_be(t.hdr);
+    bit [3:0] lbe = ref_last_be(t.hdr);
+    x.port = port;
+    x.chan = ref_channel(addr);
+    x.addr = ref_chan_addr(addr);
+    x.host_addr = addr;
+    x.first_offset = 2'(ref_first_offset(fbe));
+    x.ro = ref_ro(t.hdr);
+    x.seq = t.seq;
+    x.beats = (lane + len + 7) / 8;
+    for (int b = 0; b < x.beats; b++) begin
+      x.data.push_back('0);
+      x.strb.push_back('0);
+    end
+    for (int i = 0; i < len; i++) begin
+      int unsigned slot = lane + i;
+      bit [3:0] be = (i == 0) ? fbe : ((i == len - 1) ? lbe : 4'hF);
+      x.data[slot / 8][(slot % 8) * 32 +: 32] = t.data[i];
+      x.strb[slot / 8][(slot % 8) * 4 +: 4] = be;
+    end
+    // Bytes not enabled carry no defined data
+    for (int b = 0; b < x.beats; b++) begin
+      for (int k = 0; k < 32; k++) begin
+        if (!x.strb[b][k]) x.data[b][k * 8 +: 8] = 8'h00;
+      end
+    end
+    return x;
+  endfunction
+
+  // EXPECTED MSI
+  class cal_msi_exp;
+    int unsigned     port;
+    bit [47:0]       addr;
+    bit [31:0]       data;
+    bit [15:0]       user;
+    int unsigned     seq;
+    longint unsigned cycle;
+  endclass
+
+  function automatic cal_msi_exp ref_expected_msi(int unsigned port, cal_tlp t);
+    cal_msi_exp m = new();
+    bit [63:0] addr = ref_addr(t.hdr);
+    m.port = port;
+    m.addr = cfg.doorbell_base + 48'(addr[47:0] - {cfg.msi_base_page, 12'h000});
+    m.data = t.data[0];
+    m.user = ref_requester_id(t.hdr);
+    m.seq = t.seq;
+    return m;
+  endfunction
+
+  // COMPLETION FORMATION
+  // Every completion but the last ends on a 64-byte boundary and carries at most
+  // the maximum payload; only the first is shortened.
+  typedef struct packed {
+    bit [63:0] start;        // byte address of the first byte carried
+    bit [31:0] bytes;        // bytes carried
+    bit [11:0] byte_count;   // bytes remaining including these
+    bit [6:0]  lower_addr;
+    bit [9:0]  length;       // payload dwords
+  } ref_cpl_piece_t;
+
+  function automatic void ref_split_completion(bit [63:0] start_addr, int unsigned total, int unsigned mps,
+                                               ref ref_cpl_piece_t pieces[$]);
+    bit [63:0] cur = start_addr;
+    bit [63:0] last = start_addr + total;
+    pieces.delete();
+    while (cur < last) begin
+      ref_cpl_piece_t p;
+      bit [63:0] stop = ((cur + mps) >> 6) << 6;
+      if (stop > last) stop = last;
+      p.start = cur;
+      p.bytes = 32'(stop - cur);
+      p.byte_count = 12'(last - cur);
+      p.lower_addr = cur[6:0];
+      p.length = 10'((((stop + 3) >> 2) - (cur >> 2)));
+      pieces.push_back(p);
+      cur = stop;
+    end
+  endfunction
+
+  // TIMESTAMP
+  function automatic bit [66:0] ref_ns(bit [63:0] cycles);
+    bit [127:0] wide = 128'(cycles) * 128'd25;
+    return 67'(wide / 128'd9);
+  endfunction
+
+  // CREDIT ADVERTISEMENT
+  // Initial credits of every port; zero means infinite
+  function automatic int unsigned ref_init_credit(fc_field_e f);
+    case (f)
+      FcPh:   return 64;
+      FcPd:   return 448;
+      FcNph:  return 32;
+      FcNpd:  return 0;
+      FcCplh: return 32;
+      default: return 224;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,644 @@
+// Scoreboard and ordering checker: compares what the models observe with the reference model.
+package cal_scoreboard_pkg;
+  import cal_pkg::*;
+  import cal_ref_pkg::*;
+
+  // Destinations in the ordering record: channels 0..5, the doorbell, then peer ports
+  localparam int unsigned DestDoorbell = MaxChannels;
+  localparam int unsigned DestPeerBase = MaxChannels + 1;
+
+  int unsigned     errors;
+  longint unsigned now;                 // current cycle, set by the testbench
+  bit              verbose;
+
+  // EXPECTATIONS
+  class cal_peer_slot;
+    bit [15:0]   rid;
+    bit [7:0]    tag;
+    int unsigned requester_port;
+    int unsigned target_port;
+    int unsigned remaining;
+  endclass
+
+  class cal_rd_exp;
+    int unsigned port;
+    int unsigned chan;
+    bit [47:0]   addr;
+    int unsigned beats;
+    int unsigned seq;
+  endclass
+
+  cal_axi_exp      exp_write[MaxChannels][MaxPorts][$];
+  cal_axi_exp      open_aw[MaxChannels][MaxPorts][$];   // AW seen, B outstanding
+  cal_axi_exp      port_writes[MaxPorts][$];            // ordering record per port
+  cal_msi_exp      exp_msi[MaxPorts][$];
+  cal_msi_exp      msi_open[$];                         // MSI AW seen, W pending
+  int unsigned     msi_b_port[$];                       // ports of MSIs awaiting B
+  cal_tlp          exp_tx[MaxPorts][$];                 // TLPs expected to leave port q
+  int unsigned     exp_tx_src[MaxPorts][$];             // their source port (MaxPorts = the block)
+  bit              exp_tx_opt[MaxPorts][$];             // either outcome allowed (CAM commit window)
+  bit              window_open[MaxPorts];               // peer TLPs of this port may meet either table
+  cal_tlp          exp_err[$];                          // errors expected in the log
+  err_type_e       exp_err_type[$];
+
+  cal_rd_exp       exp_read[MaxChannels][MaxPorts][$];
+  cal_peer_slot    peer_slots[$];                       // open peer reads
+  bit              contained[MaxPorts];                 // the model discards what the port sends
+  int unsigned     contain_seq[MaxPorts];               // the TLP that triggered containment
+  bit [7:0]        host_mem[bit [47:0]];                // host memory as the model sees it
+  bit              cpu_path_test;                       // the test checks CPU requests and their completions
+  bit              cpl_abort_by_test[MaxPorts];         // the test checks Completer Aborts leaving this port
+
+  int unsigned     port_seq[MaxPorts];
+  int unsigned     writes_checked;
+  int unsigned     msis_checked;
+  int unsigned     tx_checked;
+  int unsigned     reads_checked;
+  int unsigned     order_checks;
+
+  // Per-port figures for the throughput test
+  longint unsigned port_bytes[MaxPorts];
+  longint unsigned port_first_b[MaxPorts];
+  longint unsigned port_last_b[MaxPorts];
+  longint unsigned port_b_cycles[MaxPorts][$];
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[%0d] %s", now, msg);
+  endfunction
+
+  function automatic void clear();
+    for (int c = 0; c < MaxChannels; c++) begin
+      for (int p = 0; p < MaxPorts; p++) begin
+        exp_write[c][p].delete();
+        open_aw[c][p].delete();
+      end
+    end
+    for (int p = 0; p < MaxPorts; p++) begin
+      port_writes[p].delete();
+      exp_msi[p].delete();
+      exp_tx[p].delete();
+      exp_tx_src[p].delete();
+      exp_tx_opt[p].delete();
+      window_open[p] = 0;
+      port_b_cycles[p].delete();
+      port_bytes[p] = 0;
+      port_first_b[p] = 0;
+      port_last_b[p] = 0;
+    end
+    for (int c = 0; c < MaxChannels; c++) begin
+      for (int p = 0; p < MaxPorts; p++) exp_read[c][p].delete();
+    end
+    host_mem.delete();
+    peer_slots.delete();
+    for (int p = 0; p < MaxPorts; p++) begin
+      contained[p] = 0;
+      contain_seq[p] = 0;
+    end
+    msi_open.delete();
+    msi_b_port.delete();
+    exp_err.delete();
+    exp_err_type.delete();
+    cpu_path_test = 0;
+    for (int p = 0; p < MaxPorts; p++) cpl_abort_by_test[p] = 0;
+  endfunction
+
+  // HOST MEMORY SHADOW
+  function automatic bit [7:0] host_byte(bit [47:0] addr);
+    if (host_mem.exists(addr)) return host_mem[addr];
+    return ref_mem_pattern(ref_channel(64'(addr)), ref_chan_addr(64'(addr)));
+  endfunction
+
+  function automatic void host_apply_write(cal_tlp t);
+    bit [47:0] addr = ref_addr(t.hdr);
+    int unsigned len = ref_length(t.hdr);
+    for (int i = 0; i < len; i++) begin
+      bit [3:0] be = (i == 0) ? ref_first_be(t.hdr) : ((i == len - 1) ? ref_last_be(t.hdr) : 4'hF);
+      for (int k = 0; k < 4; k++) begin
+        if (be[k]) host_mem[addr + 48'(4 * i + k)] = t.data[i][8 * k +: 8];
+      end
+    end
+  endfunction
+
+  // CplD sequence for a host read, from the shadow at the time the read arrives
+  function automatic void expect_read_completions(int unsigned port, cal_tlp t);
+    ref_cpl_piece_t pieces[$];
+    bit [47:0] start = ref_addr(t.hdr) + 48'(ref_first_offset(ref_first_be(t.hdr)));
+    ref_split_completion(64'(start), ref_byte_count(t.hdr), cfg.mps_bytes(port), pieces);
+    foreach (pieces[i]) begin
+      cal_tlp c = new();
+      bit [47:0] first_dw = {pieces[i].start[47:2], 2'b00};
+      c.hdr = ref_cpl_hdr(1, cfg.port_id(port), CplSc, pieces[i].byte_count, ref_requester_id(t.hdr),
+                          ref_tag(t.hdr), pieces[i].lower_addr, pieces[i].length);
+      c.hdr[0][13:12] = t.hdr[0][13:12];
+      c.hdr[0][18] = t.hdr[0][18];
+      for (int d = 0; d < pieces[i].length; d++) begin
+        bit [31:0] dw;
+        for (int k = 0; k < 4; k++) dw[8 * k +: 8] = host_byte(first_dw + 48'(4 * d + k));
+        c.data.push_back(dw);
+      end
+      c.port = port;
+      push_tx(port, c, MaxPorts, 0);
+    end
+  endfunction
+
+  // Sequence number for the next TLP a port sends
+  function automatic int unsigned next_seq(int unsigned port);
+    port_seq[port]++;
+    return port_seq[port];
+  endfunction
+
+  // STIMULUS SIDE
+  // Called for every TLP a link model delivers without overflow; the reference model
+  // decides its outcome and the expectations follow.
+  function automatic void on_rx_tlp(int unsigned port, cal_tlp t, bit overflow);
+    err_type_e err;
+    ref_route_t r;
+    cal_axi_exp x;
+    cal_msi_exp m;
+    cal_tlp cpl;
+    if (verbose) begin
+      $display("[%0d] rx port %0d seq %0d hdr %h dwords %0d overflow %0d", now, port, t.seq, t.hdr, t.data.size(),
+               overflow);
+    end
+    if (contained[port]) return;
+    err = ref_rx_check(port, t, overflow);
+    if (err != ErrNone) begin
+      expect_error(t, err);
+      if (is_trigger(port, err)) begin
+        contained[port] = 1;
+        contain_seq[port] = t.seq;
+        return;
+      end
+      if (ref_class(t.hdr) == ClassNonPosted) expect_ur(port, t);
+      return;
+    end
+    if (ref_class(t.hdr) == ClassCpl) begin
+      on_rx_cpl(port, t);
+      return;
+    end
+    if (ref_is_msg(t.hdr)) begin
+      on_rx_msg(port, t);
+      return;
+    end
+    r = ref_route_request(port, t.hdr);
+    case (r.dest)
+      DestHost: begin
+        if (ref_is_mem_write(t.hdr)) begin
+          x = ref_expected_write(port, t);
+          exp_write[x.chan][port].push_back(x);
+          port_writes[port].push_back(x);
+          host_apply_write(t);
+        end else begin
+          cal_rd_exp rd = new();
+          bit [63:0] addr = ref_addr(t.hdr);
+          rd.port = port;
+          rd.chan = r.chan;
+          rd.addr = {r.chan_addr[47:5], 5'b0};
+          rd.beats = (int'(addr[4:2]) + ref_length(t.hdr) + 7) / 8;
+          rd.seq = t.seq;
+          exp_read[r.chan][port].push_back(rd);
+          expect_read_completions(port, t);
+        end
+      end
+      DestMsi: begin
+        m = ref_expected_msi(port, t);
+        exp_msi[port].push_back(m);
+        x = new();
+        x.port = port;
+        x.chan = DestDoorbell;
+        x.seq = t.seq;
+        x.ro = 0;
+        port_writes[port].push_back(x);
+      end
+      DestPeer: begin
+        cpl = t.copy();
+        push_tx(r.egress, cpl, port, window_open[port]);
+        if (ref_is_mem_read(t.hdr)) begin
+          cal_peer_slot s = new();
+          s.rid = ref_requester_id(t.hdr);
+          s.tag = ref_tag(t.hdr);
+          s.requester_port = port;
+          s.target_port = r.egress;
+          s.remaining = ref_byte_count(t.hdr);
+          peer_slots.push_back(s);
+        end
+        if (ref_is_mem_write(t.hdr)) begin
+          x = new();
+          x.port = port;
+          x.chan = DestPeerBase + r.egress;
+          x.seq = t.seq;
+          x.ro = ref_ro(t.hdr);
+          port_writes[port].push_back(x);
+        end
+      end
+      default: begin
+        expect_error(t, r.err);
+        if (ref_class(t.hdr) == ClassNonPosted) expect_ur(port, t);
+      end
+    endcase
+  endfunction
+
+  // Containment triggers with their enable bits
+  function automatic bit is_trigger(int unsigned port, err_type_e err);
+    bit [7:0] en = cfg.contain_en[port];
+    case (err)
+      ErrMalformed:   return en[0];
+      ErrOverflow:    return en[1];
+      ErrPoisoned:    return en[2];
+      ErrSrcValid:    return en[3];
+      ErrMsgNonFatal: return en[4];
+      ErrMsgFatal:    return en[5];
+      default:        return 0;
+    endcase
+  endfunction
+
+  // Messages: error messages are logged, INTx and the module's other codes are taken, anything else is dropped
+  function automatic void on_rx_msg(int unsigned port, cal_tlp t);
+    msg_code_e code = msg_code_e'(t.hdr[1][7:0]);
+    err_type_e err = ErrNone;
+    case (t.hdr[1][7:0])
+      MsgErrCor:      err = ErrMsgCor;
+      MsgErrNonFatal: err = ErrMsgNonFatal;
+      MsgErrFatal:    err = ErrMsgFatal;
+      MsgUnlock, MsgInvalidateReq, MsgInvalidateCpl, MsgPageReq, MsgPrgResp, MsgLtr, MsgObff, MsgPmAsNak,
+      MsgPmPme, MsgPmeTo, MsgPmeToAck, MsgAssertIntA, MsgAssertIntB, MsgAssertIntC, MsgAssertIntD,
+      MsgDeassertIntA, MsgDeassertIntB, MsgDeassertIntC, MsgDeassertIntD, MsgSetSpl, MsgPtmReq, MsgPtmResp,
+      MsgVendor0, MsgVendor1: err = ErrNone;
+      default:        err = ErrUnsupported;
+    endcase
+    if (err != ErrNone) begin
+      expect_error(t, err);
+      if (is_trigger(port, err)) begin
+        contained[port] = 1;
+        contain_seq[port] = t.seq;
+      end
+    end
+  endfunction
+
+  // Completions: forwarded only to an open peer read of the requester that targets this port
+  function automatic void on_rx_cpl(int unsigned port, cal_tlp t);
+    bit [15:0] rid = ref_requester_id(t.hdr);
+    bit [7:0] tag = ref_tag(t.hdr);
+    int unsigned bytes;
+    // Completions of CPU requests are checked by the test at the CPU slave
+    if (cpu_path_test && rid == cfg.port_id(port)) return;
+    for (int i = 0; i < peer_slots.size(); i++) begin
+      cal_peer_slot s = peer_slots[i];
+      if (s.rid == rid && s.tag == tag && s.target_port == port && t.hdr[0][31:24] inside {TlpCpl, TlpCplD}) begin
+        push_tx(s.requester_port, t.copy(), port, 0);
+        bytes = t.data.size() * 4;
+        if (t.hdr[0][31:24] == TlpCpl || int'(t.hdr[1][11:0]) <= bytes || t.hdr[1][15:13] != CplSc) begin
+          peer_slots.delete(i);
+        end
+        return;
+      end
+    end
+    expect_error(t, ErrUnexpCpl);
+  endfunction
+
+  function automatic void release_port(int unsigned port);
+    contained[port] = 0;
+  endfunction
+
+  function automatic void push_tx(int unsigned q, cal_tlp t, int unsigned src, bit optional);
+    exp_tx[q].push_back(t);
+    exp_tx_src[q].push_back(src);
+    exp_tx_opt[q].push_back(optional);
+  endfunction
+
+  // Optional peer TLPs that never left were decided by the new table: denied and logged
+  function automatic int unsigned close_window(int unsigned src);
+    int unsigned denied = 0;
+    window_open[src] = 0;
+    for (int q = 0; q < MaxPorts; q++) begin
+      int i = 0;
+      while (i < exp_tx[q].size()) begin
+        if (exp_tx_opt[q][i] && exp_tx_src[q][i] == src) begin
+          expect_error(exp_tx[q][i], ErrCamDeny);
+          exp_tx[q].delete(i);
+          exp_tx_src[q].delete(i);
+          exp_tx_opt[q].delete(i);
+          denied++;
+        end else begin
+          i++;
+        end
+      end
+    end
+    return denied;
+  endfunction
+
+  function automatic void expect_error(cal_tlp t, err_type_e err);
+    exp_err.push_back(t);
+    exp_err_type.push_back(err);
+  endfunction
+
+  // Unsupported Request completion to the requester on its own port
+  function automatic void expect_ur(int unsigned port, cal_tlp t);
+    cal_tlp c = new();
+    int unsigned bc = ref_is_mem_read(t.hdr) ? ref_byte_count(t.hdr) : 4;
+    c.hdr = ref_cpl_hdr(0, cfg.port_id(port), CplUr, bc, ref_requester_id(t.hdr), ref_tag(t.hdr),
+                        7'h0, 0);
+    c.port = port;
+    push_tx(port, c, MaxPorts, 0);
+  endfunction
+
+  // OBSERVATION SIDE
+  // AW on a host channel: match and check order
+  function automatic void on_aw(int unsigned chan, bit [7:0] id, axi_ax_t aw);
+    int unsigned port = id[2:0];
+    cal_axi_exp x;
+    if (id[7:3] != 0 || port >= cfg.ports) begin
+      fail($sformatf("chan %0d: AWID 0x%0h is not a port number", chan, id));
+      return;
+    end
+    if (exp_write[chan][port].size() == 0) begin
+      fail($sformatf("chan %0d: unexpected AW from port %0d addr 0x%0h len %0d", chan, port, aw.addr,
+                     aw.len));
+      return;
+    end
+    x = exp_write[chan][port].pop_front();
+    // The first byte's address may be given with or without its offset in the dword
+    if (aw.addr[47:2] != x.addr[47:2] || (aw.addr[1:0] != 0 && aw.addr[1:0] != x.first_offset) || aw.len != 8'(x.beats - 1) || aw.size != 3'd5
+        || aw.burst != AxiBurstIncr || aw.cache != 4'b0010 || aw.prot != 0 || aw.qos != 0 || aw.lock != 0) begin
+      fail($sformatf({"chan %0d port %0d seq %0d: AW addr 0x%0h len %0d size %0d burst %0d cache %0d prot %0d ",
+                      "qos %0d lock %0d, expected addr 0x%0h len %0d size 5 burst 1, cache 2 and zero attributes"},
+                     chan, port, x.seq, aw.addr, aw.len, aw.size, aw.burst, aw.cache, aw.prot, aw.qos, aw.lock,
+                     x.addr, x.beats - 1));
+    end
+    check_order_write(x);
+    x.aw_seen = 1;
+    x.aw_cycle = now;
+    open_aw[chan][port].push_back(x);
+  endfunction
+
+  // A strictly ordered write becomes visible only after every earlier write of its
+  // port to any other destination has its B. Peer writes complete at the egress
+  // queue, which is not visible, so they are left out of this check.
+  function automatic void check_order_write(cal_axi_exp x);
+    if (x.ro) return;
+    order_checks++;
+    for (int i = 0; i < port_writes[x.port].size(); i++) begin
+      cal_axi_exp w = port_writes[x.port][i];
+      if (w.seq >= x.seq) break;
+      if (w.chan == x.chan || w.chan >= DestPeerBase) continue;
+      if (!w.b_seen) begin
+        fail($sformatf("order: port %0d write seq %0d to chan %0d issued before B of seq %0d on dest %0d",
+                       x.port, x.seq, x.chan, w.seq, w.chan));
+      end
+    end
+  endfunction
+
+  // All earlier writes of the port (every destination but peers) must have their B
+  function automatic void check_order_all(int unsigned port, int unsigned seq, string what);
+    order_checks++;
+    for (int i = 0; i < port_writes[port].size(); i++) begin
+      cal_axi_exp w = port_writes[port][i];
+      if (w.seq >= seq) break;
+      if (w.chan >= DestPeerBase) continue;
+      if (!w.b_seen) begin
+        fail($sformatf("order: port %0d %s seq %0d visible before B of write seq %0d on dest %0d",
+                       port, what, seq, w.seq, w.chan));
+      end
+    end
+  endfunction
+
+  // Complete write data, in AW order on the channel
+  function automatic void on_w_done(int unsigned chan, bit [7:0] id, bit [255:0] data[$], bit [31:0] strb[$]);
+    int unsigned port = id[2:0];
+    cal_axi_exp x;
+    int unsigned found = 0;
+    // The oldest open write of this ID without data
+    for (int i = 0; i < open_aw[chan][port].size(); i++) begin
+      if (open_aw[chan][port][i].aw_cycle != 0 && open_aw[chan][port][i].data.size() != 0) begin
+        x = open_aw[chan][port][i];
+        found = 1;
+        break;
+      end
+    end
+    if (!found) begin
+      fail($sformatf("chan %0d: W data for port %0d without a matching AW", chan, port));
+      return;
+    end
+    if (data.size() != x.beats) begin
+      fail($sformatf("chan %0d port %0d seq %0d: %0d W beats, expected %0d", chan, port, x.seq, data.size(),
+                     x.beats));
+    end else begin
+      for (int b = 0; b < x.beats; b++) begin
+        bit [255:0] masked = data[b];
+        for (int k = 0; k < 32; k++) if (!strb[b][k]) masked[k * 8 +: 8] = 8'h00;
+        if (strb[b] != x.strb[b] || masked != x.data[b]) begin
+          fail($sformatf("chan %0d port %0d seq %0d beat %0d: strb 0x%h data 0x%h, expected strb 0x%h data 0x%h",
+                         chan, port, x.seq, b, strb[b], masked, x.strb[b], x.data[b]));
+        end
+      end
+    end
+    // Mark the data as checked
+    x.data.delete();
+    writes_checked++;
+    port_bytes[port] += 32 * x.beats;
+  endfunction
+
+  function automatic void on_b(int unsigned chan, bit [7:0] id);
+    int unsigned port = id[2:0];
+    cal_axi_exp x;
+    if (open_aw[chan][port].size() == 0) begin
+      fail($sformatf("chan %0d: B for port %0d with no open write", chan, port));
+      return;
+    end
+    x = open_aw[chan][port].pop_front();
+    if (x.data.size() != 0) fail($sformatf("chan %0d port %0d seq %0d: B before its W data", chan, port, x.seq));
+    x.b_seen = 1;
+    x.b_cycle = now;
+    if (port_first_b[port] == 0) port_first_b[port] = now;
+    port_last_b[port] = now;
+    port_b_cycles[port].push_back(now);
+    retire(port);
+  endfunction
+
+  // Drop completed records at the head of a port's ordering record
+  function automatic void retire(int unsigned port);
+    while (port_writes[port].size() != 0
+           && (port_writes[port][0].b_seen || port_writes[port][0].chan >= DestPeerBase)) begin
+      void'(port_writes[port].pop_front());
+    end
+  endfunction
+
+  // Doorbell write seen at AW: it is visible from here on
+
+  function automatic void on_msi_aw(bit [47:0] addr, bit [15:0] user);
+    int unsigned port = MaxPorts;
+    cal_msi_exp m;
+    for (int p = 0; p < MaxPorts; p++) begin
+      if (exp_msi[p].size() != 0 && exp_msi[p][0].user == user && exp_msi[p][0].addr == addr) begin
+        port = p;
+        break;
+      end
+    end
+    if (port == MaxPorts) begin
+      fail($sformatf("doorbell: unexpected MSI addr 0x%0h user 0x%0h", addr, user));
+      m = new();
+      m.port = MaxPorts;
+      msi_open.push_back(m);
+      return;
+    end
+    m = exp_msi[port].pop_front();
+    check_order_all(port, m.seq, "MSI");
+    msi_open.push_back(m);
+    msi_b_port.push_back(port);
+  endfunction
+
+  function automatic void on_msi_w(bit [31:0] data, bit [3:0] strb);
+    cal_msi_exp m;
+    if (msi_open.size() == 0) begin
+      fail("doorbell: W without AW");
+      return;
+    end
+    m = msi_open.pop_front();
+    if (m.port == MaxPorts) return;
+    if (data != m.data || strb != 4'hF) begin
+      fail($sformatf("doorbell: port %0d MSI data 0x%h strb 0x%h, expected 0x%h strb 0xf", m.port, data, strb,
+                     m.data));
+    end
+    msis_checked++;
+  endfunction
+
+  // The doorbell answers in order, so B retires the port's oldest open MSI
+
+  function automatic void on_msi_b();
+    int unsigned port;
+    if (msi_b_port.size() == 0) return;
+    port = msi_b_port.pop_front();
+    for (int i = 0; i < port_writes[port].size(); i++) begin
+      if (port_writes[port][i].chan == DestDoorbell && !port_writes[port][i].b_seen) begin
+        port_writes[port][i].b_seen = 1;
+        break;
+      end
+    end
+    retire(port);
+  endfunction
+
+  // Host read issued: every earlier write of the port must have its B
+  function automatic void on_ar(int unsigned chan, bit [7:0] id, axi_ax_t ar);
+    int unsigned port = id[7:5];
+    int idx = -1;
+    cal_rd_exp rd;
+    for (int i = 0; i < exp_read[chan][port].size(); i++) begin
+      if (exp_read[chan][port][i].addr == ar.addr && 8'(exp_read[chan][port][i].beats - 1) == ar.len) begin
+        idx = i;
+        break;
+      end
+    end
+    if (idx < 0) begin
+      fail($sformatf("chan %0d: unexpected AR id 0x%0h addr 0x%0h len %0d", chan, id, ar.addr, ar.len));
+      return;
+    end
+    rd = exp_read[chan][port][idx];
+    exp_read[chan][port].delete(idx);
+    if (ar.size != 3'd5 || ar.burst != AxiBurstIncr) begin
+      fail($sformatf("chan %0d: AR size %0d burst %0d", chan, ar.size, ar.burst));
+    end
+    check_order_all(port, rd.seq, "read");
+    reads_checked++;
+  endfunction
+
+  // TLP leaving port q
+  function automatic void on_tx(int unsigned port, cal_tlp t);
+    int idx = -1;
+    // Requests of the root port itself come from the CPU path, and the test checks them
+    if (cpu_path_test && ref_class(t.hdr) != ClassCpl && ref_requester_id(t.hdr) == cfg.port_id(port)) return;
+    if (cpl_abort_by_test[port] && ref_class(t.hdr) == ClassCpl && t.hdr[1][15:13] == CplCa) return;
+    for (int i = 0; i < exp_tx[port].size(); i++) begin
+      if (exp_tx[port][i].hdr == t.hdr && exp_tx[port][i].data == t.data) begin
+        idx = i;
+        break;
+      end
+    end
+    if (idx < 0) begin
+      // Name the first differing dword when only the payload differs
+      for (int i = 0; i < exp_tx[port].size(); i++) begin
+        if (exp_tx[port][i].hdr == t.hdr) begin
+          for (int d = 0; d < t.data.size() && d < exp_tx[port][i].data.size(); d++) begin
+            if (t.data[d] != exp_tx[port][i].data[d]) begin
+              fail($sformatf("port %0d: TLP hdr %h payload dword %0d is %h, expected %h", port, t.hdr, d, t.data[d],
+                             exp_tx[port][i].data[d]));
+              break;
+            end
+          end
+          break;
+        end
+      end
+      fail($sformatf("port %0d: unexpected TLP leaving, hdr %h, %0d dwords (%0d expected, first hdr %h)", port, t.hdr,
+                     t.data.size(), exp_tx[port].size(), exp_tx[port].size() != 0 ? exp_tx[port][0].hdr : '0));
+      return;
+    end
+    // A read or completion must not pass a posted write queued before it for this port
+    if (ref_class(t.hdr) != ClassPosted && !(ref_class(t.hdr) == ClassCpl && ref_ro(t.hdr))) begin
+      for (int i = 0; i < idx; i++) begin
+        if (ref_class(exp_tx[port][i].hdr) == ClassPosted && exp_tx_src[port][i] == exp_tx_src[port][idx]) begin
+          fail($sformatf("port %0d: TLP hdr %h passed an earlier posted write hdr %h", port, t.hdr,
+                         exp_tx[port][i].hdr));
+          break;
+        end
+      end
+    end
+    // Posted writes of one source keep their order
+    if (ref_class(t.hdr) == ClassPosted) begin
+      for (int i = 0; i < idx; i++) begin
+        if (ref_class(exp_tx[port][i].hdr) == ClassPosted && exp_tx_src[port][i] == exp_tx_src[port][idx]) begin
+          fail($sformatf("port %0d: posted TLP hdr %h passed posted hdr %h of the same source", port, t.hdr,
+                         exp_tx[port][i].hdr));
+          break;
+        end
+      end
+    end
+    exp_tx[port].delete(idx);
+    exp_tx_src[port].delete(idx);
+    exp_tx_opt[port].delete(idx);
+    tx_checked++;
+  endfunction
+
+  // END OF TEST
+  function automatic int unsigned outstanding(bit report);
+    int unsigned n = 0;
+    for (int c = 0; c < MaxChannels; c++) begin
+      for (int p = 0; p < MaxPorts; p++) begin
+        n += exp_write[c][p].size() + open_aw[c][p].size();
+        if (report && exp_write[c][p].size() != 0) begin
+          fail($sformatf("chan %0d port %0d: %0d expected writes never issued (first seq %0d addr 0x%0h)", c, p,
+                         exp_write[c][p].size(), exp_write[c][p][0].seq, exp_write[c][p][0].addr));
+        end
+        if (report && open_aw[c][p].size() != 0) begin
+          fail($sformatf("chan %0d port %0d: %0d writes without B or data", c, p, open_aw[c][p].size()));
+        end
+      end
+    end
+    for (int c = 0; c < MaxChannels; c++) begin
+      for (int p = 0; p < MaxPorts; p++) begin
+        n += exp_read[c][p].size();
+        if (report && exp_read[c][p].size() != 0) begin
+          fail($sformatf("chan %0d port %0d: %0d expected reads never issued", c, p, exp_read[c][p].size()));
+        end
+      end
+    end
+    for (int p = 0; p < MaxPorts; p++) begin
+      int unsigned required = 0;
+      for (int i = 0; i < exp_tx_opt[p].size(); i++) required += !exp_tx_opt[p][i];
+      n += exp_msi[p].size() + required;
+      if (report && exp_msi[p].size() != 0) begin
+        fail($sformatf("port %0d: %0d expected MSIs never arrived", p, exp_msi[p].size()));
+      end
+      if (report && required != 0) begin
+        fail($sformatf("port %0d: %0d expected TLPs never left (first hdr %h)", p, exp_tx[p].size(),
+                       exp_tx[p][0].hdr));
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic void summary();
+    $display("scoreboard: %0d writes, %0d MSIs, %0d TLPs out, %0d reads, %0d order checks, %0d errors",
+             writes_checked, msis_checked, tx_checked, reads_checked, order_checks, errors);
+  endfunction
+
+endpackage
