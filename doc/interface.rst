@@ -242,7 +242,7 @@ The checks, in order of precedence, are:
        request crossing 4 KB, a read over 512 bytes, a reserved format or
        type, a TLP prefix, or a traffic class other than 0
    * - Poisoned
-     - EP set
+     - EP set, with or without payload
    * - Source validation
      - A request or message whose requester bus is outside the port's
        secondary to subordinate range, while source validation is enabled
@@ -324,7 +324,11 @@ Host memory masters
      - INCR, 32 bytes, beats covered minus one
    * - WSTRB
      - The TLP's byte enables on the bytes it writes
-   * - AxCACHE, AxPROT, AxQOS, AxLOCK
+   * - AxCACHE
+     - 0010 (normal, non-cacheable, non-bufferable), so that every B
+       response comes from the final destination, which the write fences
+       rely on
+   * - AxPROT, AxQOS, AxLOCK
      - Zero
 
 One posted write becomes one AXI write. One host read becomes one AXI read

@@ -53,7 +53,8 @@ module cal_dwr
   localparam int unsigned DwCountWidth = LengthWidth + 1;
   localparam int unsigned BeatCountWidth = 9;
   localparam logic [2:0] SizeBeat = 3'($clog2(BeatBytes));
-  localparam logic [3:0] CacheModifiable = 4'b0011;
+  // Non-bufferable, so that B comes from the final destination, which the fences rely on
+  localparam logic [3:0] CacheModifiable = 4'b0010;
 
   // PORT OFFERS
   logic [NumPorts-1:0] stream_ready;

@@ -112,7 +112,9 @@ module cal_regs
   logic slverr_q;
   logic setup;
 
-  assign setup = (apb_state_q == ApbIdle) && apb_i.psel && !apb_i.penable;
+  // A transfer starts on PSEL alone. A master that began its setup phase while
+  // the block was still leaving reset is found in its access phase instead.
+  assign setup = (apb_state_q == ApbIdle) && apb_i.psel;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

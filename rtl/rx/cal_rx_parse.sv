@@ -91,7 +91,8 @@ module cal_rx_parse
                         (parse_o.has_data && (parse_o.length_dw > mps_dwords)) ||
                         ((mem_read || mem_read_locked || mem_write) && (page_end > 11'd1024)) ||
                         ((mem_read || mem_read_locked) && (read_dwords > DwordCountWidth'(128)));
-    parse_o.poisoned = parse_o.has_data && hdr[0][14];
+    // EP counts on every TLP. The standard leaves EP without payload open, and we treat it as poisoned.
+    parse_o.poisoned = hdr[0][14];
     parse_o.src_invalid = port_cfg_i.src_valid_en && (request || message) &&
                           ((requester_bus < port_cfg_i.sec_bus) ||
                            (requester_bus > port_cfg_i.sub_bus));
