@@ -50,10 +50,9 @@ format:
 test:
 	python3 dv/run_tests.py --sim verilator --jobs $(JOBS) --results $(RESULTS)
 
-# The second simulator runs the unit tests and the top-level smoke tests
+# The second simulator runs the same unit and top-level tests
 test-alt:
-	python3 dv/run_tests.py --sim alt --only unit --jobs $(JOBS) --results $(RESULTS) \
-	  --build-dir build/test
+	python3 dv/run_tests.py --sim alt --jobs $(JOBS) --results $(RESULTS) --build-dir build/test
 
 # ELABORATION
 elab:

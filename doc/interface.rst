@@ -239,7 +239,8 @@ The checks, in order of precedence, are:
    * - Malformed
      - Payload length differs from the dwords received, payload over the
        port's maximum payload size (128, 256 or 512 bytes), a memory
-       request crossing 4 KB, a read over 512 bytes, a reserved format or
+       request crossing 4 KB, a read whose Length field is over 128 dwords
+       (512 bytes), a reserved format or
        type, a TLP prefix, or a traffic class other than 0
    * - Poisoned
      - EP set, with or without payload

@@ -69,7 +69,23 @@ An error report with ``err.err`` equal to ErrNone is sent as ErrUnsupported.
 Peer TLPs and CPU completions go through one push engine per port, which
 reads the posted or completion RAM at one beat a cycle and takes commands
 from the three handlers in rotating order. A TLP without data is one beat
-with ``sop`` and ``eop`` set.
+with ``sop`` and ``eop`` set. A command issues its first read in the cycle it
+is taken, and a handler pops its head with the last read, so the next head
+can be taken in the following cycle. One-beat TLPs of a port are therefore
+pushed at one a cycle.
+
+The egress queues send a peer request cut-through, so a push that reads the
+posted RAM must not pause once its first beat is out. Host write reads share
+that RAM and are served first, so we keep them apart:
+
+* a peer write, or a peer NP request with data, is taken by the push engine
+  only when no host write is offered or granted with reads outstanding;
+* while such a push reads the posted RAM (or an NP request with data waits
+  for the engine), no host write is offered and no MSI dword is read.
+
+A host write behind an RO peer write therefore waits for the peer write's
+reads, and an RO peer write behind a host write waits for that write's reads,
+which a strict peer write did already through its fence.
 
 Completion counters
 -------------------
@@ -199,8 +215,9 @@ queue models, with host write, doorbell, read, peer check, push and CPU
 completion models that stall at random. Every B is in order per destination
 with a set latency. At the first cycle of every offer the testbench checks
 the fence against its own record of earlier writes. Directed phases cover an
-MSI behind writes on all six channels and a peer port, a strict write to a
-new channel, an RO write that must not wait with a read behind it, 700
+MSI behind writes on all six channels and a peer port, 32 one-dword peer
+writes to one port that must be pushed in consecutive cycles, a strict write
+to a new channel, an RO write that must not wait with a read behind it, 700
 one-dword writes to one channel (counter wrap), 200 writes to a slow channel
 (outstanding limit), 320 posted writes passing a held read and a held
 completion (a second pair queues behind them halfway), 160 posted entries
@@ -211,20 +228,26 @@ every route outcome. Posted data releases are checked against the pop order
 and the host write reads. The receive queue model writes a posted payload
 only into RAM space already released and reads host write payloads at their
 real address, checking every dword. It sets ``posted_clear`` from its own
-count of posted pops.
+count of posted pops. In every phase a push of a request must present a beat
+in every cycle from its start beat to its last.
 
 Both tests were run with Verilator 5 (``--binary --timing --assert``) on
 seeds 1 to 7 and in the simulator on one seed each. Both pass. With the
 earlier pass bound of 127 (the earlier issue logic, in a copy),
 ``dv/unit/order`` stops at the cycle watchdog in the posted pass phase. A fence
 removed in a copy of the RTL (strict write, NP snapshot, sticky met bit) made
-``dv/unit/order`` fail each time.
+``dv/unit/order`` fail each time. With the earlier push engine and issue
+logic (in a copy), which took a new command only the cycle after the last
+read, the back-to-back check fails (63 cycles for 32 writes). With the host write condition on peer writes
+removed in a copy, the no-pause check fails on seeds 1 to 3.
 
 ==========================================================  ================  ===================
 measurement                                                 result            make target
 ==========================================================  ================  ===================
 one port, 256-byte writes to one channel                    512 W beats in    ``make test``
                                                             512 cycles        (unit/dwr)
+32 one-dword peer writes, first to last start beat pushed   32 cycles         ``make test``
+                                                                              (unit/order)
 MSI behind six channels, last B pulse to leaving the queue  3 cycles          ``make test``
                                                                               (unit/order)
 strict write to a new channel, old B pulse to leaving       2 cycles          ``make test``
@@ -240,7 +263,10 @@ Known issues
 
 * The specification's throughput target (eight ports of strict 256-byte
   writes at 95% of link rate) needs the top level and was not measured here.
-* The push engine leaves one idle cycle between two TLPs of a port.
+* The push engine issues its first RAM read from the head of the receive
+  queue through the handler's fence and the grant in one cycle, and the
+  handler's pop now follows that read in the same cycle. This path has not
+  been through synthesis.
 * ``dv/unit/order`` does not include ``cal_dwr``, the egress queues or the
   receive unit. Their models take every offer in order. The release and
   stamp paths between ``cal_rx`` and ``cal_order`` are tested on each side

@@ -139,11 +139,22 @@ beat, so a TLP is always contiguous, and its beats are taken at one a cycle
 as the source presents them. Ready is never dropped inside a TLP, so a peer
 write's last beat is taken in the cycle it is offered.
 
-The header is captured at the start beat and the entry joins its class queue
-with the last beat. A queue entry therefore always has all of its data in the
-buffer, which also gives the rule that a completion starts only with all of
-its data present. A queue is a FIFO in flops, so an entry pushed into an empty
-queue is the head in the next cycle without a separate bypass path.
+The header is captured at the start beat. A posted or non-posted request from
+an ingress port joins its class queue with that start beat (cut-through).
+Every other TLP joins with its last beat: completions from the ingress ports,
+read descriptors from ``cal_drd``, synthesized completions and every push from
+``cal_outb``. A completion therefore starts only when all of its data is in
+the buffer. A queue is a FIFO in flops, so an entry pushed into an empty queue
+is the head in the next cycle without a separate bypass path.
+
+Cut-through is safe because an ingress port never pauses inside a request
+once its start beat is taken. The egress port writes beat k of such a request
+in cycle t + k, and ``cal_tx`` cannot read beat k before cycle t + 1 + k,
+since it reads one beat a cycle from the cycle after the entry joined. The
+egress port asserts the rule (``egr_cut_no_gap``), and the ingress push engine
+keeps it as described with the issue logic. Buffer space, the order stamps,
+``seq`` and the credit check are the same for both kinds of entry. A head is
+popped with its last read, which comes after its last write.
 
 Order stamps
 ~~~~~~~~~~~~
@@ -263,8 +274,8 @@ Latency
    * - cycle
      - step
    * - t
-     - last beat of the TLP accepted by the egress port, written to the buffer,
-       entry enqueued
+     - start beat of a request from an ingress port, or last beat of any other
+       TLP, accepted by the egress port, written to the buffer, entry enqueued
    * - t + 1
      - entry is the class head, ``cal_tx`` chooses it and reads its first beat
    * - t + 2
@@ -272,10 +283,11 @@ Latency
    * - t + 3
      - first beat on ``link_tx_o``
 
-The unit test measures 3 cycles from the last beat pushed to the first beat
-out for a one-dword write, a 256-byte write and a read completion, with the
-link ready and credits available. This is one cycle more than the two that
-a head beat held in flops beside each queue head would give.
+With the link ready and credits available, a request from an ingress port
+leaves 3 cycles after its first beat is pushed, whatever its length, and a
+completion 3 cycles after its last beat. This is one cycle more than the two
+that a head beat held in flops beside each queue head would give. One-beat
+TLPs from one source leave at one a cycle.
 
 Verification
 ------------
@@ -300,13 +312,16 @@ Two unit tests cover these units. Both run in Verilator and in the simulator.
        (without RO) before the posted writes of its stamp; credits never
        exceeded (checked in plain integers against what the partner granted),
        with finite, held and infinite credits and random link ready; a
-       completion and a request behind a credit-stalled posted write (DR-1);
+       completion and a request behind a credit-stalled posted write;
        completion splits for MPS 128, 256 and 512 bytes at every lower address
        from 0 to 127 against a model of the rule (a sample of lengths per
        address by default, every length from 1 byte to 512 with
-       ``+full_sweep``); posted fan-in from four ingress ports into one port
+       ``+full_sweep``); no TLP other than a request from an ingress port
+       starts before its last beat is pushed; posted fan-in from four ingress ports into one port
        with requests and completions for it, whose longest wait is printed and
-       bounded (DR-2); the bypass latency, printed and bounded at 3 cycles;
+       bounded; the bypass latency, printed and bounded at 3 cycles
+       from the first beat for writes and from the last beat for completions;
+       32 one-beat writes from one ingress port leaving in 32 cycles;
        link down and a flush of one port with TLPs queued behind held credits,
        after which new traffic to the port must pass
 
@@ -331,9 +346,16 @@ under ``make test`` with seed 1.
    * - last beat pushed to first beat out, one-dword write, unloaded
      - about 2 to 3 cycles of the 10-cycle ingress-to-egress budget
      - 3 cycles
-   * - the same for a 256-byte write and for a read completion
+   * - first beat pushed to first beat out, 256-byte write
+     - as above
+     - 3 cycles (the first beat leaves 4 cycles before the last is pushed)
+   * - last beat pushed to first beat out, read completion and 256-byte peer
+       completion
      - as above
      - 3 cycles
+   * - 32 one-beat writes from one ingress port, first to last start beat out
+     - one a cycle
+     - 32 cycles
    * - longest wait of a request or completion under posted fan-in (link ready
        60% of cycles)
      - bounded, 600 cycles in the test

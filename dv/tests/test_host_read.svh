@@ -13,6 +13,8 @@ task automatic test_host_read();
       int unsigned bytes = 4 + $urandom % 509;
       int unsigned offset = $urandom % 4096;
       if (offset + bytes > 4096) offset = 4096 - bytes;
+      // The Length field may cover at most 128 dwords
+      if ((offset % 4) + bytes > 512) bytes = 512 - (offset % 4);
       send(p, make_read(p, HostBase + 64'(4096 * (i + 16 * p)) + offset, bytes, 8'(i)));
     end
   end

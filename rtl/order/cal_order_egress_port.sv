@@ -25,6 +25,7 @@ module cal_order_egress_port
 );
 
   localparam int unsigned NumArbSources = NumSources - 1;
+  localparam int unsigned OutbSource = NumSources - 3;
   localparam int unsigned DrdSource = NumSources - 2;
   localparam int unsigned SynSource = NumSources - 1;
   localparam int unsigned NumClasses = 3;
@@ -86,6 +87,7 @@ module cal_order_egress_port
   logic owner_busy_q;
   logic [SrcWidth-1:0] owner_q;
   logic drop_q;
+  logic cut_q;  // owner's entry was queued at its start beat
   tlp_class_e wr_cls_q;
   logic [OffsetWidth-1:0] wr_offset_q;
   logic [BeatCountWidth-1:0] wr_remaining_q;
@@ -183,6 +185,7 @@ module cal_order_egress_port
   logic ram_we;
   logic [EgrPtrWidth-1:0] ram_waddr;
   logic reserve;
+  logic cut_start;
   logic enqueue;
   egr_entry_t enq_entry;
   logic [BeatCountWidth-1:0] enq_beats;
@@ -202,7 +205,14 @@ module cal_order_egress_port
   assign ram_we = beat_valid && !drop_now && (beat.dw_valid != '0);
   assign ram_waddr = region_addr(cls_now, offset_now);
   assign reserve = beat_valid && is_start && !drop_now;
-  assign enqueue = beat_valid && beat.eop && !drop_now;
+
+  // Cut-through: a request from an ingress port joins its queue with the start
+  // beat, so cal_tx may read beat k one cycle after it is written. This relies on
+  // the ingress push engine never pausing inside a TLP (egr_cut_no_gap). Outbound
+  // requests and every completion still join with their last beat.
+  assign cut_start = is_start && (source_sel < SrcWidth'(OutbSource)) && (beat.cls != ClassCpl);
+  assign enqueue = beat_valid && !drop_now && (is_start ? (beat.eop || cut_start)
+                                                        : (beat.eop && !cut_q));
   assign enq_hdr = is_start ? beat.hdr : stage_hdr_q;
   assign enq_dw0 = enq_hdr[0];
 
@@ -221,6 +231,7 @@ module cal_order_egress_port
       owner_busy_q <= 1'b0;
       owner_q <= '0;
       drop_q <= 1'b0;
+      cut_q <= 1'b0;
       wr_cls_q <= ClassPosted;
       wr_offset_q <= '0;
       wr_remaining_q <= '0;
@@ -232,6 +243,7 @@ module cal_order_egress_port
       if (beat_valid) begin
         wr_offset_q <= advance_offset(cls_now, offset_now, OffsetWidth'(ram_we));
         if (is_start) begin
+          cut_q <= cut_start && !drop_now;
           wr_cls_q <= beat.cls;
           wr_remaining_q <= start_beats - BeatCountWidth'(ram_we);
           stage_hdr_q <= beat.hdr;
@@ -382,8 +394,12 @@ module cal_order_egress_port
   `CAL_ASSERT(egr_owner_start_only, is_start && beat_valid |-> beat.sop)
   `CAL_ASSERT(egr_owner_no_restart, owner_busy_q && beat_valid |-> !beat.sop)
   `CAL_ASSERT(egr_beats_reserved, ram_we && !is_start |-> wr_remaining_q != '0)
-  `CAL_ASSERT(egr_beats_complete,
-              enqueue && !is_start |-> wr_remaining_q == BeatCountWidth'(ram_we))
+  `CAL_ASSERT(
+      egr_beats_complete,
+      beat_valid && beat.eop && !is_start && !drop_now |-> wr_remaining_q == BeatCountWidth'(ram_we))
+  // The cut-through source must present a beat in every cycle until its last
+  `CAL_ASSERT(egr_cut_no_gap,
+              owner_busy_q && cut_q && !drop_q && !ctl_i.flush |-> src_valid_i[owner_q])
   `CAL_ASSERT(egr_region_fits, reserve |-> start_beats <= region_beats(beat.cls))
   `CAL_ASSERT(egr_stamp_window, posted_enq_q - posted_sent_q <= StampWidth'(PostedHdrs))
   `CAL_ASSERT(egr_syn_single_beat, src_valid_i[SynSource] |-> src_beat_i[SynSource].eop)

@@ -202,6 +202,9 @@ module cal_order_ingress
   logic [RxDataPtrWidth-1:0] engine_ptr;
   rx_data_rd_t engine_p_rd;
   logic engine_p_grant;
+  owner_e engine_owner;
+  logic host_reads_idle;
+  logic posted_stream;
 
   assign engine_req = {cpl_engine_req, np_engine_req, p_engine_req};
 
@@ -243,12 +246,20 @@ module cal_order_ingress
     end
   end
 
+  // A loaded command may finish its reads in the load cycle
+  always_comb begin
+    engine_owner = owner_q;
+    if (engine_cmd_valid) begin
+      engine_owner = engine_grant[ClsNp] ? OwnerNp : engine_grant[ClsCpl] ? OwnerCpl : OwnerP;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       owner_q <= OwnerP;
       engine_rr_q <= '0;
     end else if (engine_cmd_valid) begin
-      owner_q <= engine_grant[ClsNp] ? OwnerNp : engine_grant[ClsCpl] ? OwnerCpl : OwnerP;
+      owner_q <= engine_owner;
       engine_rr_q <= engine_grant[ClsP] ? 2'd1 : engine_grant[ClsNp] ? 2'd2 : 2'd0;
     end
   end
@@ -314,6 +325,7 @@ module cal_order_ingress
   logic [$clog2(EndDepth+1)-1:0] end_count;
   logic msi_free;
   logic p_pop;
+  logic p_pop_head;
   logic p_rd_grant;
   logic host_load;
   logic msi_start;
@@ -347,44 +359,42 @@ module cal_order_ingress
   assign p_fence_ok = dest_room[p_dest] && (p_ro || clear_except(dest_clear, p_dest));
 
   always_comb begin
-    p_pop = 1'b0;
+    p_pop_head = 1'b0;
     host_load = 1'b0;
     msi_start = 1'b0;
     intx_fire = 1'b0;
     p_engine_req = 1'b0;
     p_err_req = 1'b0;
     if (p_ready && drop_mode) begin
-      p_pop = 1'b1;
+      p_pop_head = 1'b1;
     end else if (p_ready) begin
       case (p_head.route.dest)
         RouteHost: begin
-          host_load = p_fence_ok && host_free;
-          p_pop = host_load;
+          host_load  = p_fence_ok && host_free && !posted_stream;
+          p_pop_head = host_load;
         end
         RouteMsi: begin
-          msi_start = p_all_clear && dest_room[p_dest] && msi_free && p_rd_grant;
+          msi_start = p_all_clear && dest_room[p_dest] && msi_free && p_rd_grant && !posted_stream;
         end
         RoutePeer: begin
-          p_engine_req = p_fence_ok;
+          p_engine_req = p_fence_ok && host_reads_idle;
         end
         RouteLocal: begin
-          intx_fire = p_all_clear;
-          p_pop = p_all_clear;
+          intx_fire  = p_all_clear;
+          p_pop_head = p_all_clear;
         end
         default: begin
-          p_err_req = 1'b1;
-          p_pop = 1'b1;
+          p_err_req  = 1'b1;
+          p_pop_head = 1'b1;
         end
       endcase
     end
-    if (p_busy_q && engine_read_done && (owner_q == OwnerP)) begin
-      p_pop = 1'b1;
-    end
     if (msi_read_q) begin
-      p_pop = 1'b1;
+      p_pop_head = 1'b1;
     end
   end
 
+  assign p_pop = p_pop_head || (engine_read_done && (engine_owner == OwnerP));
   assign msi_load = msi_read_q && !drop_mode;
 
   always_comb begin
@@ -419,10 +429,10 @@ module cal_order_ingress
       intx_valid_o <= 1'b0;
       intx_o <= '0;
     end else begin
-      if (engine_grant[ClsP]) begin
-        p_busy_q <= 1'b1;
-      end else if (p_pop) begin
+      if (p_pop) begin
         p_busy_q <= 1'b0;
+      end else if (engine_grant[ClsP]) begin
+        p_busy_q <= 1'b1;
       end
       msi_read_q <= msi_start;
 
@@ -487,6 +497,13 @@ module cal_order_ingress
 
   // Posted RAM reads: the MSI dword or a peer write's beats
   assign p_rd_grant = !dwr_rd_i.en;
+
+  // An egress port lets cal_tx read a request while it is still being pushed,
+  // so a push that reads the posted RAM must not pause once started. It starts
+  // only when no host write is offered or waiting for its reads, and no host
+  // write or MSI is started while it runs.
+  assign host_reads_idle = !host_wr_valid_q && (end_count == '0);
+
   assign engine_p_grant = p_rd_grant;
   always_comb begin
     p_rd_o = engine_p_rd;
@@ -502,6 +519,7 @@ module cal_order_ingress
   logic np_fence_ok;
   logic np_pop;
   logic np_routed;
+  logic np_has_data;
 
   assign np_stamp_ok = np_head.posted_clear;
   assign np_fence_ok = np_stamp_ok && snap_met[SnapNp];
@@ -510,7 +528,10 @@ module cal_order_ingress
                            && np_routed && !drop_mode;
   assign snap_done[SnapNp] = np_pop;
   assign np_err_req = head_valid_i[ClsNp] && (np_state_q == NpIdle) && !drop_mode && !np_routed;
-  assign np_engine_req = (np_state_q == NpPush) && !drop_mode;
+  assign np_has_data = hdr_has_data(np_head.hdr);
+  assign np_engine_req = (np_state_q == NpPush) && !drop_mode && (host_reads_idle || !np_has_data);
+  assign posted_stream = (!engine_ready && (owner_q != OwnerCpl))
+      || ((np_state_q == NpPush) && np_has_data);
   assign rd_req_valid_o = (np_state_q == NpRead) && !drop_mode;
   assign syn_valid_o = (np_state_q == NpSyn);
 
@@ -630,6 +651,10 @@ module cal_order_ingress
       CplStream: cpl_pop = engine_read_done && (owner_q == OwnerCpl);
       default:   cpl_pop = 1'b0;
     endcase
+    // A one-beat completion can finish its reads in the grant cycle
+    if (engine_grant[ClsCpl] && engine_read_done) begin
+      cpl_pop = 1'b1;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -639,7 +664,7 @@ module cal_order_ingress
       case (cpl_state_q)
         CplIdle: begin
           if (engine_grant[ClsCpl]) begin
-            cpl_state_q <= CplStream;
+            cpl_state_q <= cpl_pop ? CplIdle : CplStream;
           end else if (head_valid_i[ClsCpl] && !drop_mode && cpl_fence_ok
                        && (cpl_head.route.dest == RoutePeer)) begin
             cpl_state_q <= CplCheck;
@@ -670,7 +695,7 @@ module cal_order_ingress
           if (drop_mode) begin
             cpl_state_q <= CplIdle;
           end else if (engine_grant[ClsCpl]) begin
-            cpl_state_q <= CplStream;
+            cpl_state_q <= cpl_pop ? CplIdle : CplStream;
           end
         end
         default: begin

@@ -79,6 +79,31 @@ module cal_order_issue_push
   ) ? '0 : (cmd_hdr_i[0][LengthWidth-1:0] == '0) ? DwCountWidth'(1024) :
       DwCountWidth'(cmd_hdr_i[0][LengthWidth-1:0]);
 
+  // CURRENT COMMAND
+  // A command takes its first step in the cycle it is loaded, so one-beat TLPs
+  // leave at one a cycle while the class handlers pop on read_done_o.
+  logic cur_cpu;
+  tlp_class_e cur_cls;
+  logic [PortIdxWidth-1:0] cur_dest;
+  tlp_hdr_t cur_hdr;
+  logic cur_cpl_ram;
+  logic [RxDataPtrWidth-1:0] cur_ptr;
+  logic [BeatCountWidth-1:0] cur_beats;
+  logic [DwCountWidth-1:0] cur_dwords;
+  logic [BeatCountWidth-1:0] cur_beat;
+  logic [BeatCountWidth-1:0] cmd_beats;
+
+  assign cmd_beats = BeatCountWidth'((cmd_dwords + DwCountWidth'(BeatDwords - 1)) >> LaneWidth);
+  assign cur_cpu = cmd_load ? cmd_cpu_i : cpu_q;
+  assign cur_cls = cmd_load ? cmd_cls_i : cls_q;
+  assign cur_dest = cmd_load ? cmd_dest_i : dest_q;
+  assign cur_hdr = cmd_load ? cmd_hdr_i : hdr_q;
+  assign cur_cpl_ram = cmd_load ? cmd_cpl_ram_i : cpl_ram_q;
+  assign cur_ptr = cmd_load ? cmd_ptr_i : ptr_q;
+  assign cur_beats = cmd_load ? cmd_beats : beats_q;
+  assign cur_dwords = cmd_load ? cmd_dwords : dwords_q;
+  assign cur_beat = cmd_load ? '0 : beat_q;
+
   // STEP ISSUE
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic out_full;
@@ -90,30 +115,31 @@ module cal_order_issue_push
   logic last_step;
   logic [DwCountWidth-1:0] left;
 
-  assign ram_free = cpl_ram_q || p_rd_grant_i;
-  assign step_go = active_q && ram_free && ((32'(out_count) + 32'(step_valid_q)) < OutDepth);
-  assign last_step = (beats_q == '0) || (beat_q == beats_q - 1'b1);
-  assign left = dwords_q - DwCountWidth'({beat_q, {LaneWidth{1'b0}}});
+  assign ram_free = cur_cpl_ram || p_rd_grant_i;
+  assign step_go = (active_q || cmd_load) && ram_free
+      && ((32'(out_count) + 32'(step_valid_q)) < OutDepth);
+  assign last_step = (cur_beats == '0) || (cur_beat == cur_beats - 1'b1);
+  assign left = cur_dwords - DwCountWidth'({cur_beat, {LaneWidth{1'b0}}});
 
   always_comb begin
-    step_d.cpu = cpu_q;
-    step_d.cpl_ram = cpl_ram_q;
-    step_d.read = (beats_q != '0);
-    step_d.cls = cls_q;
-    step_d.dest = dest_q;
-    step_d.sop = (beat_q == '0);
+    step_d.cpu = cur_cpu;
+    step_d.cpl_ram = cur_cpl_ram;
+    step_d.read = (cur_beats != '0);
+    step_d.cls = cur_cls;
+    step_d.dest = cur_dest;
+    step_d.sop = (cur_beat == '0);
     step_d.eop = last_step;
-    step_d.hdr = hdr_q;
+    step_d.hdr = cur_hdr;
     step_d.dw_valid = '0;
     for (int unsigned lane = 0; lane < BeatDwords; lane++) begin
-      step_d.dw_valid[lane] = (beats_q != '0) && (DwCountWidth'(lane) < left);
+      step_d.dw_valid[lane] = (cur_beats != '0) && (DwCountWidth'(lane) < left);
     end
   end
 
-  assign p_rd_o.en = step_go && step_d.read && !cpl_ram_q;
-  assign p_rd_o.addr = ptr_q + RxDataPtrWidth'(beat_q);
-  assign cpl_rd_o.en = step_go && step_d.read && cpl_ram_q;
-  assign cpl_rd_o.addr = ptr_q + RxDataPtrWidth'(beat_q);
+  assign p_rd_o.en = step_go && step_d.read && !cur_cpl_ram;
+  assign p_rd_o.addr = cur_ptr + RxDataPtrWidth'(cur_beat);
+  assign cpl_rd_o.en = step_go && step_d.read && cur_cpl_ram;
+  assign cpl_rd_o.addr = cur_ptr + RxDataPtrWidth'(cur_beat);
   assign read_done_o = step_go && last_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -132,8 +158,8 @@ module cal_order_issue_push
     end else begin
       step_valid_q <= step_go;
       if (cmd_load) begin
-        active_q <= 1'b1;
-        beat_q <= '0;
+        active_q <= !(step_go && last_step);
+        beat_q <= BeatCountWidth'(step_go);
         cpu_q <= cmd_cpu_i;
         cls_q <= cmd_cls_i;
         dest_q <= cmd_dest_i;
@@ -141,7 +167,7 @@ module cal_order_issue_push
         cpl_ram_q <= cmd_cpl_ram_i;
         ptr_q <= cmd_ptr_i;
         dwords_q <= cmd_dwords;
-        beats_q <= BeatCountWidth'((cmd_dwords + DwCountWidth'(BeatDwords - 1)) >> LaneWidth);
+        beats_q <= cmd_beats;
       end else if (step_go) begin
         beat_q <= beat_q + 1'b1;
         if (last_step) begin
@@ -201,5 +227,6 @@ module cal_order_issue_push
   `CAL_ASSERT_HANDSHAKE(push_handshake, push_valid_o, push_ready_i, push_o)
   `CAL_ASSERT_HANDSHAKE(cpu_handshake, cpu_valid_o, cpu_ready_i, cpu_o)
   `CAL_ASSERT(push_one_ram, !(p_rd_o.en && cpl_rd_o.en))
+  `CAL_ASSERT(push_load_idle, cmd_load |-> !active_q)
 
 endmodule

@@ -19,6 +19,7 @@ module tb_order;
   localparam int unsigned PassWrites = 320;
   localparam int unsigned DelayWrites = 160;
   localparam int unsigned ReadDelay = 300;
+  localparam int unsigned OneBeatRun = 32;  // one-dword peer writes pushed back to back
   localparam logic [AddrWidth-1:PageShift] MsiBase = 36'h0_FEE0_0;
 
   // CLOCK, RESET, WATCHDOG
@@ -806,6 +807,23 @@ module tb_order;
     end
   end
 
+  // An egress port sends a request cut-through, so a push of a request must not
+  // pause once its start beat is taken.
+  logic push_in_request;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      push_in_request <= 1'b0;
+    end else begin
+      if (push_in_request && !push_valid) begin
+        fail("egress push paused inside a request");
+      end
+      if (push_valid && push_ready) begin
+        push_in_request <= !push.eop && (push.cls != ClassCpl);
+      end
+    end
+  end
+
   // PHASES
   task automatic wait_idle();
     logic busy;
@@ -922,6 +940,23 @@ module tb_order;
         fail("MSI passed a B");
       end
     end
+
+    // One-dword peer writes to one port leave at one a cycle
+    stall_pct = 0;
+    mark = items.size();
+    for (int unsigned index = 0; index < OneBeatRun; index++) begin
+      add_item(KindPeerWr, 0, 5, 1'b0, 1);
+    end
+    wait_idle();
+    begin
+      int signed run_cycles;
+      run_cycles = items[mark+OneBeatRun-1].offered - items[mark].offered + 1;
+      $display("order: %0d one-dword peer writes pushed in %0d cycles", OneBeatRun, run_cycles);
+      if (run_cycles > int'(OneBeatRun)) begin
+        fail("one-dword peer writes were not pushed back to back");
+      end
+    end
+    stall_pct = 10;
 
     // Strict write to a new channel waits for the old channel
     mark = items.size();

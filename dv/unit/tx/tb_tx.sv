@@ -8,6 +8,7 @@ module tb_tx;
   localparam int unsigned WatchdogCycles = 3000000;
   localparam int unsigned MaxErrors = 10;
   localparam int unsigned LatencyBudget = 3;  // push to first beat out, unloaded
+  localparam int unsigned OneBeatRun = 32;  // one-beat writes pushed back to back
   localparam int unsigned FanInBound = 600;  // NP and Cpl wait under posted fan-in
 
   // Source indices of the testbench drivers
@@ -65,7 +66,9 @@ module tb_tx;
     bit exempt;
     bit descriptor;
     int unsigned stamp;
-    int unsigned push_cycle;
+    int unsigned start_cycle;  // start beat taken
+    int unsigned push_cycle;  // last beat taken
+    bit cut_through;  // request from an ingress port
     int unsigned last_cycle;
     int unsigned id;
   endclass
@@ -491,6 +494,11 @@ module tb_tx;
     end else begin
       for (int driver = 0; driver < NumDrivers; driver++) begin
         if (drv_valid[driver] && drv_ready[driver]) begin
+          if (drv_beat[driver].sop) begin
+            send_queue[driver][0].start_cycle = cycle;
+            send_queue[driver][0].cut_through = (driver < NumPorts)
+                && (send_queue[driver][0].cls != ClassCpl);
+          end
           if (drv_beat[driver].eop) begin
             accepted(send_queue[driver].pop_front());
             beat_index[driver] = 0;
@@ -498,8 +506,10 @@ module tb_tx;
             beat_index[driver]++;
           end
         end
+        // An ingress port never pauses inside a request once its start beat is taken
         if (!drv_valid[driver] || drv_ready[driver]) begin
-          if (send_queue[driver].size() != 0 && pick(100) >= gap_percent) begin
+          if (send_queue[driver].size() != 0 && (pick(100) >= gap_percent || (driver < NumPorts
+              && beat_index[driver] != 0 && send_queue[driver][0].cls != ClassCpl))) begin
             drv_valid[driver] <= 1'b1;
             drv_beat[driver]  <= make_beat(send_queue[driver][0], beat_index[driver]);
           end else begin
@@ -610,6 +620,12 @@ module tb_tx;
           break;
         end
       end
+    end
+
+    // Only requests from the ingress ports may start before their last beat is in
+    if (!want.cut_through && rx_first_cycle[port] <= want.push_cycle) begin
+      fail($sformatf("port %0d: %s id %0d started before its last beat was pushed", port,
+                     cls.name(), want.id));
     end
 
     // Order: a request or completion leaves only after the posted writes ahead of it
@@ -775,28 +791,33 @@ module tb_tx;
   endfunction
 
   // LATENCY OF AN UNLOADED PORT
+  // Cycles from the last and from the first beat pushed to the first beat out
   task automatic measure_latency(int unsigned source, int unsigned dest, tlp_c tlp,
-                                 output int unsigned latency);
-    int unsigned last_in;
+                                 output int latency, output int latency_start);
     first_beat_seen[dest] = 1'b0;
     send_queue[source].push_back(tlp);
     while (expected[dest][tlp.cls].size() == 0) begin
       @(posedge clk);
     end
-    last_in = expected[dest][tlp.cls][$].push_cycle;
     while (!first_beat_seen[dest]) begin
       @(posedge clk);
     end
-    latency = first_beat_cycle[dest] - last_in;
+    latency = int'(first_beat_cycle[dest]) - int'(tlp.push_cycle);
+    latency_start = int'(first_beat_cycle[dest]) - int'(tlp.start_cycle);
     wait_drained(1000);
   endtask
 
   // SEQUENCE
   initial begin
     int unsigned seed;
-    int unsigned latency;
-    int unsigned latency_multi;
-    int unsigned latency_cpl;
+    int latency;
+    int latency_multi;
+    int latency_cpl;
+    int latency_peer_cpl;
+    int start_single;
+    int start_multi;
+    int start_cpl;
+    int start_peer_cpl;
     int unsigned splits;
     bit full_sweep;
 
@@ -843,15 +864,47 @@ module tb_tx;
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
-    // Bypass latency: last beat pushed to first beat on the link
-    measure_latency(3, 4, mem_write(4, 1), latency);
-    measure_latency(3, 4, mem_write(4, 64), latency_multi);
-    measure_latency(DrdFirst + 4, 4, descriptor(4, read_address(0), 64, 1'b0), latency_cpl);
-    $display(
-        "tb_tx: bypass latency, 1-dword write %0d cycles, 256-byte write %0d cycles, read completion %0d cycles",
-        latency, latency_multi, latency_cpl);
-    if (latency > LatencyBudget || latency_multi > LatencyBudget) begin
-      fail($sformatf("bypass latency above %0d cycles", LatencyBudget));
+    // Bypass latency. A write from an ingress port is sent cut-through, so its
+    // first beat leaves a fixed time after its first beat is pushed. A completion
+    // starts only after its last beat.
+    measure_latency(3, 4, mem_write(4, 1), latency, start_single);
+    measure_latency(3, 4, mem_write(4, 64), latency_multi, start_multi);
+    measure_latency(DrdFirst + 4, 4, descriptor(4, read_address(0), 64, 1'b0), latency_cpl,
+                    start_cpl);
+    measure_latency(3, 4, peer_completion(4, 64), latency_peer_cpl, start_peer_cpl);
+    $display("tb_tx: bypass latency, last beat pushed to first beat out: 1-dword write %0d,",
+             latency, " 256-byte write %0d, read completion %0d, 256-byte peer completion %0d",
+             latency_multi, latency_cpl, latency_peer_cpl);
+    $display("tb_tx: bypass latency, first beat pushed to first beat out: 1-dword write %0d,",
+             start_single, " 256-byte write %0d, read completion %0d, 256-byte peer completion %0d",
+             start_multi, start_cpl, start_peer_cpl);
+    if (latency > int'(LatencyBudget) || start_multi > int'(LatencyBudget)) begin
+      fail($sformatf("write bypass latency above %0d cycles", LatencyBudget));
+    end
+    if (latency_multi >= 0) begin
+      fail("256-byte write was not sent before its last beat was pushed");
+    end
+    if (latency_cpl < 1 || latency_cpl > int'(LatencyBudget) || latency_peer_cpl < 1
+        || latency_peer_cpl > int'(LatencyBudget)) begin
+      fail($sformatf("completion bypass latency outside 1 to %0d cycles", LatencyBudget));
+    end
+
+    // One-beat writes from one ingress port pushed in consecutive cycles
+    begin
+      int unsigned first_sent;
+      int unsigned run_cycles;
+      first_sent = sent[4];
+      first_beat_seen[4] = 1'b0;
+      for (int unsigned index = 0; index < OneBeatRun; index++) begin
+        send_queue[3].push_back(mem_write(4, 1));
+      end
+      wait_drained(1000);
+      run_cycles = rx_first_cycle[4] - first_beat_cycle[4] + 1;
+      $display("tb_tx: %0d one-beat writes left the port in %0d cycles", sent[4] - first_sent,
+               run_cycles);
+      if (sent[4] - first_sent != OneBeatRun || run_cycles > OneBeatRun) begin
+        fail("one-beat writes did not leave at one a cycle");
+      end
     end
 
     // Finite credits from here on
