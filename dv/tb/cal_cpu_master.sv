@@ -78,19 +78,22 @@ module cal_cpu_master
     w_o <= w;
     fork
       begin
-        do @(posedge clk_i); while (!awready_i && ++waited < HandshakeTimeout);
+        do @(negedge clk_i); while (!awready_i && ++waited < HandshakeTimeout);
+        @(posedge clk_i);
         awvalid_o <= 1'b0;
       end
       begin
         int unsigned w_waited = 0;
-        do @(posedge clk_i); while (!wready_i && ++w_waited < HandshakeTimeout);
+        do @(negedge clk_i); while (!wready_i && ++w_waited < HandshakeTimeout);
+        @(posedge clk_i);
         wvalid_o <= 1'b0;
       end
     join
     waited = 0;
-    do @(posedge clk_i); while (!(bvalid_i && bid_i == id) && ++waited < HandshakeTimeout);
+    do @(negedge clk_i); while (!(bvalid_i && bid_i == id) && ++waited < HandshakeTimeout);
     timed_out = waited >= HandshakeTimeout;
     resp = bresp_i;
+    @(posedge clk_i);
   endtask
 
   task automatic cpu_read(input bit [IdWidth-1:0] id, input bit [47:0] addr, output bit [255:0] data,
@@ -101,13 +104,15 @@ module cal_cpu_master
     arvalid_o <= 1'b1;
     arid_o <= id;
     ar_o <= single(addr, 1, 3'd5);
-    do @(posedge clk_i); while (!arready_i && ++waited < HandshakeTimeout);
+    do @(negedge clk_i); while (!arready_i && ++waited < HandshakeTimeout);
+    @(posedge clk_i);
     arvalid_o <= 1'b0;
     waited = 0;
-    do @(posedge clk_i); while (!(rvalid_i && rid_i == id) && ++waited < HandshakeTimeout);
+    do @(negedge clk_i); while (!(rvalid_i && rid_i == id) && ++waited < HandshakeTimeout);
     timed_out = waited >= HandshakeTimeout;
     data = r_i.data;
     resp = r_i.resp;
+    @(posedge clk_i);
   endtask
 
   // RESPONSE RECORD
@@ -158,7 +163,8 @@ module cal_cpu_master
     arvalid_o <= 1'b1;
     arid_o <= id;
     ar_o <= single(addr, beats, size);
-    do @(posedge clk_i); while (!arready_i && ++waited < HandshakeTimeout);
+    do @(negedge clk_i); while (!arready_i && ++waited < HandshakeTimeout);
+    @(posedge clk_i);
     arvalid_o <= 1'b0;
     accepted = cal_scoreboard_pkg::now;
     timed_out = waited >= HandshakeTimeout;
@@ -176,7 +182,8 @@ module cal_cpu_master
     aw_o <= single(addr, beats, size);
     fork
       begin
-        do @(posedge clk_i); while (!awready_i && ++waited < HandshakeTimeout);
+        do @(negedge clk_i); while (!awready_i && ++waited < HandshakeTimeout);
+        @(posedge clk_i);
         awvalid_o <= 1'b0;
       end
       begin
@@ -188,7 +195,8 @@ module cal_cpu_master
           w.last = i == beats - 1;
           wvalid_o <= 1'b1;
           w_o <= w;
-          do @(posedge clk_i); while (!wready_i && ++w_waited < HandshakeTimeout);
+          do @(negedge clk_i); while (!wready_i && ++w_waited < HandshakeTimeout);
+          @(posedge clk_i);
           if (w_waited >= HandshakeTimeout) timed_out = 1;
         end
         wvalid_o <= 1'b0;
