@@ -28,7 +28,7 @@ and the test or run that covers it. A test marked "not yet written" is in
        every posted TLP in its stamp has been sent, also on the bypass of an
        empty queue.
      - ``tb_tx`` unit test (stamp case); top-level
-       ``test_cpl_behind_mmio`` not yet written
+       ``test_cpl_behind_mmio``
    * - DR-2
      - Two ports stream peer writes into a third at twice its link rate. A
        fixed class priority in the transmit unit never sends that port's
@@ -44,15 +44,15 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - Read data lands in per-channel completion RAMs with space reserved at
        AR issue, then crosses to the requester's egress queue.
-     - ``tb_drd`` unit test (all channels, equal latency)
+     - ``tb_drd`` unit test (all channels, equal latency); top-level
+       ``test_host_read``
    * - DR-4
      - A function that has not seen a configuration write answers with
        completer bus 0, and a completer ID check drops the completion.
      - medium
      - Completions are matched to an outstanding tag or peer read, never
        checked by completer ID.
-     - Top-level ``test_cfg_completer_zero`` not yet written (CPU path not
-       built)
+     - ``tb_outb`` unit test; top-level ``test_cfg_completer_zero``
    * - DR-5
      - A peer completion is held behind a host write when its source port
        is contained. The requester gets a synthesized UR and later the held
@@ -68,14 +68,16 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - Peer slots time out on the 250 ns tick and send a Completer Abort for
        the remaining bytes.
-     - ``tb_drd`` unit test (timeout)
+     - ``tb_drd`` unit test (timeout); top-level ``test_peer_timeout``
    * - DR-7
      - Dropped TLPs return no credits, so a long run of them stalls the link
        with the port still normal.
      - high
      - Every TLP consumed without being queued releases its credits at its
        last beat.
-     - ``tb_rx`` unit test; top-level ``test_errors``
+     - ``tb_rx`` unit test (225 dropped TLPs, then good traffic);
+       top-level ``test_errors``, which fails for another reason (README
+       known issues)
    * - DR-8
      - A hung device holds every tag, four requests wait in its queue, and
        after link down they take tags and wait for a timeout.
@@ -83,8 +85,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - While a port is not normal, queued and new CPU requests to it are
        answered at once without a tag. Tag values, not slots, are
        quarantined.
-     - Top-level ``test_tag_exhaust_linkdown`` not yet written (CPU path not
-       built)
+     - ``tb_outb`` unit test; top-level ``test_tag_exhaust_linkdown``
    * - DR-9
      - A one-beat CAM-hit posted write took 11 to 13 cycles through the
        planned stages.
@@ -99,7 +100,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - At containment, non-posted entries routed to the contained port are
        found by a parallel compare, answered with UR and skipped at issue.
-     - Top-level ``test_contain_fenced_reads`` not yet written
+     - Not built. Top-level ``test_contain_fenced_reads`` not yet written
    * - DR-11
      - Eight ports of one-dword peer writes need about six CAM lookups a
        cycle against two.
@@ -107,7 +108,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - Each port keeps its last CAM decision keyed by requester ID, page,
        access type and table version.
      - ``tb_rx`` unit test (decision reuse); top-level
-       ``test_p2p_small_writes`` not yet written
+       ``test_p2p_small_writes``
    * - R2-1
      - A peer read times out, the device reuses the tag for a new read to
        the same target, and the late completion of the first read answers
@@ -125,7 +126,8 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - Advertise 448 posted and 224 completion data credits, which bounds
        the worst case at the RAM sizes.
-     - ``tb_rx`` unit test (credit fill); rule in ``interface.rst``
+     - Credit values in ``interface.rst`` and in the receive unit. No test
+       yet fills the buffers with 144-byte writes
    * - R2-3
      - A card withholds non-posted credits but accepts posted writes. Peer
        reads to it block the NP queue of their source, and the egress stall
@@ -140,7 +142,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - medium
      - A page run ends after 128 W beats, and the next run is granted by
        weighted round robin.
-     - ``tb_dwr`` unit test (run limit)
+     - ``tb_dwr`` unit test (runs of exactly 16 writes of 256 bytes)
    * - R2-5
      - A synthesized UR for a contained peer read either passes the read's
        own earlier data in the egress queue or waits behind it past 1 us.
@@ -156,4 +158,5 @@ and the test or run that covers it. A test marked "not yet written" is in
      - Each port has a posted-write queue apart from its tagged requests,
        and configuration writes are buffered apart, so a write never holds
        AW behind a read.
-     - Not built yet (CPU path). Rule in ``interface.rst``
+     - ``tb_outb`` unit test (a posted write passes reads that wait for
+       tags)
