@@ -126,8 +126,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - Advertise 448 posted and 224 completion data credits, which bounds
        the worst case at the RAM sizes.
-     - Credit values in ``interface.rst`` and in the receive unit. No test
-       yet fills the buffers with 144-byte writes
+     - Top-level ``test_rx_credit_fill``
    * - R2-3
      - A card withholds non-posted credits but accepts posted writes. Peer
        reads to it block the NP queue of their source, and the egress stall

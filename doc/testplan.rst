@@ -187,6 +187,12 @@ Tests
      - Nanoseconds equal ``floor(cycles x 25 / 9)``; MSI events in the
        event log with timestamps that follow the same rule.
      -
+   * - ``test_rx_credit_fill``
+     - AW held on every channel while port 0 sends 144-byte writes until
+       its posted credits run out, then AW released.
+     - The link spent every credit it was given; every write lands with
+       its data; every credit comes back.
+     - R2-2
    * - ``test_golden_tlp``
      - Reads the golden header file; LTR messages from every port.
      - Every testbench header equals its golden line; messages are

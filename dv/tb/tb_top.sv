@@ -293,6 +293,7 @@ module tb_top
   `include "test_latency_p2p.svh"
   `include "test_cam_commit_inflight.svh"
   `include "test_timestamp.svh"
+  `include "test_rx_credit_fill.svh"
   `include "test_golden_tlp.svh"
   `include "test_host_read.svh"
   `include "test_cpu_reset.svh"
@@ -347,6 +348,7 @@ module tb_top
       "test_latency_p2p": return 1'b1;
       "test_cam_commit_inflight": return 1'b1;
       "test_timestamp": return 1'b1;
+      "test_rx_credit_fill": return 1'b1;
       "test_golden_tlp": return 1'b1;
       "test_host_read": return 1'b1;
       "test_cpu_reset": return 1'b1;
@@ -387,6 +389,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_latency_p2p)
   `CAL_TEST_PROCESS(test_cam_commit_inflight)
   `CAL_TEST_PROCESS(test_timestamp)
+  `CAL_TEST_PROCESS(test_rx_credit_fill)
   `CAL_TEST_PROCESS(test_golden_tlp)
   `CAL_TEST_PROCESS(test_host_read)
   `CAL_TEST_PROCESS(test_cpu_reset)
