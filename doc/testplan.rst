@@ -239,8 +239,8 @@ Tests
 Not written yet
 ---------------
 
-These cases need parts of the design that are not built (the CPU path) or
-tests that are not written yet. They are listed here so that the gap is
+These cases need parts of the design that are not built or tests that are
+not written yet. They are listed here so that the gap is
 visible.
 
 .. list-table::
@@ -262,6 +262,18 @@ visible.
      - Containment while other ports hold fenced reads for the contained
        port; UR within 1 us.
      - DR-10
+   * - ``test_egress_stall_np``
+     - A partner withholds non-posted credits while it still takes posted
+       writes; peer reads from another port queue behind it; the port is
+       contained by its non-posted egress stall timer and the reads are
+       answered.
+     - R2-3
+   * - ``test_contain_queued_cpl``
+     - A 512-byte peer read has its first 256 bytes queued at the
+       requester's egress port behind other read data when its target is
+       contained; the requester gets its queued data or one UR for every
+       byte not sent, never both, within 1 us.
+     - R2-5
 
 Known weaknesses of the environment
 -----------------------------------
