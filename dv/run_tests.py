@@ -100,7 +100,9 @@ class Runner:
             if not words:
                 continue
             test, build, seed = words[0], words[1], int(words[2])
-            known = len(words) > 3 and words[3] == "known"
+            # "known" marks a listed known issue; "known-verilator" one seen in Verilator only
+            mark = words[3] if len(words) > 3 else ""
+            known = mark == "known" or (mark == "known-verilator" and self.args.sim == "verilator")
             files = ["-f", "rtl/cal_%s.f" % build, "-f", "rtl/macros.f", "-f", "dv/tb/files.f"]
             params = ["-GBuild=%s" % BUILD_DEFINE[build]]
             jobs.append(("top/%s/%s" % (build, test), files, "tb_top", params, [seed],
