@@ -10,6 +10,7 @@ JOBS ?= 4
 include tools/tools.mk
 -include formal/eqy.mk
 -include model/model.mk
+-include dv/mutants/mutants.mk
 
 .PHONY: all ci lint test test-alt elab format clean results-reset
 
@@ -22,6 +23,7 @@ ci: results-reset
 	-$(MAKE) --no-print-directory test-alt
 	-$(MAKE) --no-print-directory elab
 	-$(MAKE) --no-print-directory eqy
+	-$(MAKE) --no-print-directory mutants
 
 results-reset:
 	@mkdir -p build
