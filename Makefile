@@ -16,14 +16,10 @@ include tools/tools.mk
 
 all: lint test elab
 
-# Everything CI runs, in one results file
+# Everything CI runs, in one results file. The long checks run side by side.
 ci: results-reset
-	-$(MAKE) --no-print-directory lint
-	-$(MAKE) --no-print-directory test
-	-$(MAKE) --no-print-directory test-alt
-	-$(MAKE) --no-print-directory elab
-	-$(MAKE) --no-print-directory eqy
-	-$(MAKE) --no-print-directory mutants
+	-$(MAKE) --no-print-directory -k lint elab
+	-$(MAKE) --no-print-directory -k -j 4 --output-sync=target test test-alt eqy mutants
 
 results-reset:
 	@mkdir -p build
