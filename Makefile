@@ -39,6 +39,8 @@ lint:
 	    --top cal_top || status=1; \
 	done; \
 	$(CHECK) lint/format -- verible-verilog-format --verify --inplace $(RTL_SOURCES) || status=1; \
+	$(CHECK) lint/golden-tlp -- sh -c 'python3 dv/scripts/gen_golden_tlp.py -o build/golden_tlp.hex && \
+	  cmp build/golden_tlp.hex dv/tests/cases/golden_tlp.hex' || status=1; \
 	exit $$status
 
 format:
