@@ -16,10 +16,11 @@ include tools/tools.mk
 
 all: lint test elab
 
-# Everything CI runs, in one results file. The long checks run side by side.
+# Everything CI runs, in one results file. The proofs run alone, because a
+# loaded machine slows them past their time limit; the simulations run side by side.
 ci: results-reset
-	-$(MAKE) --no-print-directory -k lint elab
-	-$(MAKE) --no-print-directory -k -j 4 --output-sync=target test test-alt eqy mutants
+	-$(MAKE) --no-print-directory -k lint elab eqy
+	-$(MAKE) --no-print-directory -k -j 3 --output-sync=target test test-alt mutants
 
 results-reset:
 	@mkdir -p build

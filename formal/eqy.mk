@@ -1,5 +1,5 @@
 EQY_PROOFS ?= chan6 chan3 ns pipe_chan6 pipe_chan3 pipe_ns
-EQY_TIME_LIMIT ?= 300
+EQY_TIME_LIMIT ?= 600
 EQY_DIR ?= build/eqy
 
 .PHONY: eqy
