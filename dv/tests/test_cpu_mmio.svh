@@ -78,52 +78,74 @@ function automatic void dev_apply_write(int unsigned p, cal_tlp t);
   end
 endfunction
 
-task automatic dev_answer_later(int unsigned p, cal_tlp cpls[$]);
-  wait_cycles(dev_delay[p]);
-  foreach (cpls[i]) send(p, cpls[i]);
-endtask
+// Completions waiting for their device delay, in the order they were made
+int unsigned     dev_pending_port[$];
+longint unsigned dev_pending_due[$];
+cal_tlp          dev_pending_cpl[$];
+longint unsigned dev_edges;                       // clock edges since dev_start
+
+function automatic void dev_answer_later(int unsigned p, longint unsigned edge_count, cal_tlp cpls[$]);
+  foreach (cpls[i]) begin
+    dev_pending_port.push_back(p);
+    dev_pending_due.push_back(edge_count + dev_delay[p]);
+    dev_pending_cpl.push_back(cpls[i]);
+  end
+endfunction
 
 // Device on port p: takes the root port's own requests as they leave
-task automatic dev_serve(int unsigned p);
-  forever begin
-    @(posedge clk);
-    while (dev_served[p] < link_tx_rec[p].size()) begin
-      cal_tlp t = link_tx_rec[p][dev_served[p]];
-      bit [7:0] ft = t.hdr[0][31:24];
-      dev_served[p]++;
-      if (ref_class(t.hdr) == ClassCpl || ref_requester_id(t.hdr) != own_id(p)) continue;
-      t.cycle = cal_scoreboard_pkg::now;
-      dev_req[p].push_back(t);
-      if (ref_is_mem_write(t.hdr)) begin
-        dev_apply_write(p, t);
-      end else if (ref_is_mem_read(t.hdr) && !dev_silent[p]) begin
-        cal_tlp cpls[$];
-        dev_read_cpls(p, t, cpls);
-        fork
-          dev_answer_later(p, cpls);
-        join_none
-      end else if (ft inside {TlpCfgRd0, TlpCfgRd1} && !dev_cfg_silent[p]) begin
-        cal_tlp cpls[$];
-        cal_tlp c = new();
-        // The completer has not seen a configuration write yet, so it answers as 0:0.0
-        c.hdr = ref_cpl_hdr(1, 16'h0000, CplSc, 4, ref_requester_id(t.hdr), ref_tag(t.hdr), 7'h0, 1);
-        c.data.push_back(dev_cfg_dword(p, t.hdr[2][31:16], t.hdr[2][11:0]));
-        cpls.push_back(c);
-        fork
-          dev_answer_later(p, cpls);
-        join_none
-      end
+function automatic void dev_serve(int unsigned p, longint unsigned edge_count);
+  while (dev_served[p] < link_tx_rec[p].size()) begin
+    cal_tlp t = link_tx_rec[p][dev_served[p]];
+    bit [7:0] ft = t.hdr[0][31:24];
+    dev_served[p]++;
+    if (ref_class(t.hdr) == ClassCpl || ref_requester_id(t.hdr) != own_id(p)) continue;
+    t.cycle = cal_scoreboard_pkg::now;
+    dev_req[p].push_back(t);
+    if (ref_is_mem_write(t.hdr)) begin
+      dev_apply_write(p, t);
+    end else if (ref_is_mem_read(t.hdr) && !dev_silent[p]) begin
+      cal_tlp cpls[$];
+      dev_read_cpls(p, t, cpls);
+      dev_answer_later(p, edge_count, cpls);
+    end else if (ft inside {TlpCfgRd0, TlpCfgRd1} && !dev_cfg_silent[p]) begin
+      cal_tlp cpls[$];
+      cal_tlp c = new();
+      // The completer has not seen a configuration write yet, so it answers as 0:0.0
+      c.hdr = ref_cpl_hdr(1, 16'h0000, CplSc, 4, ref_requester_id(t.hdr), ref_tag(t.hdr), 7'h0, 1);
+      c.data.push_back(dev_cfg_dword(p, t.hdr[2][31:16], t.hdr[2][11:0]));
+      cpls.push_back(c);
+      dev_answer_later(p, edge_count, cpls);
     end
   end
-endtask
+endfunction
 
+// Every device model runs in this one process, with no task forked per port or
+// per request. Verilator keeps an inlined task's arguments in one variable per
+// call site, so forked copies would share them and all serve the last port.
 task automatic dev_start();
-  for (int p = 0; p < NumPorts; p++) begin
-    fork
-      automatic int unsigned port = p;
-      dev_serve(port);
-    join_none
-  end
+  dev_edges = 0;
+  dev_pending_port.delete();
+  dev_pending_due.delete();
+  dev_pending_cpl.delete();
+  fork
+    forever begin
+      @(posedge clk);
+      dev_edges++;
+      for (int p = 0; p < NumPorts; p++) dev_serve(p, dev_edges);
+
+      // Completions whose delay has run out
+      for (int i = 0; i < dev_pending_cpl.size(); ) begin
+        if (dev_pending_due[i] <= dev_edges) begin
+          send(dev_pending_port[i], dev_pending_cpl[i]);
+          dev_pending_port.delete(i);
+          dev_pending_due.delete(i);
+          dev_pending_cpl.delete(i);
+        end else begin
+          i++;
+        end
+      end
+    end
+  join_none
 endtask
 
 // Index of the first recorded R or B of an ID, -1 when none
