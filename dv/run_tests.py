@@ -127,15 +127,23 @@ class Runner:
             for future in futures:
                 built[futures[future]] = future.result()
 
+        # A run that raises is recorded as failed, never dropped
         with concurrent.futures.ThreadPoolExecutor(self.args.jobs) as pool:
+            runs = []
             for label, files, top, params, seeds, plusargs, known, image in jobs:
                 obj, rc, log = built[image]
                 for seed in seeds:
                     if rc != 0:
                         self.record(label, seed, False, known, log)
                         continue
-                    pool.submit(self.execute, label, obj, files, top, params, seed, plusargs,
-                                known)
+                    runs.append((pool.submit(self.execute, label, obj, files, top, params, seed,
+                                             plusargs, known), label, seed, known, log))
+            for future, label, seed, known, log in runs:
+                try:
+                    future.result()
+                except BaseException as error:  # SystemExit from a missing simulator included
+                    print("could not run %s seed=%d: %s" % (label, seed, error), flush=True)
+                    self.record(label, seed, False, known, log)
 
         counts = {}
         for state, _, _ in self.results:
