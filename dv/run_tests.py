@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -115,6 +116,8 @@ class Runner:
             jobs += [j + (j[0].replace("/", "_"),) for j in self.unit_jobs()]
         if self.args.only in ("all", "top"):
             jobs += self.top_jobs()
+        if self.args.tests:
+            jobs = [j for j in jobs if re.search(self.args.tests, j[0])]
 
         # One compile per distinct image
         images = {}
@@ -166,6 +169,7 @@ def parse():
     parser.add_argument("--only", default="all", choices=["all", "unit", "top"])
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--results", default="")
+    parser.add_argument("--tests", default="", help="run only labels that match this regex")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--compile-jobs", type=int, default=2)
     parser.add_argument("--compile-timeout", type=int, default=1200)
