@@ -9,3 +9,9 @@ ELAB = gatesyn lint --top cal_top --rules chip --no-latches \
   $(foreach model,$(MACRO_MODELS),--ours $(model))
 
 TOOL_VERSIONS = gatesyn --version; laypnr -version 2>/dev/null | head -1; poppy --version; eqcheck --version
+
+# Synthesis of one build: the script takes FILELIST OUTDIR THREADS and reads
+# libraries and constraints from the variables that syn/asap7.mk exports.
+SYNTH = gatesyn tools/synth.tcl
+# Summary of the synthesis reports; fails on a missing report or unparsed line
+SYNTH_REPORT = python3 tools/synth_report.py

@@ -1,0 +1,90 @@
+# gatesyn script: synthesizes one build of cal_top and writes its reports.
+# Run as: gatesyn tools/synth.tcl FILELIST OUTDIR THREADS
+# Libraries, cells to avoid and constraints come from the environment that
+# syn/asap7.mk exports.
+
+lassign $argv filelist outdir threads
+if {$filelist eq "" || $outdir eq ""} {
+  error "usage: gatesyn tools/synth.tcl FILELIST OUTDIR THREADS"
+}
+if {$threads eq ""} {
+  set threads 2
+}
+file mkdir $outdir
+
+# FILE LIST
+# Reads +incdir+, +define+ and nested -f lines, as the simulators do.
+proc read_filelist {path sources_var includes_var defines_var} {
+  upvar $sources_var sources
+  upvar $includes_var includes
+  upvar $defines_var defines
+  set channel [open $path r]
+  set words [read $channel]
+  close $channel
+  set pending_list 0
+  foreach word [regexp -all -inline {\S+} $words] {
+    if {$pending_list} {
+      read_filelist $word sources includes defines
+      set pending_list 0
+    } elseif {$word eq "-f"} {
+      set pending_list 1
+    } elseif {[string match "+incdir+*" $word]} {
+      foreach dir [lrange [split $word +] 2 end] {
+        if {$dir ne ""} { lappend includes $dir }
+      }
+    } elseif {[string match "+define+*" $word]} {
+      foreach define [lrange [split $word +] 2 end] {
+        if {$define ne ""} { lappend defines $define }
+      }
+    } else {
+      lappend sources $word
+    }
+  }
+}
+
+set sources {}
+set includes {}
+set defines {}
+read_filelist $filelist sources includes defines
+
+# LIBRARIES
+# Standard cells first, because the first library sets the time unit.
+set_thread_count $threads
+foreach lib $env(SYN_CELL_LIBS) {
+  read_liberty $lib
+}
+foreach lib $env(SYN_MACRO_LIBS) {
+  read_liberty $lib
+}
+foreach pattern $env(SYN_DONT_USE) {
+  set_dont_use -quiet [get_lib_cells $pattern]
+}
+
+# DESIGN
+set rtl_options [list -top cal_top -ignore_assertions]
+foreach dir $includes {
+  lappend rtl_options -include $dir
+}
+foreach define $defines {
+  lappend rtl_options -define $define
+}
+read_rtl {*}$rtl_options {*}$sources
+read_sdc $env(SYN_SDC)
+
+# Buffer trees go into the netlist, so the paths below include them rather
+# than leaving every wide fan-out to placement.
+set_layout_estimate -figures {pin_trees 4 hand_over 0}
+
+synthesize -effort medium
+
+# REPORTS
+report_results > $outdir/results.txt
+report_design_area > $outdir/area.txt
+report_cell_usage -flat > $outdir/cells.txt
+report_memories > $outdir/memories.txt
+report_worst_slack -max -digits 1 > $outdir/worst_slack.txt
+report_checks -path_count 5000 -slack_max 0 -format end -digits 1 > $outdir/failing_ends.txt
+report_checks -path_count 200 -format end -digits 1 > $outdir/paths_end.txt
+report_checks -path_count 200 -digits 1 > $outdir/paths_full.txt
+report_estimate -path_count 4 > $outdir/estimate.txt
+write_netlist $outdir/cal_top.v
