@@ -8,11 +8,12 @@ CHECK := RESULTS=$(RESULTS) scripts/check.sh
 JOBS ?= 4
 
 include tools/tools.mk
+include syn/asap7.mk
 -include formal/eqy.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all ci lint test test-alt elab format clean results-reset
+.PHONY: all ci lint test test-alt elab format clean results-reset synth
 
 all: lint test elab
 
@@ -61,6 +62,21 @@ elab:
 	for build in $(BUILDS); do \
 	  $(CHECK) elab/$$build -- $(ELAB) -f rtl/cal_$$build.f || status=1; \
 	done; \
+	exit $$status
+
+# SYNTHESIS
+# Both builds at the slow corner, one after the other; not part of ci.
+SYNTH_THREADS ?= 2
+
+synth:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  rm -rf $(SYN_DIR)/$$build; mkdir -p $(SYN_DIR)/$$build; \
+	  echo "synthesis of the $$build build, log in $(SYN_DIR)/$$build.log"; \
+	  $(SYNTH) rtl/cal_$$build.f $(SYN_DIR)/$$build $(SYNTH_THREADS) > $(SYN_DIR)/$$build.log 2>&1 || status=1; \
+	done; \
+	$(SYNTH_REPORT) --dir $(SYN_DIR) $(BUILDS) > $(SYN_DIR)/summary.txt || status=1; \
+	cat $(SYN_DIR)/summary.txt; \
 	exit $$status
 
 clean:
