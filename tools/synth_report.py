@@ -130,7 +130,12 @@ def parse_ends(path, allow_empty=False):
 def parse_log(path):
     if not path.is_file():
         raise ParseError(f"missing log {path}")
-    for line in path.read_text().splitlines():
+    lines = path.read_text().splitlines()
+    # A constraint that did not apply, or an error, makes the timing unusable
+    for line in lines:
+        if line.startswith("ERROR:") or "[SDC-" in line:
+            raise ParseError(f"{path}: {line}")
+    for line in lines:
         match = FLOW_040.search(line)
         if match:
             slack = int(match.group(6))
