@@ -72,8 +72,11 @@ read_rtl {*}$rtl_options {*}$sources
 read_sdc $env(SYN_SDC)
 
 # Buffer trees go into the netlist, so the paths below include them rather
-# than leaving every wide fan-out to placement.
-set_layout_estimate -figures {pin_trees 4 hand_over 0}
+# than leaving every wide fan-out to placement. Synthesis aims at 85% of the
+# period: aimed at the full period, its estimate of the layout called the
+# clock met while the written netlist missed it by up to 417 ps. The reports
+# still time against the full period of the constraints.
+set_layout_estimate -figures {pin_trees 4 hand_over 0 aim 0.85}
 
 synthesize -effort medium
 

@@ -17,6 +17,7 @@ CELL_PORTS = re.compile(r"^\s+\d+\s+- port( bit)?s$")
 CELL_CHIP = re.compile(r"^\s+Chip area for module '\\\S+': ([\d.]+)$"
                        r"|^\s+of which used for sequential elements: [\d.]+ \([\d.]+%\)$")
 END_LINE = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
+NO_PATH = "no path is found"
 FLOW_040 = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
                       r"the clock of (\d+) ps is (met with|missed by) (\d+) ps")
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
@@ -118,7 +119,7 @@ def parse_ends(path, allow_empty=False):
     ends = []
     lines = read_lines(path) if not allow_empty or path.stat().st_size else []
     for line in lines:
-        if not line.strip():
+        if not line.strip() or (allow_empty and line == NO_PATH):
             continue
         match = END_LINE.match(line)
         if not match:
