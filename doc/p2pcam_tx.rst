@@ -28,16 +28,19 @@ Two lookups are served each cycle. Every port's ``cam_req_t`` is held until
    * - 0
      - grant
      - up to two requests are granted, round robin from the port after the last
-       one granted; the route unit decodes its windows in the same cycle
+       one granted; the route unit decodes its windows in the same cycle.
+       Every port's request fields are registered whether granted or not, so
+       the grant only steers which of them the compare reads
    * - 1
-     - compare
-     - every active entry is compared against requester ID and page; the match
-       vector, the permit bit for the access type and the egress port of every
-       entry are registered together with the table version
+     - compare and encode
+     - every active entry is compared against requester ID and page, and the
+       lowest matching index decides; hit, permit for the access type, egress
+       port, entry and table version are registered
    * - 2
-     - encode
-     - the lowest matching index decides; ``rsp_o[port]`` is driven from this
-       stage, so it is valid exactly two cycles after the grant
+     - response
+     - ``rsp_o[port]`` is driven from the response registers, so it is valid
+       exactly two cycles after the grant and carries no logic into the route
+       unit
 
 A response with ``hit`` clear means no entry matched. With ``hit`` set,
 ``permit`` is the decisive entry's permit for the access type, so a lower

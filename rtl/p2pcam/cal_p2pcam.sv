@@ -259,31 +259,44 @@ module cal_p2pcam
   end
 
   // COMPARE STAGE
+  // Every port's request is captured each cycle and the granted ones are
+  // picked after the edge, which keeps the field select off the grant path.
   logic [NumLookups-1:0] cmp_valid_q;
   logic [NumLookups-1:0][PortWidth-1:0] cmp_port_q;
-  logic [NumLookups-1:0][RidWidth-1:0] cmp_rid_q;
-  logic [NumLookups-1:0][PageWidth-1:0] cmp_page_q;
-  logic [NumLookups-1:0] cmp_write_q;
+  logic [NumPorts-1:0][RidWidth-1:0] req_rid_q;
+  logic [NumPorts-1:0][PageWidth-1:0] req_page_q;
+  logic [NumPorts-1:0] req_write_q;
+  logic [NumLookups-1:0][RidWidth-1:0] cmp_rid;
+  logic [NumLookups-1:0][PageWidth-1:0] cmp_page;
+  logic [NumLookups-1:0] cmp_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_valid_q <= '0;
       cmp_port_q  <= '0;
-      cmp_rid_q   <= '0;
-      cmp_page_q  <= '0;
-      cmp_write_q <= '0;
     end else begin
       cmp_valid_q <= slot_valid;
-      for (int unsigned slot = 0; slot < NumLookups; slot++) begin
-        cmp_port_q[slot]  <= slot_port[slot];
-        cmp_rid_q[slot]   <= req_i[slot_port[slot]].requester_id;
-        cmp_page_q[slot]  <= req_i[slot_port[slot]].page;
-        cmp_write_q[slot] <= req_i[slot_port[slot]].write;
-      end
+      cmp_port_q  <= slot_port;
     end
   end
 
-  // Match vector and the fields the encode stage needs, from one table version
+  always_ff @(posedge clk_i) begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      req_rid_q[port]   <= req_i[port].requester_id;
+      req_page_q[port]  <= req_i[port].page;
+      req_write_q[port] <= req_i[port].write;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < NumLookups; slot++) begin
+      cmp_rid[slot]   = req_rid_q[cmp_port_q[slot]];
+      cmp_page[slot]  = req_page_q[cmp_port_q[slot]];
+      cmp_write[slot] = req_write_q[cmp_port_q[slot]];
+    end
+  end
+
+  // Match vector and the fields the encode step needs, from one table version
   logic [NumLookups-1:0][NumEntries-1:0] match;
   logic [NumLookups-1:0][NumEntries-1:0] permit;
   logic [NumLookups-1:0][NumEntries-1:0][PortIdxWidth-1:0] egress;
@@ -292,58 +305,51 @@ module cal_p2pcam
     for (int unsigned slot = 0; slot < NumLookups; slot++) begin
       for (int unsigned index = 0; index < NumEntries; index++) begin
         match[slot][index] = active_q[index].valid
-            && (((cmp_rid_q[slot] ^ active_q[index].rid) & active_q[index].rid_mask) == '0)
-            && (cmp_page_q[slot] >= active_q[index].base)
-            && (cmp_page_q[slot] <= active_q[index].limit);
-        permit[slot][index] = cmp_write_q[slot] ? active_q[index].write_permit
-                                                : active_q[index].read_permit;
+            && (((cmp_rid[slot] ^ active_q[index].rid) & active_q[index].rid_mask) == '0)
+            && (cmp_page[slot] >= active_q[index].base)
+            && (cmp_page[slot] <= active_q[index].limit);
+        permit[slot][index] = cmp_write[slot] ? active_q[index].write_permit
+                                              : active_q[index].read_permit;
         egress[slot][index] = active_q[index].egress_port;
       end
     end
   end
 
-  // ENCODE STAGE
-  logic [NumLookups-1:0] enc_valid_q;
-  logic [NumLookups-1:0][PortWidth-1:0] enc_port_q;
-  logic [NumLookups-1:0] enc_version_q;
-  logic [NumLookups-1:0][NumEntries-1:0] enc_match_q;
-  logic [NumLookups-1:0][NumEntries-1:0] enc_permit_q;
-  logic [NumLookups-1:0][NumEntries-1:0][PortIdxWidth-1:0] enc_egress_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      enc_valid_q <= '0;
-      enc_port_q <= '0;
-      enc_version_q <= '0;
-    end else begin
-      enc_valid_q <= cmp_valid_q;
-      enc_port_q <= cmp_port_q;
-      enc_version_q <= {NumLookups{version_q}};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    enc_match_q  <= match;
-    enc_permit_q <= permit;
-    enc_egress_q <= egress;
-  end
-
-  // Lowest matching index wins
+  // ENCODE
+  // Lowest matching index wins. The encode shares the compare cycle, so the
+  // response leaves from registers.
   cam_rsp_t [NumLookups-1:0] slot_rsp;
 
   always_comb begin
     for (int unsigned slot = 0; slot < NumLookups; slot++) begin
       slot_rsp[slot] = '0;
-      slot_rsp[slot].valid = enc_valid_q[slot];
-      slot_rsp[slot].version = enc_version_q[slot];
+      slot_rsp[slot].valid = cmp_valid_q[slot];
+      slot_rsp[slot].version = version_q;
       for (int index = NumEntries - 1; index >= 0; index--) begin
-        if (enc_match_q[slot][index]) begin
+        if (match[slot][index]) begin
           slot_rsp[slot].hit = 1'b1;
-          slot_rsp[slot].permit = enc_permit_q[slot][index];
-          slot_rsp[slot].egress_port = enc_egress_q[slot][index];
+          slot_rsp[slot].permit = permit[slot][index];
+          slot_rsp[slot].egress_port = egress[slot][index];
           slot_rsp[slot].entry = CamIdxWidth'(index);
         end
       end
+    end
+  end
+
+  // RESPONSE STAGE
+  logic [NumLookups-1:0] enc_valid_q;
+  logic [NumLookups-1:0][PortWidth-1:0] enc_port_q;
+  cam_rsp_t [NumLookups-1:0] enc_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_valid_q <= '0;
+      enc_port_q  <= '0;
+      enc_rsp_q   <= '0;
+    end else begin
+      enc_valid_q <= cmp_valid_q;
+      enc_port_q  <= cmp_port_q;
+      enc_rsp_q   <= slot_rsp;
     end
   end
 
@@ -351,7 +357,7 @@ module cal_p2pcam
     rsp_o = '0;
     for (int unsigned slot = 0; slot < NumLookups; slot++) begin
       if (enc_valid_q[slot]) begin
-        rsp_o[enc_port_q[slot]] = slot_rsp[slot];
+        rsp_o[enc_port_q[slot]] = enc_rsp_q[slot];
       end
     end
   end
