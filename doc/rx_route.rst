@@ -214,6 +214,11 @@ If the receive unit withdraws the offer meanwhile (the TLP was cancelled),
 the granted lookup becomes a ghost entry in the result buffer. Its response
 only refreshes the kept decision.
 
+CAM responses return in grant order. The index of every entry pushed while
+it waits for the CAM goes into a 4-deep queue, and the queue head names the
+entry that takes the next response. This keeps a search over the result
+buffer off the write-back path.
+
 Unit test
 ---------
 

@@ -291,22 +291,34 @@ module cal_route
   end
 
   // CAM RESPONSE TARGET
-  // Responses return in grant order, so they go to the oldest entry still waiting.
+  // Responses return in grant order, so the indexes of waiting entries are
+  // queued as they are pushed and the oldest one takes the next response.
   logic [EntryPtrWidth-1:0] cam_target;
   logic cam_target_found;
+  logic cam_wait_push;
+  logic cam_targets_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  logic cam_targets_full;
+  logic [EntryPtrWidth:0] cam_targets_count;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_comb begin
-    cam_target = head_q;
-    cam_target_found = 1'b0;
-    for (int i = Entries - 1; i >= 0; i--) begin
-      logic [EntryPtrWidth-1:0] index;
-      index = head_q + EntryPtrWidth'(i);
-      if (entry_valid_q[index] && entry_q[index].cam_wait) begin
-        cam_target = index;
-        cam_target_found = 1'b1;
-      end
-    end
-  end
+  cal_fifo #(
+      .Width(EntryPtrWidth),
+      .Depth(Entries)
+  ) u_cam_targets (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (cam_wait_push),
+      .push_data_i(tail_q),
+      .full_o     (cam_targets_full),
+      .pop_i      (cam_rsp_i.valid),
+      .pop_data_o (cam_target),
+      .empty_o    (cam_targets_empty),
+      .count_o    (cam_targets_count)
+  );
+
+  assign cam_target_found = !cam_targets_empty;
 
   route_t cam_route;
 
@@ -334,6 +346,7 @@ module cal_route
   logic pop;
 
   assign push = accept || ghost_push;
+  assign cam_wait_push = ghost_push || (accept && lookup);
 
   always_comb begin
     new_entry = '0;
@@ -426,6 +439,8 @@ module cal_route
 
   // ASSERTIONS
   `CAL_ASSERT(route_rsp_expected, cam_rsp_i.valid |-> cam_target_found)
+  `CAL_ASSERT(route_rsp_target_waiting,
+              cam_rsp_i.valid |-> entry_valid_q[cam_target] && entry_q[cam_target].cam_wait)
   `CAL_ASSERT(route_div_chan_aligned, div_pending_q[0] |-> div_chan_valid_i)
   `CAL_ASSERT(route_div_quot_aligned, div_pending_q[1] |-> div_quot_valid_i)
   `CAL_ASSERT(route_no_push_when_full, push |-> room)
