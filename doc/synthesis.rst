@@ -1,0 +1,190 @@
+Synthesis and timing
+====================
+
+Both builds are synthesized flat for the ASAP7 PDK at the slow corner (SS
+libraries, RVT cells only) against one 360 MHz clock. The RAM wrappers in
+``rtl/common`` map arrays of more than 4,096 bits to the PDK's register-file
+macros (``fakeregfile_128x64`` and ``fakeregfile_64x64``), which synthesis
+reads as Liberty cells. Smaller arrays, the header queues and the FIFOs are
+flops. ``make synth`` runs both builds, writes each netlist and its reports
+under ``build/synth/<build>/`` and prints the summary that every figure below
+is taken from. It is not part of CI. The tool behind it is named in
+``tools/README.rst``.
+
+Constraints
+-----------
+
+``syn/cal_top.sdc`` holds the constraints and ``syn/asap7.mk`` the library
+set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk_i``
+     - 2778 ps (360 MHz), ideal, no uncertainty
+   * - Input and output delays, every port but the clock
+     - maximum 556 ps (a fifth of the period), minimum 20 ps
+   * - Input drive and output load
+     - ``BUFx4_ASAP7_75t_R``, 2 fF
+   * - ``rst_ni``
+     - false path (it only reaches the synchronizer)
+   * - Asynchronous reset pins
+     - false path, because the reset tree is not buffered before placement
+
+Only setup is timed. The minimum delays are there for hold after layout.
+
+Synthesis aims at 85% of the period and the reports time against the full
+period. Aimed at the full period, the synthesis estimate of the layout called
+both builds met, while the netlists it wrote missed the clock by 74 ps
+(small) and 417 ps (large) when they were timed. The logic had been built
+for area on paths that needed speed. Aimed at 85%, the small build gained
+307 ps of slack for 0.6% more area.
+
+Slack figures
+-------------
+
+Two figures come out of each run, and we quote the first:
+
+* the worst setup slack of the written netlist, timed with an ideal clock
+  and wire loads by fan-out, including the buffer trees synthesis puts in;
+* the synthesis tool's own estimate of the layout (wires, clock tree and
+  port buffers), which has proved optimistic.
+
+Neither is a sign-off figure. No placement, clock tree or routing has been
+run, and the fast corner has not been timed.
+
+Results
+-------
+
+All figures are from ``make synth``. The small-build row was measured on
+the RTL before the two unit changes listed further down. The large build at
+the full-period aim is kept for comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+     - Worst setup slack
+     - Failing endpoints
+   * - Small
+     - 522,807
+     - 123,395
+     - 94,843
+     - 66 (56 ``fakeregfile_128x64``, 10 ``fakeregfile_64x64``),
+       17,704 um\ :sup:`2`
+     - +233 ps
+     - 0
+   * - Large, aimed at the full period
+     - 2,398,031
+     - 494,241
+     - 430,974
+     - 306 (304 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``),
+       84,116 um\ :sup:`2`
+     - -417 ps
+     - 1,431
+
+Flops dominate the area. In the large build the header queues of the
+receive units (``cal_rx_hdrq``, 24 copies) make about a quarter of the gates,
+and registers are about 40% of the area in both builds.
+
+Failing paths
+-------------
+
+In the small build nothing fails. Its twenty worst endpoints lie between
++233 and +448 ps, most of them from ``link_fc_limit_i`` into the egress
+eligibility bits and the transmit command registers, then the route
+write-back into the receive credit counters and the timestamp divider input.
+
+In the large build aimed at the full period, the failing endpoints group by
+unit as follows (start unit to end unit, worst slack, endpoints).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start to end
+     - Worst slack
+     - Endpoints
+     - Path
+   * - order egress to order egress
+     - -417 ps
+     - 472
+     - completion queue read pointer, transmit pop, posted count, eligibility
+       of every queued entry (66 levels)
+   * - CPU path to CPU path
+     - -228 ps
+     - 29
+     - read slot chain to the read result register
+   * - host reads to CPU path
+     - -210 ps
+     - 303
+     - read-out FIFO, egress source arbitration, read slot links
+   * - route to receive
+     - -188 ps
+     - 112
+     - route write-back, queue head, issue pop, credit counters (59 levels)
+   * - route to order issue
+     - -123 ps
+     - 14
+     - the same chain into the posted release FIFO
+   * - host reads to host reads
+     - -121 ps
+     - 437
+     - landed-data FIFO head to the slot table
+   * - order egress to transmit
+     - -113 ps
+     - 27
+     - queue head to the transmit command registers
+   * - time base to divider
+     - -67 ps
+     - 4
+     - divider request select into the first adder stage
+   * - receive to receive
+     - -61 ps
+     - 13
+     - queue head, issue pop, credit counters
+   * - receive to peer CAM
+     - -35 ps
+     - 6
+     - arrival, route decode, CAM grant, request field select
+   * - receive to order issue
+     - -22 ps
+     - 1
+     - queue head to the posted release FIFO
+   * - receive to route
+     - -11 ps
+     - 13
+     - arrival, route decode, CAM grant, result buffer write
+
+Changes made for timing
+-----------------------
+
+* Synthesis aims at 85% of the period, as described above.
+* ``cal_p2pcam`` registers every port's request fields each cycle and picks
+  the granted ones after the edge, so the field select is off the grant
+  path. The priority encode moved into the compare cycle, so responses reach
+  the route units from registers. The response still comes two cycles after
+  the grant.
+* ``cal_route`` takes the target of each CAM response from a queue of the
+  waiting entries' indexes instead of a search over its result buffer. This
+  shortens the write-back at the start of the path from the route unit
+  through the receive queue head and the issue pop into the credit counters.
+
+Known issues
+------------
+
+* Only setup at the slow corner is timed. Hold, the fast corner, placement,
+  the clock tree and routing are not run, and the netlists have not been
+  checked for equivalence with the RTL.
+* The slack is that of the netlist with an ideal clock and wire loads by
+  fan-out. It leaves no margin for clock skew or long wires beyond what the
+  85% aim gives.
+* The platform has Liberty for ``fakeram7_64x256`` but no LEF. Neither build
+  instantiates the single-port wrapper, so no single-port macro is used.
+* A large-build run takes about half an hour on two threads of an idle
+  machine.
