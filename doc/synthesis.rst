@@ -59,8 +59,9 @@ Results
 -------
 
 All figures are from ``make synth``. The small-build row was measured on
-the RTL before the two unit changes listed further down. The large build at
-the full-period aim is kept for comparison.
+the RTL before the two unit changes listed further down, and the large build
+at the full-period aim on the RTL before them as well. That row is kept for
+comparison.
 
 .. list-table::
    :header-rows: 1
@@ -80,6 +81,14 @@ the full-period aim is kept for comparison.
        17,704 um\ :sup:`2`
      - +233 ps
      - 0
+   * - Large
+     - 2,439,696
+     - 494,211
+     - 436,085
+     - 306 (304 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``),
+       84,116 um\ :sup:`2`
+     - +109 ps
+     - 0
    * - Large, aimed at the full period
      - 2,398,031
      - 494,241
@@ -90,19 +99,26 @@ the full-period aim is kept for comparison.
      - 1,431
 
 Flops dominate the area. In the large build the header queues of the
-receive units (``cal_rx_hdrq``, 24 copies) make about a quarter of the gates,
-and registers are about 40% of the area in both builds.
+receive units (``cal_rx_hdrq``, 24 copies) make about a quarter of the gates.
+Sequential cells are 36% of the area in the large build and 41% in the small
+one.
 
 Failing paths
 -------------
 
-In the small build nothing fails. Its twenty worst endpoints lie between
-+233 and +448 ps, most of them from ``link_fc_limit_i`` into the egress
-eligibility bits and the transmit command registers, then the route
-write-back into the receive credit counters and the timestamp divider input.
+Neither build has a failing endpoint. The twenty worst endpoints of the
+large build lie between +109 and +168 ps. All of them end in the egress
+queues, at the eligibility bits, the data space counters and the class
+counts. They start at the completion queue read pointer, or at the
+descriptor state of the transmit unit, and run through the transmit pop and
+the posted count. In the small build the twenty worst lie between +233 and
++448 ps, most of them from ``link_fc_limit_i`` into the same egress
+registers, then the route write-back into the receive credit counters and
+the timestamp divider input.
 
-In the large build aimed at the full period, the failing endpoints group by
-unit as follows (start unit to end unit, worst slack, endpoints).
+Aimed at the full period, the large build failed at the endpoints below,
+grouped by unit (start unit to end unit). Every one of them meets in the
+netlist aimed at 85%.
 
 .. list-table::
    :header-rows: 1
