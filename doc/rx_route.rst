@@ -275,10 +275,12 @@ on overwritten payload. The whole top was linted with Verilator
 
 Known weaknesses:
 
-* Neither unit has been through the project's synthesis target. The arrival
-  stage (window compares of every port, kept-decision compare, CAM request
-  and grant, then the take in ``cal_rx``) is the deepest logic and is not yet
-  confirmed at 360 MHz.
+* Both units meet 360 MHz at the slow corner in ``make synth``
+  (``doc/synthesis.rst``), but only with synthesis aimed at 85% of the
+  period. The arrival stage (window compares of every port, kept-decision
+  compare, CAM request and grant, then the take in ``cal_rx``) and the
+  route write-back through the queue head and the issue pop into the credit
+  counters are the deepest logic of the two units.
 * The header queues and route results are in flops, about 27,000 bits a
   port. Headers in duplicated 1R1W RAMs would save most of that area.
 * Released credits leave through a register, one cycle after the pop, the
