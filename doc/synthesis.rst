@@ -58,10 +58,9 @@ run, and the fast corner has not been timed.
 Results
 -------
 
-All figures are from ``make synth``. The small-build row was measured on
-the RTL before the two unit changes listed further down, and the large build
-at the full-period aim on the RTL before them as well. That row is kept for
-comparison.
+All figures are from ``make synth``. The row of the large build aimed at the
+full period was measured on the RTL before the two unit changes listed
+further down, and is kept for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -74,12 +73,12 @@ comparison.
      - Worst setup slack
      - Failing endpoints
    * - Small
-     - 522,807
-     - 123,395
-     - 94,843
+     - 521,896
+     - 123,325
+     - 94,708
      - 66 (56 ``fakeregfile_128x64``, 10 ``fakeregfile_64x64``),
        17,704 um\ :sup:`2`
-     - +233 ps
+     - +323 ps
      - 0
    * - Large
      - 2,439,696
@@ -106,15 +105,16 @@ one.
 Failing paths
 -------------
 
-Neither build has a failing endpoint. The twenty worst endpoints of the
-large build lie between +109 and +168 ps. All of them end in the egress
+Neither build has a failing endpoint. The twenty worst paths of the large
+build (one for each pair of start and end registers) lie between +109 and +168 ps. All of them end in the egress
 queues, at the eligibility bits, the data space counters and the class
 counts. They start at the completion queue read pointer, or at the
 descriptor state of the transmit unit, and run through the transmit pop and
-the posted count. In the small build the twenty worst lie between +233 and
-+448 ps, most of them from ``link_fc_limit_i`` into the same egress
-registers, then the route write-back into the receive credit counters and
-the timestamp divider input.
+the posted count. In the small build the twenty worst lie between +323 and
++448 ps. They end in the same egress registers (from ``link_fc_limit_i`` or
+the completion queue read pointer), in the CPU path's write and read
+response registers, in the first stage of the timestamp divider and in the
+receive credit counters.
 
 Aimed at the full period, the large build failed at the endpoints below,
 grouped by unit (start unit to end unit). Every one of them meets in the
