@@ -374,6 +374,16 @@ for q before it (a completion with RO set is exempt). The transmit unit
 sends the oldest eligible TLP that has credits, so a posted write passes
 an older read or completion only while that one lacks credits.
 
+Posted fan-in into a port therefore delays its reads and completions by a
+bounded amount. Take a host read completion (ready when the last R beat of
+its read has been accepted) or a CPU request to port q (ready at its AXI
+address handshake), while other ports send peer writes to q at any rate.
+If q's partner grants the credits the TLP needs, ``link_tx_ready_i[q]`` is
+high in at least half of the cycles and every ``WRR_WEIGHT`` is at its
+reset value, the TLP starts on ``link_tx_o[q]`` within 360 cycles (1 us)
+of being ready. Once it has joined q's egress queue it starts after at most
+72 further beats have been taken by the link on q, whatever the weights.
+
 Order that is free: traffic of different ingress ports has no order with
 respect to each other, except that writes to one channel from different
 ports are ordered by the channel's arbiter in an unspecified way, and the
@@ -419,13 +429,17 @@ When port q is contained:
   normal at link up.
 
 Egress stall is timed per class. The timer of a class restarts whenever
-that class sends a TLP or its queue is empty, so a partner that withholds
-non-posted credits while it still takes posted writes is found.
+the last beat of a TLP of that class is taken by the link, or the class has
+nothing queued, so a partner that withholds non-posted credits while it
+still takes posted writes is found. A class that has waited
+``EGRESS_STALL_LIMIT`` cycles is reported as a stall, and with the trigger
+enabled ``link_disable_o`` rises 2 to 4 cycles later.
 
-When a peer read is closed early (containment of its target or a timeout),
-any of its completions still queued at the requester's egress port are
-cancelled, and one completion (UR for containment, Completer Abort for a
-timeout) covers every byte not yet sent. After a timeout or flush, the
+When a peer read is closed early (containment or link down of its target,
+or a timeout), any of its completions still queued at the requester's
+egress port are cancelled, and one completion (UR for containment or link
+down, Completer Abort for a timeout) covers every byte not yet sent. The
+requester sees no data of that read after it. After a timeout or flush, the
 read's requester ID, tag and target are quarantined for one timeout
 period. A late completion that matches them is dropped as unexpected, and
 a new peer read that matches them is answered with a Completer Abort.
