@@ -31,6 +31,7 @@ rtl/order/cal_order_egress_queue.sv
 rtl/order/cal_order_egress_port.sv
 rtl/order/cal_order_egress.sv
 rtl/order/cal_order.sv
+rtl/tx/cal_tx_stall.sv
 rtl/tx/cal_tx.sv
 rtl/dwr/cal_dwr_stream.sv
 rtl/dwr/cal_dwr_chan.sv

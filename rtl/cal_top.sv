@@ -197,8 +197,7 @@ module cal_top
   logic          [NumPorts-1:0][             2:0] egr_pop;
   egr_data_rd_t  [NumPorts-1:0]                   egr_rd;
   logic          [NumPorts-1:0][   DataWidth-1:0] egr_data;
-  logic          [NumPorts-1:0]                   tx_progress;
-  logic          [NumPorts-1:0]                   tx_waiting;
+  logic          [NumPorts-1:0]                   tx_stall;
 
   // PER-PORT RECEIVE, ROUTE AND TRANSMIT
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
@@ -288,8 +287,7 @@ module cal_top
         .data_i         (egr_data[port]),
         .link_tx_o      (link_tx_o[port]),
         .link_tx_ready_i(link_tx_ready_i[port]),
-        .progress_o     (tx_progress[port]),
-        .waiting_o      (tx_waiting[port])
+        .stall_o        (tx_stall[port])
     );
   end
 
@@ -512,8 +510,7 @@ module cal_top
       .intx_valid_i     (intx_valid),
       .intx_i           (intx_update),
       .intx_o           (intx_o),
-      .tx_progress_i    (tx_progress),
-      .tx_waiting_i     (tx_waiting),
+      .tx_stall_i       (tx_stall),
       .event_o          (err_event),
       .reg_req_i        (regbus_req),
       .reg_rsp_o        (err_regbus_rsp),

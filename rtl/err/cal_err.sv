@@ -9,7 +9,7 @@ module cal_err
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // Only the containment enables and the stall limit are used here.
+    // Only the containment enables are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input cal_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -36,8 +36,7 @@ module cal_err
     input logic [NumPorts-1:0] intx_valid_i,
     input intx_update_t [NumPorts-1:0] intx_i,
     output logic [3:0] intx_o,
-    input logic [NumPorts-1:0] tx_progress_i,
-    input logic [NumPorts-1:0] tx_waiting_i,
+    input logic [NumPorts-1:0] tx_stall_i,
     output event_t event_o,
     input regbus_req_t reg_req_i,
     output regbus_rsp_t reg_rsp_o,
@@ -147,11 +146,9 @@ module cal_err
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .contain_en_i  (cfg_i.port[port].contain_en),
-        .stall_limit_i (cfg_i.egress_stall_limit),
         .link_up_i     (link_up_i[port]),
         .rx_err_i      (rx_err_i[port]),
-        .tx_waiting_i  (tx_waiting_i[port]),
-        .tx_progress_i (tx_progress_i[port]),
+        .tx_stall_i    (tx_stall_i[port]),
         .release_i     (release_write),
         .ctl_o         (ctl_o[port]),
         .link_disable_o(link_disable_o[port]),

@@ -1,4 +1,4 @@
-// Containment state machine of one port, with its egress stall detector.
+// Containment state machine of one port.
 `include "cal_assert.svh"
 
 module cal_err_contain
@@ -6,31 +6,27 @@ module cal_err_contain
 #(
     parameter int unsigned DrainCycles = 360
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  contain_en_t        contain_en_i,
-    input  logic        [23:0] stall_limit_i,
-    input  logic               link_up_i,
-    input  err_report_t        rx_err_i,
-    input  logic               tx_waiting_i,
-    input  logic               tx_progress_i,
-    input  logic               release_i,
-    output port_ctl_t          ctl_o,
-    output logic               link_disable_o,
-    output logic               link_down_o,     // surprise link down seen
-    output logic               egress_stall_o,  // stall limit reached
-    output logic               contain_o,       // entered contained
-    output logic               release_o,       // released by software
-    output err_type_e          cause_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  contain_en_t contain_en_i,
+    input  logic        link_up_i,
+    input  err_report_t rx_err_i,
+    input  logic        tx_stall_i,      // a class timer of the transmit unit expired
+    input  logic        release_i,
+    output port_ctl_t   ctl_o,
+    output logic        link_disable_o,
+    output logic        link_down_o,     // surprise link down seen
+    output logic        egress_stall_o,  // stall limit reached
+    output logic        contain_o,       // entered contained
+    output logic        release_o,       // released by software
+    output err_type_e   cause_o
 );
 
   localparam int unsigned DrainWidth = $clog2(DrainCycles);
-  localparam int unsigned StallWidth = 24;
 
   // TRIGGERS
   logic tlp_trigger;
   logic link_fall;
-  logic stalled;
   logic stall_hit;
   err_type_e tlp_cause;
 
@@ -60,7 +56,6 @@ module cal_err_contain
   logic disable_q;
   logic link_up_q;
   logic [DrainWidth-1:0] drain_q;
-  logic [StallWidth-1:0] stall_q;
   logic link_down_q;
   logic stall_event_q;
   logic contain_q;
@@ -68,9 +63,7 @@ module cal_err_contain
   err_type_e cause_q;
 
   assign link_fall = link_up_q && !link_up_i;
-  assign stalled = tx_waiting_i && !tx_progress_i;
-  assign stall_hit = (state_q == PortNormal) && stalled && (stall_limit_i != '0) &&
-                     ((stall_q + 1'b1) == stall_limit_i);
+  assign stall_hit = (state_q == PortNormal) && tx_stall_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -79,7 +72,6 @@ module cal_err_contain
       disable_q <= 1'b0;
       link_up_q <= 1'b0;
       drain_q <= '0;
-      stall_q <= '0;
       link_down_q <= 1'b0;
       stall_event_q <= 1'b0;
       contain_q <= 1'b0;
@@ -92,15 +84,6 @@ module cal_err_contain
       release_q <= 1'b0;
       link_down_q <= (state_q == PortNormal) && link_fall;
       stall_event_q <= stall_hit;
-
-      // Consecutive stalled cycles, saturating
-      if ((state_q == PortNormal) && stalled) begin
-        if (stall_q != '1) begin
-          stall_q <= stall_q + 1'b1;
-        end
-      end else begin
-        stall_q <= '0;
-      end
 
       unique case (state_q)
         PortNormal: begin

@@ -15,7 +15,7 @@ module cal_tx
     /* verilator lint_off SYNCASYNCNET */
     input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the port's maximum payload size is read
+    // Only the port's maximum payload size and the stall limit are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  cal_cfg_t                     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,8 +29,7 @@ module cal_tx
     input  logic         [DataWidth-1:0] data_i,
     output tlp_beat_t                    link_tx_o,
     input  logic                         link_tx_ready_i,
-    output logic                         progress_o,
-    output logic                         waiting_o
+    output logic                         stall_o
 );
 
   localparam int unsigned NumClasses = 3;
@@ -41,6 +40,7 @@ module cal_tx
   localparam int unsigned HdrCreditWidth = 8;
   localparam int unsigned DataCreditWidth = 12;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned FlightWidth = 3;  // TLPs started and not yet taken, at most 6
 
   // CREDIT RULE
   // A TLP may go when (limit - (consumed + need)) mod 2^n <= 2^(n-1).
@@ -290,6 +290,7 @@ module cal_tx
   logic [BeatDwords-1:0] cmd_dw_valid;
   tlp_hdr_t cmd_hdr;
   logic [ShiftWidth-1:0] cmd_shift;
+  tlp_class_e cmd_cls;
   logic cmd_last;
 
   always_comb begin
@@ -302,6 +303,7 @@ module cal_tx
     cmd_dw_valid = '0;
     cmd_hdr = cmd_hdr_q;
     cmd_shift = cmd_shift_q;
+    cmd_cls = cmd_cls_q;
     cmd_last = 1'b0;
     if (!discard && busy_q && room) begin
       cmd_valid = 1'b1;
@@ -316,6 +318,7 @@ module cal_tx
       cmd_addr = start_addr;
       cmd_hdr = start_hdr;
       cmd_shift = start_shift;
+      cmd_cls = chosen;
       cmd_read = (start_dwords != '0);
       cmd_emit = !start_prefetch;
       cmd_sop = 1'b1;
@@ -435,6 +438,7 @@ module cal_tx
   logic [BeatDwords-1:0] pipe_dw_valid_q;
   tlp_hdr_t pipe_hdr_q;
   logic [ShiftWidth-1:0] pipe_shift_q;
+  tlp_class_e pipe_cls_q;
   logic [DataWidth-1:0] prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -446,6 +450,7 @@ module cal_tx
       pipe_dw_valid_q <= '0;
       pipe_hdr_q <= '0;
       pipe_shift_q <= '0;
+      pipe_cls_q <= ClassPosted;
     end else begin
       pipe_emit_q <= cmd_valid && cmd_emit;
       pipe_read_q <= cmd_valid && cmd_read;
@@ -454,6 +459,7 @@ module cal_tx
       pipe_dw_valid_q <= cmd_dw_valid;
       pipe_hdr_q <= cmd_hdr;
       pipe_shift_q <= cmd_shift;
+      pipe_cls_q <= cmd_cls;
     end
   end
 
@@ -489,22 +495,30 @@ module cal_tx
   end
 
   // OUTPUT QUEUE
+  // Each beat carries its class so that the stall timers see which class sent.
+  typedef struct packed {
+    tlp_class_e cls;
+    tlp_beat_t  beat;
+  } out_entry_t;
+
   logic out_empty;
   logic out_full;
   logic out_pop;
-  tlp_beat_t out_head;
+  out_entry_t out_push;
+  out_entry_t out_head;
 
-  assign out_pop = !out_empty && link_tx_ready_i;
+  assign out_pop  = !out_empty && link_tx_ready_i;
+  assign out_push = '{cls: pipe_cls_q, beat: out_beat};
 
   cal_fifo #(
-      .Width($bits(tlp_beat_t)),
+      .Width($bits(out_entry_t)),
       .Depth(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (discard),
       .push_i     (pipe_emit_q && !discard),
-      .push_data_i(out_beat),
+      .push_data_i(out_push),
       .full_o     (out_full),
       .pop_i      (out_pop),
       .pop_data_o (out_head),
@@ -513,14 +527,58 @@ module cal_tx
   );
 
   always_comb begin
-    link_tx_o = out_head;
+    link_tx_o = out_head.beat;
     link_tx_o.valid = !out_empty;
   end
 
-  assign progress_o = out_pop && out_head.eop;
-  assign waiting_o  = !discard && ((|head_valid_i) || busy_q || pipe_emit_q || !out_empty);
+  // EGRESS STALL TIMERS
+  // A class holds a TLP from the time it is queued until its last beat is taken.
+  logic [NumClasses-1:0][FlightWidth-1:0] flight_q;
+  logic [NumClasses-1:0] class_sent;
+  logic [NumClasses-1:0] class_queued;
+  // The class vector is for debug and the stall report only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumClasses-1:0] stall_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_sent[cls]   = out_pop && out_head.beat.eop && (out_head.cls == tlp_class_e'(cls));
+      class_queued[cls] = head_valid_i[cls] || (flight_q[cls] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (discard) begin
+      flight_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        flight_q[cls] <= flight_q[cls] + FlightWidth'(start && (chosen == tlp_class_e'(cls)))
+            - FlightWidth'(class_sent[cls]);
+      end
+    end
+  end
+
+  cal_tx_stall #(
+      .NumClasses(NumClasses),
+      .LimitWidth($bits(cfg_i.egress_stall_limit))
+  ) u_stall (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .active_i(!discard),
+      .limit_i (cfg_i.egress_stall_limit),
+      .queued_i(class_queued),
+      .sent_i  (class_sent),
+      .stall_o (stall_o),
+      .class_o (stall_class)
+  );
 
   // ASSERTIONS
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_flight_checks
+    `CAL_ASSERT(tx_flight_bound, flight_q[cls] <= FlightWidth'(OutDepth + 2))
+  end
   `CAL_ASSERT(tx_out_no_overflow, pipe_emit_q && !discard |-> !out_full)
   `CAL_ASSERT(tx_pop_valid, (pop_o & ~head_valid_i) == '0)
   `CAL_ASSERT(tx_one_pop, discard || $onehot0(pop_o))

@@ -90,8 +90,7 @@ module tb_err
   logic [NumPorts-1:0] intx_valid;
   intx_update_t [NumPorts-1:0] intx;
   logic [3:0] intx_out;
-  logic [NumPorts-1:0] tx_progress;
-  logic [NumPorts-1:0] tx_waiting;
+  logic [NumPorts-1:0] tx_stall;
   event_t event_out;
   regbus_req_t reg_req;
   regbus_rsp_t reg_rsp;
@@ -127,8 +126,7 @@ module tb_err
       .intx_valid_i     (intx_valid),
       .intx_i           (intx),
       .intx_o           (intx_out),
-      .tx_progress_i    (tx_progress),
-      .tx_waiting_i     (tx_waiting),
+      .tx_stall_i       (tx_stall),
       .event_o          (event_out),
       .reg_req_i        (reg_req),
       .reg_rsp_o        (reg_rsp),
@@ -446,8 +444,7 @@ module tb_err
     syn_ready = '0;
     intx_valid = '0;
     intx = '0;
-    tx_progress = '0;
-    tx_waiting = '0;
+    tx_stall = '0;
     reg_req = '0;
     syn_run = 1'b0;
     syn_ready_percent = 100;
@@ -634,18 +631,13 @@ module tb_err
     cfg.port[1].contain_en.link_down = 1'b0;
     reg_write(port_reg(1, OffStatus), 32'hFFFF_FFFF);
 
-    // EGRESS STALL: progress restarts the count, then the limit contains
+    // EGRESS STALL: the transmit unit's timer pulse contains the port
     @(negedge clk);
-    tx_waiting[0] = 1'b1;
-    repeat (int'(cfg.egress_stall_limit) - 5) @(negedge clk);
-    tx_progress[0] = 1'b1;
+    tx_stall[0] = 1'b1;
     @(negedge clk);
-    tx_progress[0] = 1'b0;
-    repeat (int'(cfg.egress_stall_limit) - 2) @(negedge clk);
-    if (ctl[0].state != PortNormal) fail("stall fired before the limit");
+    tx_stall[0] = 1'b0;
     wait_state(0, PortContained, 4, waited);
     if (!link_disable[0]) fail("no link disable on egress stall");
-    tx_waiting[0] = 1'b0;
     expect_event(EventContain, 0, 16'(ErrEgressStall));
     expect_event(EventError, 0, 16'(ErrEgressStall));
     drain_and_release(0);

@@ -8,5 +8,6 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/order/cal_order_egress_queue.sv
 rtl/order/cal_order_egress_port.sv
 rtl/order/cal_order_egress.sv
+rtl/tx/cal_tx_stall.sv
 rtl/tx/cal_tx.sv
 dv/unit/tx/tb_tx.sv

@@ -10,6 +10,7 @@ module tb_tx;
   localparam int unsigned LatencyBudget = 3;  // push to first beat out, unloaded
   localparam int unsigned OneBeatRun = 32;  // one-beat writes pushed back to back
   localparam int unsigned FanInBound = 600;  // NP and Cpl wait under posted fan-in
+  localparam int unsigned StallLimit = 400;  // egress stall limit of the stall phases
 
   // Source indices of the testbench drivers
   localparam int unsigned OutbSource = NumPorts;
@@ -356,8 +357,7 @@ module tb_tx;
   fc_limit_t [NumPorts-1:0] fc_limit;
   tlp_beat_t [NumPorts-1:0] link_tx;
   logic [NumPorts-1:0] link_ready;
-  logic [NumPorts-1:0] progress;
-  logic [NumPorts-1:0] waiting;
+  logic [NumPorts-1:0] stall;
 
   cal_order_egress #(
       .Build(Build)
@@ -403,9 +403,23 @@ module tb_tx;
         .data_i         (data[port]),
         .link_tx_o      (link_tx[port]),
         .link_tx_ready_i(link_ready[port]),
-        .progress_o     (progress[port]),
-        .waiting_o      (waiting[port])
+        .stall_o        (stall[port])
     );
+  end
+
+  // STALL MONITOR
+  int unsigned stall_count[NumPorts];
+  int unsigned stall_cycle[NumPorts];
+  logic [2:0] stall_classes[NumPorts];
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_stall_mon
+    always @(posedge clk) begin
+      if (rst_n && stall[port]) begin
+        stall_count[port]++;
+        stall_cycle[port] = cycle;
+        stall_classes[port] = gen_tx[port].u_tx.stall_class;
+      end
+    end
   end
 
   // SOURCE DRIVERS
@@ -1084,6 +1098,12 @@ module tb_tx;
     end
     $display("tb_tx: link down and flush dropped the queued TLPs, later traffic passed");
 
+    // The fan-in phase also checks that no class reports a stall while traffic moves
+    cfg.egress_stall_limit = 24'(StallLimit);
+    for (int port = 0; port < NumPorts; port++) begin
+      stall_count[port] = 0;
+    end
+
     // DR-2: posted fan-in into port 2 at several times its link rate (ready 60%), with reads and
     // completions for the same port still getting out
     gap_percent = 0;
@@ -1118,6 +1138,60 @@ module tb_tx;
     if (max_wait[ClassNonPosted] > FanInBound || max_wait[ClassCpl] > FanInBound) begin
       fail($sformatf("request or completion waited over %0d cycles under fan-in", FanInBound));
     end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (stall_count[port] != 0) begin
+        fail($sformatf("port %0d reported an egress stall while its traffic moved", port));
+      end
+    end
+
+    // R2-3: the partner of port 6 withholds non-posted credits but takes posted writes.
+    // Only the non-posted timer runs out, StallLimit cycles after the request joined.
+    begin
+      tlp_c request;
+      int unsigned joined;
+      int unsigned writes_before;
+      ready_percent[6] = 100;
+      infinite[6] = '0;
+      credit_hold[6][ClassNonPosted] = 1'b1;
+      hdr_limit[6][ClassNonPosted] = hdr_used[6][ClassNonPosted];
+      request = nonposted(6);
+      send_queue[OutbSource].push_back(request);
+      while (send_queue[OutbSource].size() != 0) begin
+        @(posedge clk);
+      end
+      joined = request.push_cycle;
+      writes_before = sent[6];
+      for (int unsigned count = 0; count < StallLimit / 4; count++) begin
+        send_queue[count % 4].push_back(mem_write(6, 8));
+        repeat (4) @(posedge clk);
+      end
+      while (cycle < joined + StallLimit + 8) begin
+        @(posedge clk);
+      end
+      $display("tb_tx: withheld non-posted credits, stall reported %0d cycles after the %s",
+               int'(stall_cycle[6]) - int'(joined), "request joined", ", %0d writes sent",
+               sent[6] - writes_before);
+      if (stall_count[6] != 1 || stall_classes[6] != 3'b010) begin
+        fail($sformatf("port 6: %0d stall reports, classes %b, expected one non-posted",
+                       stall_count[6], stall_classes[6]));
+      end else if (stall_cycle[6] < joined + StallLimit || stall_cycle[6] > joined + StallLimit + 2)
+      begin
+        fail($sformatf("port 6: stall reported %0d cycles after the request joined, limit %0d",
+                       stall_cycle[6] - joined, StallLimit));
+      end
+      if (sent[6] - writes_before < StallLimit / 8) begin
+        fail("port 6: posted writes did not flow while non-posted credits were withheld");
+      end
+      release_hold(6, ClassNonPosted);
+      hdr_limit[6][ClassNonPosted] += 4;
+      wait_drained(20000);
+      for (int port = 0; port < NumPorts; port++) begin
+        if (port != 6 && stall_count[port] != 0) begin
+          fail($sformatf("port %0d reported an egress stall", port));
+        end
+      end
+    end
+    cfg.egress_stall_limit = '0;
 
     if (errors != 0) begin
       $fatal(1, "tb_tx: %0d errors", errors);
