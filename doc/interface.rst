@@ -384,6 +384,13 @@ reset value, the TLP starts on ``link_tx_o[q]`` within 360 cycles (1 us)
 of being ready. Once it has joined q's egress queue it starts after at most
 72 further beats have been taken by the link on q, whatever the weights.
 
+Each egress port queues up to 16 posted, 8 non-posted and 16 completion
+TLPs, with 2 KB of posted, 1 KB of non-posted and 1 KB of completion
+payload. A host read is queued as one completion entry with all its data,
+however many completions it is split into on the link. A TLP that does
+not fit waits at its source, so it holds back that source's later TLPs to
+the same port.
+
 Order that is free: traffic of different ingress ports has no order with
 respect to each other, except that writes to one channel from different
 ports are ordered by the channel's arbiter in an unspecified way, and the
