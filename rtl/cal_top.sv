@@ -94,110 +94,112 @@ module cal_top
   );
 
   // CONFIGURATION AND PORT STATE
-  cal_cfg_t                                       cfg;
-  port_ctl_t     [NumPorts-1:0]                   port_ctl;
-  regbus_req_t                                    regbus_req;
-  regbus_rsp_t                                    cam_regbus_rsp;
-  regbus_rsp_t                                    err_regbus_rsp;
-  regbus_rsp_t                                    time_regbus_rsp;
-  cfgbus_req_t                                    cfgbus_req;
-  cfgbus_rsp_t                                    cfgbus_rsp;
-  logic                                           tick_250ns;
+  cal_cfg_t                                                  cfg;
+  port_ctl_t     [NumPorts-1:0]                              port_ctl;
+  regbus_req_t                                               regbus_req;
+  regbus_rsp_t                                               cam_regbus_rsp;
+  regbus_rsp_t                                               err_regbus_rsp;
+  regbus_rsp_t                                               time_regbus_rsp;
+  cfgbus_req_t                                               cfgbus_req;
+  cfgbus_rsp_t                                               cfgbus_rsp;
+  logic                                                      tick_250ns;
 
   // RECEIVE, ROUTE AND ISSUE
-  logic          [NumPorts-1:0]                   rx_route_valid;
-  logic          [NumPorts-1:0]                   rx_route_ready;
-  rx_route_req_t [NumPorts-1:0]                   rx_route_req;
-  logic          [NumPorts-1:0]                   route_wb_valid;
-  rx_route_wb_t  [NumPorts-1:0]                   route_wb;
-  logic          [NumPorts-1:0][             2:0] rx_head_valid;
-  rx_entry_t     [NumPorts-1:0][             2:0] rx_head;
-  logic          [NumPorts-1:0][             2:0] rx_pop;
-  logic          [NumPorts-1:0]                   rx_p_release;
-  rx_data_rd_t   [NumPorts-1:0]                   rx_p_rd;
-  logic          [NumPorts-1:0][   DataWidth-1:0] rx_p_data;
-  rx_data_rd_t   [NumPorts-1:0]                   rx_cpl_rd;
-  logic          [NumPorts-1:0][   DataWidth-1:0] rx_cpl_data;
-  logic          [NumPorts-1:0][             1:0] rx_cam_inuse;
-  err_report_t   [NumPorts-1:0]                   rx_err;
-  logic          [NumPorts-1:0]                   rx_syn_valid;
-  logic          [NumPorts-1:0]                   rx_syn_ready;
-  syn_cpl_t      [NumPorts-1:0]                   rx_syn;
+  logic          [NumPorts-1:0]                              rx_route_valid;
+  logic          [NumPorts-1:0]                              rx_route_ready;
+  rx_route_req_t [NumPorts-1:0]                              rx_route_req;
+  logic          [NumPorts-1:0]                              route_wb_valid;
+  rx_route_wb_t  [NumPorts-1:0]                              route_wb;
+  logic          [NumPorts-1:0][                        2:0] rx_head_valid;
+  rx_entry_t     [NumPorts-1:0][                        2:0] rx_head;
+  logic          [NumPorts-1:0][                        2:0] rx_pop;
+  logic          [NumPorts-1:0]                              rx_p_release;
+  rx_data_rd_t   [NumPorts-1:0]                              rx_p_rd;
+  logic          [NumPorts-1:0][              DataWidth-1:0] rx_p_data;
+  rx_data_rd_t   [NumPorts-1:0]                              rx_cpl_rd;
+  logic          [NumPorts-1:0][              DataWidth-1:0] rx_cpl_data;
+  logic          [NumPorts-1:0][                        1:0] rx_cam_inuse;
+  err_report_t   [NumPorts-1:0]                              rx_err;
+  logic          [NumPorts-1:0]                              rx_syn_valid;
+  logic          [NumPorts-1:0]                              rx_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                              rx_syn;
 
   // DIVIDERS
-  logic          [NumPorts-1:0]                   div_valid;
-  logic          [NumPorts-1:0][   PageWidth-1:0] div_page;
-  logic          [NumPorts-1:0]                   div_chan_valid;
-  logic          [NumPorts-1:0][             2:0] div_chan;
-  logic          [NumPorts-1:0]                   div_quot_valid;
-  logic          [NumPorts-1:0][   PageWidth-1:0] div_quot;
-  logic                                           ns_div_valid;
-  logic          [        63:0]                   ns_div_cycles;
-  logic                                           ns_div_out_valid;
-  logic          [        66:0]                   ns_div_ns;
+  logic          [NumPorts-1:0]                              div_valid;
+  logic          [NumPorts-1:0][              PageWidth-1:0] div_page;
+  logic          [NumPorts-1:0]                              div_chan_valid;
+  logic          [NumPorts-1:0][                        2:0] div_chan;
+  logic          [NumPorts-1:0]                              div_quot_valid;
+  logic          [NumPorts-1:0][              PageWidth-1:0] div_quot;
+  logic                                                      ns_div_valid;
+  logic          [        63:0]                              ns_div_cycles;
+  logic                                                      ns_div_out_valid;
+  logic          [        66:0]                              ns_div_ns;
 
   // PEER CAM
-  cam_req_t      [NumPorts-1:0]                   cam_req;
-  logic          [NumPorts-1:0]                   cam_gnt;
-  cam_rsp_t      [NumPorts-1:0]                   cam_rsp;
-  logic                                           cam_version;
+  cam_req_t      [NumPorts-1:0]                              cam_req;
+  logic          [NumPorts-1:0]                              cam_gnt;
+  cam_rsp_t      [NumPorts-1:0]                              cam_rsp;
+  logic                                                      cam_version;
 
   // HOST WRITES AND MSI
-  logic          [NumPorts-1:0]                   host_wr_valid;
-  logic          [NumPorts-1:0]                   host_wr_ready;
-  host_wr_t      [NumPorts-1:0]                   host_wr;
-  rx_data_rd_t   [NumPorts-1:0]                   dwr_data_rd;
-  logic          [NumPorts-1:0][   DataWidth-1:0] dwr_data;
-  logic          [NumPorts-1:0]                   msi_valid;
-  logic          [NumPorts-1:0]                   msi_ready;
-  msi_req_t      [NumPorts-1:0]                   msi;
-  logic          [NumPorts-1:0][NumWriteDest-1:0] wr_done;
-  err_report_t                                    dwr_err;
-  event_t                                         msi_event;
+  logic          [NumPorts-1:0]                              host_wr_valid;
+  logic          [NumPorts-1:0]                              host_wr_ready;
+  host_wr_t      [NumPorts-1:0]                              host_wr;
+  rx_data_rd_t   [NumPorts-1:0]                              dwr_data_rd;
+  logic          [NumPorts-1:0][              DataWidth-1:0] dwr_data;
+  logic          [NumPorts-1:0]                              msi_valid;
+  logic          [NumPorts-1:0]                              msi_ready;
+  msi_req_t      [NumPorts-1:0]                              msi;
+  logic          [NumPorts-1:0][           NumWriteDest-1:0] wr_done;
+  err_report_t                                               dwr_err;
+  event_t                                                    msi_event;
 
   // HOST AND PEER READS
-  logic          [NumPorts-1:0]                   rd_req_valid;
-  logic          [NumPorts-1:0]                   rd_req_ready;
-  rd_req_t       [NumPorts-1:0]                   rd_req;
-  logic          [NumPorts-1:0]                   peer_chk_valid;
-  logic          [NumPorts-1:0]                   peer_chk_ready;
-  peer_cpl_chk_t [NumPorts-1:0]                   peer_chk;
-  logic          [NumPorts-1:0]                   peer_rsp_valid;
-  peer_cpl_rsp_t [NumPorts-1:0]                   peer_rsp;
-  logic          [NumPorts-1:0]                   drd_push_valid;
-  logic          [NumPorts-1:0]                   drd_push_ready;
-  egr_beat_t     [NumPorts-1:0]                   drd_push;
-  logic                                           drd_syn_valid;
-  logic                                           drd_syn_ready;
-  syn_cpl_t                                       drd_syn;
-  err_report_t                                    drd_err;
+  logic          [NumPorts-1:0]                              rd_req_valid;
+  logic          [NumPorts-1:0]                              rd_req_ready;
+  rd_req_t       [NumPorts-1:0]                              rd_req;
+  logic          [NumPorts-1:0]                              peer_chk_valid;
+  logic          [NumPorts-1:0]                              peer_chk_ready;
+  peer_cpl_chk_t [NumPorts-1:0]                              peer_chk;
+  logic          [NumPorts-1:0]                              peer_rsp_valid;
+  peer_cpl_rsp_t [NumPorts-1:0]                              peer_rsp;
+  peer_sent_t    [NumPorts-1:0]                              peer_sent;
+  peer_cancel_t  [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
+  logic          [NumPorts-1:0]                              drd_push_valid;
+  logic          [NumPorts-1:0]                              drd_push_ready;
+  egr_beat_t     [NumPorts-1:0]                              drd_push;
+  logic                                                      drd_syn_valid;
+  logic                                                      drd_syn_ready;
+  syn_cpl_t                                                  drd_syn;
+  err_report_t                                               drd_err;
 
   // CPU PATH
-  logic          [NumPorts-1:0]                   cpu_cpl_valid;
-  logic          [NumPorts-1:0]                   cpu_cpl_ready;
-  egr_beat_t     [NumPorts-1:0]                   cpu_cpl;
-  logic                                           outb_push_valid;
-  logic                                           outb_push_ready;
-  egr_beat_t                                      outb_push;
-  err_report_t                                    outb_err;
+  logic          [NumPorts-1:0]                              cpu_cpl_valid;
+  logic          [NumPorts-1:0]                              cpu_cpl_ready;
+  egr_beat_t     [NumPorts-1:0]                              cpu_cpl;
+  logic                                                      outb_push_valid;
+  logic                                                      outb_push_ready;
+  egr_beat_t                                                 outb_push;
+  err_report_t                                               outb_err;
 
   // ORDER, ERRORS AND EGRESS
-  err_report_t   [NumPorts-1:0]                   order_err;
-  logic          [NumPorts-1:0]                   order_syn_valid;
-  logic          [NumPorts-1:0]                   order_syn_ready;
-  syn_cpl_t      [NumPorts-1:0]                   order_syn;
-  logic          [NumPorts-1:0]                   intx_valid;
-  intx_update_t  [NumPorts-1:0]                   intx_update;
-  logic          [NumPorts-1:0]                   err_syn_valid;
-  logic          [NumPorts-1:0]                   err_syn_ready;
-  syn_cpl_t      [NumPorts-1:0]                   err_syn;
-  event_t                                         err_event;
-  logic          [NumPorts-1:0][             2:0] egr_head_valid;
-  egr_entry_t    [NumPorts-1:0][             2:0] egr_head;
-  logic          [NumPorts-1:0][             2:0] egr_pop;
-  egr_data_rd_t  [NumPorts-1:0]                   egr_rd;
-  logic          [NumPorts-1:0][   DataWidth-1:0] egr_data;
-  logic          [NumPorts-1:0]                   tx_stall;
+  err_report_t   [NumPorts-1:0]                              order_err;
+  logic          [NumPorts-1:0]                              order_syn_valid;
+  logic          [NumPorts-1:0]                              order_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                              order_syn;
+  logic          [NumPorts-1:0]                              intx_valid;
+  intx_update_t  [NumPorts-1:0]                              intx_update;
+  logic          [NumPorts-1:0]                              err_syn_valid;
+  logic          [NumPorts-1:0]                              err_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                              err_syn;
+  event_t                                                    err_event;
+  logic          [NumPorts-1:0][                        2:0] egr_head_valid;
+  egr_entry_t    [NumPorts-1:0][                        2:0] egr_head;
+  logic          [NumPorts-1:0][                        2:0] egr_pop;
+  egr_data_rd_t  [NumPorts-1:0]                              egr_rd;
+  logic          [NumPorts-1:0][              DataWidth-1:0] egr_data;
+  logic          [NumPorts-1:0]                              tx_stall;
 
   // PER-PORT RECEIVE, ROUTE AND TRANSMIT
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
@@ -283,6 +285,8 @@ module cal_top
         .head_valid_i   (egr_head_valid[port]),
         .head_i         (egr_head[port]),
         .pop_o          (egr_pop[port]),
+        .peer_cancel_i  (peer_cancel[port]),
+        .peer_sent_o    (peer_sent[port]),
         .data_rd_o      (egr_rd[port]),
         .data_i         (egr_data[port]),
         .link_tx_o      (link_tx_o[port]),
@@ -423,6 +427,8 @@ module cal_top
       .peer_chk_i      (peer_chk),
       .peer_rsp_valid_o(peer_rsp_valid),
       .peer_rsp_o      (peer_rsp),
+      .peer_sent_i     (peer_sent),
+      .peer_cancel_o   (peer_cancel),
       .mem_arvalid_o   (mem_arvalid_o),
       .mem_arready_i   (mem_arready_i),
       .mem_arid_o      (mem_arid_o),

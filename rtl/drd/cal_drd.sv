@@ -7,7 +7,8 @@ module cal_drd
 #(
     parameter build_e Build = BuildLarge,
     localparam int unsigned NumPorts = build_ports(Build),
-    localparam int unsigned NumChannels = build_channels(Build)
+    localparam int unsigned NumChannels = build_channels(Build),
+    localparam int unsigned NumSlots = build_read_slots(Build)
 ) (
     input  logic                                            clk_i,
     input  logic                                            rst_ni,
@@ -22,6 +23,8 @@ module cal_drd
     input  peer_cpl_chk_t [   NumPorts-1:0]                 peer_chk_i,
     output logic          [   NumPorts-1:0]                 peer_rsp_valid_o,
     output peer_cpl_rsp_t [   NumPorts-1:0]                 peer_rsp_o,
+    input  peer_sent_t    [   NumPorts-1:0]                 peer_sent_i,
+    output peer_cancel_t  [   NumPorts-1:0][  NumSlots-1:0] peer_cancel_o,
     output logic          [NumChannels-1:0]                 mem_arvalid_o,
     input  logic          [NumChannels-1:0]                 mem_arready_i,
     output logic          [NumChannels-1:0][MemIdWidth-1:0] mem_arid_o,
@@ -39,12 +42,9 @@ module cal_drd
     output err_report_t                                     err_o
 );
 
-  localparam int unsigned NumSlots = build_read_slots(Build);
   localparam int unsigned RingBeats = ring_beats(Build);
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned ChanSelWidth = (NumChannels > 1) ? $clog2(NumChannels) : 1;
   localparam int unsigned SlotSelWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
-  localparam int unsigned OwnerCountWidth = 4;
 
   // RESET RELEASE
   logic active_q;
@@ -121,6 +121,7 @@ module cal_drd
       .start_i              (start),
       .done_i               (done),
       .peer_i               (peer),
+      .sent_i               (peer_sent_i),
       .syn_load_i           (syn_load),
       .slot_o               (slot),
       .quarantine_o         (quarantine)
@@ -208,6 +209,8 @@ module cal_drd
       init.attr = req.attr;
       init.remain = request_bytes(req.length, req.first_be, req.last_be);
       init.lower_addr = {req.addr[6:2], first_enabled(req.first_be)};
+      init.unsent = init.remain;
+      init.unsent_addr = init.lower_addr;
       init.target = req.target_port;
       init.deadline = deadline_new;
       init.status = CplCa;
@@ -321,95 +324,26 @@ module cal_drd
   end
 
   // CHANNEL TO PORT CROSSBAR
-  // A port is bound to one channel from the start of a read-out to its last
-  // beat, so the beats of one completion stay together in the egress queue.
-  logic [NumPorts-1:0][ChanSelWidth-1:0] owner_q;
-  logic [NumPorts-1:0][OwnerCountWidth-1:0] owner_count_q;
-  logic [NumPorts-1:0][ChanSelWidth-1:0] grant_ptr_q;
-  logic [NumPorts-1:0] port_granted;
-  logic [NumPorts-1:0][ChanSelWidth-1:0] port_grant_chan;
-  logic [NumPorts-1:0] port_done;
-
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_bindable
-    for (genvar p = 0; p < NumPorts; p++) begin : gen_port
-      assign bindable[c][p] = (owner_count_q[p] == '0) || (32'(owner_q[p]) == c);
-    end
-  end
-
-  always_comb begin
-    port_granted = '0;
-    port_grant_chan = '0;
-    grant = '0;
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      for (int unsigned offset = 0; offset < NumChannels; offset++) begin
-        int unsigned c;
-        c = int'(grant_ptr_q[p]) + offset;
-        if (c >= NumChannels) begin
-          c = c - NumChannels;
-        end
-        if (!port_granted[p] && want_valid[c] && (want_port[c] == PortIdxWidth'(p))) begin
-          port_granted[p] = 1'b1;
-          port_grant_chan[p] = ChanSelWidth'(c);
-          grant[c] = 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_push
-    logic [ChanSelWidth-1:0] owner;
-    out_beat_t head;
-
-    assign owner = owner_q[p];
-    assign head = out_beat[owner];
-    assign push_valid_o[p] = (owner_count_q[p] != '0) && out_valid[owner] &&
-        (head.beat.dest_port == PortIdxWidth'(p)) && !discard[p];
-    assign push_o[p] = head.beat;
-  end
-
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_pop
-    logic [PortIdxWidth-1:0] head_port;
-
-    assign head_port = out_beat[c].beat.dest_port;
-    assign out_pop[c] = out_valid[c] &&
-        (port_down[head_port] || ((32'(owner_q[PortSelWidth'(head_port)]) == c) &&
-                                  push_ready_i[PortSelWidth'(head_port)] &&
-                                  push_valid_o[PortSelWidth'(head_port)]));
-
-    always_comb begin
-      done[c] = '0;
-      done[c].valid = out_pop[c] && out_beat[c].beat.eop;
-      done[c].port = head_port;
-      done[c].slot = out_beat[c].slot;
-    end
-  end
-
-  always_comb begin
-    port_done = '0;
-    for (int unsigned c = 0; c < NumChannels; c++) begin
-      if (done[c].valid) begin
-        port_done[PortSelWidth'(done[c].port)] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      owner_q <= '0;
-      owner_count_q <= '0;
-      grant_ptr_q <= '0;
-    end else begin
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (port_granted[p]) begin
-          owner_q[p] <= port_grant_chan[p];
-          grant_ptr_q[p] <= (32'(port_grant_chan[p]) == NumChannels - 1) ? '0 :
-              port_grant_chan[p] + 1'b1;
-        end
-        owner_count_q[p] <= owner_count_q[p] + OwnerCountWidth'(port_granted[p]) -
-            OwnerCountWidth'(port_done[p]);
-      end
-    end
-  end
+  cal_drd_xbar #(
+      .NumPorts   (NumPorts),
+      .NumChannels(NumChannels)
+  ) u_xbar (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .discard_i   (discard),
+      .port_down_i (port_down),
+      .want_valid_i(want_valid),
+      .want_port_i (want_port),
+      .bindable_o  (bindable),
+      .grant_o     (grant),
+      .out_valid_i (out_valid),
+      .out_i       (out_beat),
+      .out_pop_o   (out_pop),
+      .done_o      (done),
+      .push_valid_o(push_valid_o),
+      .push_ready_i(push_ready_i),
+      .push_o      (push_o)
+  );
 
   // PEER COMPLETION CHECK
   // Completions are registered, then matched and applied to the slot table in
@@ -456,15 +390,10 @@ module cal_drd
 
     assign entry = req_port_ok ? slot[PortSelWidth'(req_port)][match_slot] : '0;
 
-    // Bytes carried: the whole length, less the first completion's lead-in
-    always_comb begin
-      carried = (chk_q[q].length == '0) ? RemainWidth'(4096) :
-          RemainWidth'({chk_q[q].length, 2'b00});
-      carried = carried - RemainWidth'(entry.lower_addr[1:0]);
-    end
+    assign carried = carried_bytes(chk_q[q].length, entry.lower_addr[1:0]);
 
     assign accept = chk_valid_q[q] && any_match && !discard[q] && !port_down[req_port];
-    assign last   = (chk_q[q].status != CplSc) || (carried >= entry.remain);
+    assign last = (chk_q[q].status != CplSc) || (carried >= entry.remain);
 
     always_comb begin
       peer[q] = '0;
@@ -477,6 +406,9 @@ module cal_drd
       rsp_d[q] = '0;
       rsp_d[q].accept = accept;
       rsp_d[q].last = accept && last;
+      rsp_d[q].peer.valid = accept;
+      rsp_d[q].peer.slot = SlotIdxWidth'(match_slot);
+      rsp_d[q].peer.gen = entry.gen;
     end
 
     `CAL_ASSERT(peer_match_unique, chk_valid_q[q] |-> $onehot0(match))
@@ -498,6 +430,16 @@ module cal_drd
 
   assign peer_rsp_valid_o = rsp_valid_q;
   assign peer_rsp_o = rsp_q;
+
+  // CANCELLED READS
+  // The quarantine record of a slot closed early names the allocation whose
+  // completions the requester's transmit unit must drop.
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_cancel
+    for (genvar s = 0; s < NumSlots; s++) begin : gen_slot
+      assign peer_cancel_o[p][s].valid = quarantine[p][s].valid;
+      assign peer_cancel_o[p][s].gen   = quarantine[p][s].gen;
+    end
+  end
 
   // SYNTHESIZED COMPLETIONS
   // Closures wait in their slots; one a cycle moves to the output register.
@@ -567,8 +509,8 @@ module cal_drd
         syn_q.tc <= syn_entry.tc;
         syn_q.attr <= syn_entry.attr;
         syn_q.status <= syn_entry.status;
-        syn_q.byte_count <= syn_entry.remain[ByteCountWidth-1:0];
-        syn_q.lower_addr <= syn_entry.lower_addr;
+        syn_q.byte_count <= syn_entry.unsent[ByteCountWidth-1:0];
+        syn_q.lower_addr <= syn_entry.unsent_addr;
         syn_ptr_q <= (32'(syn_pick_port) == NumPorts - 1) ? '0 : syn_pick_port + 1'b1;
         err_q.valid <= (syn_entry.err != ErrNone);
         err_q.port <= PortIdxWidth'(syn_pick_port);
@@ -593,19 +535,6 @@ module cal_drd
   `CAL_ASSERT_KNOWN(push_valid_known, push_valid_o)
   `CAL_ASSERT_KNOWN(syn_valid_known, syn_valid_o)
 
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_push_checks
-    `CAL_ASSERT(push_stable,
-                push_valid_o[p] && !push_ready_i[p] |=> (push_valid_o[p] && $stable(
-                    push_o[p]
-                )) || discard[p])
-    `CAL_ASSERT(owner_count_bound, owner_count_q[p] != '1)
-  end
 
-  for (genvar c = 0; c < NumChannels; c++) begin : gen_pop_checks
-    `CAL_ASSERT(pop_from_owner,
-                out_valid[c] |-> discard[PortSelWidth'(out_beat[c].beat.dest_port)] ||
-                    (32'(owner_q[PortSelWidth'(out_beat[c].beat.dest_port)]) == c &&
-                     owner_count_q[PortSelWidth'(out_beat[c].beat.dest_port)] != '0))
-  end
 
 endmodule

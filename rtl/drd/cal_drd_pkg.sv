@@ -32,7 +32,8 @@ package cal_drd_pkg;
     SlotLanded  = 3'd3,  // every beat in the completion RAM
     SlotPushing = 3'd4,  // being read out to the egress queue
     SlotPeer    = 3'd5,  // open peer read
-    SlotSyn     = 3'd6   // closed, synthesized completion pending
+    SlotSyn     = 3'd6,  // closed, synthesized completion pending
+    SlotClosing = 3'd7   // peer read closed early, sent count still settling
   } slot_state_e;
 
   typedef struct packed {
@@ -51,8 +52,11 @@ package cal_drd_pkg;
     logic [7:0]                tag;
     logic [2:0]                tc;
     logic [2:0]                attr;
-    logic [RemainWidth-1:0]    remain;        // bytes still owed
+    logic [RemainWidth-1:0]    remain;        // bytes not yet accepted
     logic [6:0]                lower_addr;
+    logic [RemainWidth-1:0]    unsent;        // bytes not yet sent to the requester
+    logic [6:0]                unsent_addr;   // lower address of the first unsent byte
+    logic [PeerGenWidth-1:0]   gen;           // allocation count
     logic [PortIdxWidth-1:0]   target;
     logic [TimeoutWidth-1:0]   deadline;
     cpl_status_e               status;
@@ -64,6 +68,7 @@ package cal_drd_pkg;
     pcie_id_t                requester_id;
     logic [7:0]              tag;
     logic [PortIdxWidth-1:0] target;
+    logic [PeerGenWidth-1:0] gen;           // allocation of the slot that was closed
     logic [TimeoutWidth-1:0] deadline;
   } quarantine_t;
 
@@ -171,6 +176,15 @@ package cal_drd_pkg;
     )) - RemainWidth'(2'd3 - last_enabled(
         last_be
     ));
+  endfunction
+
+  // Bytes carried by a completion: the whole length, less the first
+  // completion's lead-in below its lower address
+  function automatic logic [RemainWidth-1:0] carried_bytes(logic [LengthWidth-1:0] length,
+                                                           logic [1:0] lower_addr);
+    logic [RemainWidth-1:0] bytes;
+    bytes = (length == '0) ? RemainWidth'(4096) : RemainWidth'({length, 2'b00});
+    return bytes - RemainWidth'(lower_addr);
   endfunction
 
   // CplD header for a whole host read; the transmit unit splits it

@@ -21,6 +21,7 @@ module cal_drd_slots
     input  start_evt_t  [ NumChannels-1:0]               start_i,
     input  slot_ref_t   [ NumChannels-1:0]               done_i,
     input  peer_evt_t   [    NumPorts-1:0]               peer_i,
+    input  peer_sent_t  [    NumPorts-1:0]               sent_i,
     input  slot_ref_t                                    syn_load_i,
     output slot_t       [    NumPorts-1:0][NumSlots-1:0] slot_o,
     output quarantine_t [    NumPorts-1:0][NumSlots-1:0] quarantine_o
@@ -55,6 +56,7 @@ module cal_drd_slots
         logic peer_hit;
         logic syn_hit;
         logic tick_hit;
+        logic sent_hit;
         logic target_flush;
         issue_evt_t issue_sel;
         land_evt_t land_sel;
@@ -131,6 +133,8 @@ module cal_drd_slots
         syn_hit = hits(syn_load_i.valid, syn_load_i.port, syn_load_i.slot, PortIdxWidth'(p),
                        SlotIdxWidth'(s));
         tick_hit = tick_i && (cur.deadline == now_next_i);
+        sent_hit = sent_i[p].peer.valid && (sent_i[p].peer.slot == SlotIdxWidth'(s)) &&
+            (sent_i[p].peer.gen == cur.gen);
         target_flush = 1'b0;
         for (int unsigned q = 0; q < NumPorts; q++) begin
           if (flush_i[q] && (cur.target == PortIdxWidth'(q))) begin
@@ -147,6 +151,12 @@ module cal_drd_slots
           SlotFree: begin
             if (alloc_hit) begin
               nxt = alloc_i[p].init;
+              nxt.gen = cur.gen + 1'b1;
+              // A record as old as the count's wrap would cancel the new read's
+              // completions, so it ends here.
+              if (quarantine_q[p][s].gen == nxt.gen) begin
+                quarantine_d[p][s].valid = 1'b0;
+              end
             end
           end
 
@@ -198,6 +208,12 @@ module cal_drd_slots
           end
 
           SlotPeer: begin
+            if (sent_hit) begin
+              nxt.unsent = sent_i[p].byte_count -
+                  carried_bytes(sent_i[p].length, sent_i[p].lower_addr[1:0]);
+              nxt.unsent_addr = sent_i[p].lower_addr +
+                  7'(carried_bytes(sent_i[p].length, sent_i[p].lower_addr[1:0]));
+            end
             // A completion taken in the cycle of expiry wins; the expiry is kept and
             // closes the slot in a later cycle if bytes are still owed.
             if (peer_hit) begin
@@ -213,19 +229,33 @@ module cal_drd_slots
               quarantine_d[p][s].requester_id = cur.requester_id;
               quarantine_d[p][s].tag = cur.tag;
               quarantine_d[p][s].target = cur.target;
+              quarantine_d[p][s].gen = cur.gen;
               quarantine_d[p][s].deadline = quarantine_deadline_i;
               if (flush_i[p]) begin
                 nxt.state = SlotFree;
               end else if (target_flush) begin
-                nxt.state = SlotSyn;
+                nxt.state = SlotClosing;
                 nxt.status = CplUr;
                 nxt.err = ErrNone;
               end else begin
-                nxt.state = SlotSyn;
+                nxt.state = SlotClosing;
                 nxt.status = CplCa;
                 nxt.err = ErrCplTimeout;
               end
             end
+          end
+
+          // The transmit unit may have started a completion of the read in the
+          // cycle of closure. Its sent report lands here, one cycle later, so the
+          // synthesized completion starts at the first byte really unsent.
+          SlotClosing: begin
+            if (sent_hit) begin
+              nxt.unsent = sent_i[p].byte_count -
+                  carried_bytes(sent_i[p].length, sent_i[p].lower_addr[1:0]);
+              nxt.unsent_addr = sent_i[p].lower_addr +
+                  7'(carried_bytes(sent_i[p].length, sent_i[p].lower_addr[1:0]));
+            end
+            nxt.state = flush_i[p] ? SlotFree : SlotSyn;
           end
 
           SlotSyn: begin
@@ -274,6 +304,13 @@ module cal_drd_slots
                 start_i[c].valid |-> slot_q[start_i[c].port][start_i[c].slot].state == SlotLanded)
     `CAL_ASSERT(done_to_pushing,
                 done_i[c].valid |-> slot_q[done_i[c].port][done_i[c].slot].state == SlotPushing)
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_sent_checks
+    // A sent report never names a read that was closed before the cycle before
+    `CAL_ASSERT(sent_to_live,
+                sent_i[p].peer.valid && (slot_q[p][sent_i[p].peer.slot].gen == sent_i[p].peer.gen)
+                |-> slot_q[p][sent_i[p].peer.slot].state != SlotSyn)
   end
 
   `CAL_ASSERT(syn_to_pending,

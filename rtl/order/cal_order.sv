@@ -131,6 +131,8 @@ module cal_order
       .ing_push_valid_i (ing_push_valid),
       .ing_push_ready_o (ing_push_ready),
       .ing_push_i       (ing_push),
+      .peer_rsp_valid_i (peer_rsp_valid_i),
+      .peer_rsp_i       (peer_rsp_i),
       .outb_push_valid_i(outb_push_valid_i),
       .outb_push_ready_o(outb_push_ready_o),
       .outb_push_i      (outb_push_i),

@@ -7,33 +7,35 @@ module cal_order_egress
     parameter build_e Build = BuildLarge,
     localparam int unsigned NumPorts = build_ports(Build)
 ) (
-    input  logic                                       clk_i,
+    input  logic                                        clk_i,
     // Assertions sample rst_ni in disable iff; every flop resets asynchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                       rst_ni,
+    input  logic                                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // Only the per-port source weights are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cal_cfg_t                                   cfg_i,
+    input  cal_cfg_t                                    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  port_ctl_t    [NumPorts-1:0]                ctl_i,
-    input  logic         [NumPorts-1:0]                ing_push_valid_i,
-    output logic         [NumPorts-1:0]                ing_push_ready_o,
-    input  egr_beat_t    [NumPorts-1:0]                ing_push_i,
-    input  logic                                       outb_push_valid_i,
-    output logic                                       outb_push_ready_o,
-    input  egr_beat_t                                  outb_push_i,
-    input  logic         [NumPorts-1:0]                drd_push_valid_i,
-    output logic         [NumPorts-1:0]                drd_push_ready_o,
-    input  egr_beat_t    [NumPorts-1:0]                drd_push_i,
-    input  logic         [NumPorts-1:0]                err_syn_valid_i,
-    output logic         [NumPorts-1:0]                err_syn_ready_o,
-    input  syn_cpl_t     [NumPorts-1:0]                err_syn_i,
-    output logic         [NumPorts-1:0][          2:0] egr_head_valid_o,
-    output egr_entry_t   [NumPorts-1:0][          2:0] egr_head_o,
-    input  logic         [NumPorts-1:0][          2:0] egr_pop_i,
-    input  egr_data_rd_t [NumPorts-1:0]                egr_rd_i,
-    output logic         [NumPorts-1:0][DataWidth-1:0] egr_data_o
+    input  port_ctl_t     [NumPorts-1:0]                ctl_i,
+    input  logic          [NumPorts-1:0]                ing_push_valid_i,
+    output logic          [NumPorts-1:0]                ing_push_ready_o,
+    input  egr_beat_t     [NumPorts-1:0]                ing_push_i,
+    input  logic          [NumPorts-1:0]                peer_rsp_valid_i,
+    input  peer_cpl_rsp_t [NumPorts-1:0]                peer_rsp_i,
+    input  logic                                        outb_push_valid_i,
+    output logic                                        outb_push_ready_o,
+    input  egr_beat_t                                   outb_push_i,
+    input  logic          [NumPorts-1:0]                drd_push_valid_i,
+    output logic          [NumPorts-1:0]                drd_push_ready_o,
+    input  egr_beat_t     [NumPorts-1:0]                drd_push_i,
+    input  logic          [NumPorts-1:0]                err_syn_valid_i,
+    output logic          [NumPorts-1:0]                err_syn_ready_o,
+    input  syn_cpl_t      [NumPorts-1:0]                err_syn_i,
+    output logic          [NumPorts-1:0][          2:0] egr_head_valid_o,
+    output egr_entry_t    [NumPorts-1:0][          2:0] egr_head_o,
+    input  logic          [NumPorts-1:0][          2:0] egr_pop_i,
+    input  egr_data_rd_t  [NumPorts-1:0]                egr_rd_i,
+    output logic          [NumPorts-1:0][DataWidth-1:0] egr_data_o
 );
 
   localparam int unsigned NumSources = NumPorts + 3;
@@ -42,6 +44,7 @@ module cal_order_egress
   localparam int unsigned SynSource = NumPorts + 2;
   localparam logic [3:0] LocalWeight = 4'd1;
   localparam logic [4:0] CplType = 5'b01010;
+  localparam int unsigned RefDepth = 8;  // accepted peer completions in transit per ingress port
 
   // SYNTHESIZED COMPLETION HEADER
   // The completer is the root port itself, device number = port on bus 0.
@@ -107,6 +110,62 @@ module cal_order_egress
     end
   end
 
+  // PEER COMPLETION SLOTS
+  // An ingress port pushes its accepted peer completions in the order they were
+  // accepted, so each one takes the oldest slot reference of its port. A port
+  // that is flushed drops the accepted completions it has not started to push,
+  // so its references are cleared, and a completion it still pushes afterwards
+  // arrives without one. Such an orphan belongs to a read that the flush closed.
+  peer_ref_t [NumPorts-1:0] ref_head;
+  logic [NumPorts-1:0] ref_empty;
+  logic [NumPorts-1:0] ref_full;
+  logic [NumPorts-1:0] ref_push;
+  logic [NumPorts-1:0] ref_pop;
+  logic [NumPorts-1:0] cpl_start;
+  peer_ref_t [NumSources-1:0] source_peer;
+  logic [NumSources-1:0] source_orphan;
+
+  for (genvar source = 0; source < NumPorts; source++) begin : gen_refs
+    logic [$clog2(RefDepth+1)-1:0] ref_count_unused;
+
+    assign ref_push[source] = peer_rsp_valid_i[source] && peer_rsp_i[source].accept;
+    assign cpl_start[source] = ing_push_valid_i[source] && ing_push_ready_o[source] &&
+        ing_push_i[source].sop && (ing_push_i[source].cls == ClassCpl);
+    assign ref_pop[source] = cpl_start[source] && !ref_empty[source];
+
+    cal_fifo #(
+        .Width($bits(peer_ref_t)),
+        .Depth(RefDepth)
+    ) u_refs (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (ctl_i[source].flush),
+        .push_i     (ref_push[source]),
+        .push_data_i(peer_rsp_i[source].peer),
+        .full_o     (ref_full[source]),
+        .pop_i      (ref_pop[source]),
+        .pop_data_o (ref_head[source]),
+        .empty_o    (ref_empty[source]),
+        .count_o    (ref_count_unused)
+    );
+
+    `CAL_ASSERT(egr_ref_no_overflow, ref_push[source] |-> !ref_full[source] || ctl_i[source].flush)
+    `CAL_ASSERT(egr_ref_accepted, ref_push[source] |-> peer_rsp_i[source].peer.valid)
+  end
+
+  always_comb begin
+    source_peer   = '0;
+    source_orphan = '0;
+    for (int unsigned source = 0; source < NumPorts; source++) begin
+      if (ing_push_i[source].cls == ClassCpl) begin
+        source_peer[source] = ref_empty[source] ?
+        '{valid: 1'b1, slot: '0, gen: '0}
+        : ref_head[source];
+        source_orphan[source] = ref_empty[source];
+      end
+    end
+  end
+
   // READY BACK TO THE SOURCES
   always_comb begin
     for (int unsigned source = 0; source < NumPorts; source++) begin
@@ -139,6 +198,8 @@ module cal_order_egress
         .src_valid_i (port_valid[port]),
         .src_ready_o (port_ready[port]),
         .src_beat_i  (port_beat[port]),
+        .src_peer_i  (source_peer),
+        .src_orphan_i(source_orphan),
         .head_valid_o(egr_head_valid_o[port]),
         .head_o      (egr_head_o[port]),
         .pop_i       (egr_pop_i[port]),

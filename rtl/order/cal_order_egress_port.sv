@@ -17,6 +17,8 @@ module cal_order_egress_port
     input  logic         [NumSources-1:0]      src_valid_i,
     output logic         [NumSources-1:0]      src_ready_o,
     input  egr_beat_t    [NumSources-1:0]      src_beat_i,
+    input  peer_ref_t    [NumSources-1:0]      src_peer_i,    // at the start beat
+    input  logic         [NumSources-1:0]      src_orphan_i,
     output logic         [           2:0]      head_valid_o,
     output egr_entry_t   [           2:0]      head_o,
     input  logic         [           2:0]      pop_i,
@@ -95,6 +97,8 @@ module cal_order_egress_port
   logic stage_read_cpl_q;
   logic [EgrPtrWidth-1:0] stage_data_ptr_q;
   logic [BeatCountWidth-1:0] stage_beats_q;
+  peer_ref_t stage_peer_q;
+  logic stage_orphan_q;
   logic [NumClasses-1:0][OffsetWidth-1:0] alloc_offset_q;
   logic [NumClasses-1:0][BeatCountWidth-1:0] data_free_q;
   logic [StampWidth-1:0] posted_enq_q;
@@ -222,6 +226,8 @@ module cal_order_egress_port
     enq_entry.read_cpl = is_start ? (source_sel == SrcWidth'(DrdSource)) : stage_read_cpl_q;
     enq_entry.seq = seq_q;
     enq_entry.data_ptr = is_start ? start_ptr : stage_data_ptr_q;
+    enq_entry.peer = is_start ? src_peer_i[source_sel] : stage_peer_q;
+    enq_entry.orphan = is_start ? src_orphan_i[source_sel] : stage_orphan_q;
     enq_beats = is_start ? start_beats : stage_beats_q;
     enq_exempt = (cls_now == ClassPosted) || ((cls_now == ClassCpl) && enq_dw0.attr[1]);
   end
@@ -239,6 +245,8 @@ module cal_order_egress_port
       stage_read_cpl_q <= 1'b0;
       stage_data_ptr_q <= '0;
       stage_beats_q <= '0;
+      stage_peer_q <= '0;
+      stage_orphan_q <= 1'b0;
     end else begin
       if (beat_valid) begin
         wr_offset_q <= advance_offset(cls_now, offset_now, OffsetWidth'(ram_we));
@@ -250,6 +258,8 @@ module cal_order_egress_port
           stage_read_cpl_q <= (source_sel == SrcWidth'(DrdSource));
           stage_data_ptr_q <= start_ptr;
           stage_beats_q <= start_beats;
+          stage_peer_q <= src_peer_i[source_sel];
+          stage_orphan_q <= src_orphan_i[source_sel];
         end else begin
           wr_remaining_q <= wr_remaining_q - BeatCountWidth'(ram_we);
         end

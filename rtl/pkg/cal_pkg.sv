@@ -458,10 +458,36 @@ package cal_pkg;
     logic [LengthWidth-1:0]    length;
   } peer_cpl_chk_t;
 
+  // A peer read slot of the requester's port, with its allocation count. The
+  // count tells a completion of an earlier read in the same slot from the
+  // current read's.
+  localparam int unsigned PeerGenWidth = 3;
+
   typedef struct packed {
-    logic accept;
-    logic last;
+    logic                    valid;
+    logic [SlotIdxWidth-1:0] slot;
+    logic [PeerGenWidth-1:0] gen;
+  } peer_ref_t;
+
+  typedef struct packed {
+    logic      accept;
+    logic      last;
+    peer_ref_t peer;    // slot of the accepted completion
   } peer_cpl_rsp_t;
+
+  // A peer read closed early: its completions still queued are cancelled
+  typedef struct packed {
+    logic                    valid;
+    logic [PeerGenWidth-1:0] gen;
+  } peer_cancel_t;
+
+  // A peer completion that the transmit unit started, for the read's sent count
+  typedef struct packed {
+    peer_ref_t                 peer;
+    logic [ByteCountWidth-1:0] byte_count;
+    logic [6:0]                lower_addr;
+    logic [LengthWidth-1:0]    length;
+  } peer_sent_t;
 
   // EGRESS PUSH
   // One beat of a TLP pushed into an egress port's queues. hdr is valid at sop.
@@ -637,6 +663,8 @@ package cal_pkg;
     logic                   eligible;  // order stamp satisfied
     logic [EgrSeqWidth-1:0] seq;       // arrival order across the classes
     logic [EgrPtrWidth-1:0] data_ptr;
+    peer_ref_t              peer;      // peer completion and its read slot
+    logic                   orphan;    // peer completion whose read was flushed
   } egr_entry_t;
 
   typedef struct packed {

@@ -4,11 +4,9 @@
 module cal_tx
   import cal_pkg::*;
 #(
-    // Build is unused here; every port runs the same logic in both builds
-    /* verilator lint_off UNUSEDPARAM */
     parameter build_e Build = BuildLarge,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned PortIndex = 0
+    parameter int unsigned PortIndex = 0,
+    localparam int unsigned NumSlots = build_read_slots(Build)
 ) (
     input  logic                         clk_i,
     // Assertions sample rst_ni in disable iff; every flop resets asynchronously
@@ -25,6 +23,8 @@ module cal_tx
     input  logic         [          2:0] head_valid_i,
     input  egr_entry_t   [          2:0] head_i,
     output logic         [          2:0] pop_o,
+    input  peer_cancel_t [ NumSlots-1:0] peer_cancel_i,
+    output peer_sent_t                   peer_sent_o,
     output egr_data_rd_t                 data_rd_o,
     input  logic         [DataWidth-1:0] data_i,
     output tlp_beat_t                    link_tx_o,
@@ -41,6 +41,7 @@ module cal_tx
   localparam int unsigned DataCreditWidth = 12;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned FlightWidth = 3;  // TLPs started and not yet taken, at most 6
+  localparam int unsigned SlotSelWidth = $clog2(NumSlots);
 
   // CREDIT RULE
   // A TLP may go when (limit - (consumed + need)) mod 2^n <= 2^(n-1).
@@ -204,6 +205,19 @@ module cal_tx
     end
   end
 
+  // CANCELLED PEER COMPLETIONS
+  // A peer completion whose read was closed early is popped without being sent.
+  // The closure is seen here one cycle after the slot update stage made it, and
+  // a completion started in that cycle is reported as sent.
+  peer_ref_t cpl_peer;
+  peer_cancel_t cpl_record;
+  logic cpl_cancel;
+
+  assign cpl_peer = head_i[ClassCpl].peer;
+  assign cpl_record = peer_cancel_i[SlotSelWidth'(cpl_peer.slot)];
+  assign cpl_cancel = head_valid_i[ClassCpl] && cpl_peer.valid && (head_i[ClassCpl].orphan ||
+      (cpl_record.valid && (cpl_record.gen == cpl_peer.gen)));
+
   // OLDEST ELIGIBLE HEAD WITH CREDITS
   // A posted write passes an older request or completion only when that one
   // lacks credits, because the older one then drops out of the candidates.
@@ -222,6 +236,7 @@ module cal_tx
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       candidate[cls] = head_valid_i[cls] && head_i[cls].eligible && credit_ok[cls];
     end
+    candidate[ClassCpl] = candidate[ClassCpl] && !cpl_cancel;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       choose[cls] = candidate[cls];
       for (int unsigned other = 0; other < NumClasses; other++) begin
@@ -386,9 +401,31 @@ module cal_tx
     end else if (start && cmd_last && tlp_last[chosen]) begin
       pop_o[chosen] = 1'b1;
     end
+    if (!discard && cpl_cancel && (pop_o == '0) && !(busy_q && (cmd_cls_q == ClassCpl))) begin
+      pop_o[ClassCpl] = 1'b1;
+    end
   end
 
-  assign data_rd_o.en   = cmd_valid && cmd_read;
+  // SENT PEER COMPLETIONS
+  peer_sent_t peer_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_sent_q <= '0;
+    end else begin
+      peer_sent_q <= '0;
+      if (start && (chosen == ClassCpl) && cpl_peer.valid) begin
+        peer_sent_q.peer <= cpl_peer;
+        peer_sent_q.byte_count <= head_i[ClassCpl].hdr[1][ByteCountWidth-1:0];
+        peer_sent_q.lower_addr <= head_i[ClassCpl].hdr[2][6:0];
+        peer_sent_q.length <= head_i[ClassCpl].hdr[0][LengthWidth-1:0];
+      end
+    end
+  end
+
+  assign peer_sent_o = peer_sent_q;
+
+  assign data_rd_o.en = cmd_valid && cmd_read;
   assign data_rd_o.addr = cmd_addr;
 
   // CREDITS CONSUMED AND DESCRIPTOR PROGRESS
@@ -579,6 +616,10 @@ module cal_tx
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_flight_checks
     `CAL_ASSERT(tx_flight_bound, flight_q[cls] <= FlightWidth'(OutDepth + 2))
   end
+  `CAL_ASSERT(tx_peer_not_descriptor,
+              head_valid_i[ClassCpl] && cpl_peer.valid |-> !head_i[ClassCpl].read_cpl)
+  `CAL_ASSERT(tx_orphan_is_peer,
+              head_valid_i[ClassCpl] && head_i[ClassCpl].orphan |-> cpl_peer.valid)
   `CAL_ASSERT(tx_out_no_overflow, pipe_emit_q && !discard |-> !out_full)
   `CAL_ASSERT(tx_pop_valid, (pop_o & ~head_valid_i) == '0)
   `CAL_ASSERT(tx_one_pop, discard || $onehot0(pop_o))

@@ -9,5 +9,6 @@ rtl/drd/cal_drd_pkg.sv
 rtl/drd/cal_drd_slots.sv
 rtl/drd/cal_drd_reader.sv
 rtl/drd/cal_drd_chan.sv
+rtl/drd/cal_drd_xbar.sv
 rtl/drd/cal_drd.sv
 dv/unit/drd/tb_drd.sv

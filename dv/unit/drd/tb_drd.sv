@@ -82,6 +82,8 @@ module tb_drd;
   peer_cpl_chk_t [NumPorts-1:0] peer_chk;
   logic [NumPorts-1:0] peer_rsp_valid;
   peer_cpl_rsp_t [NumPorts-1:0] peer_rsp;
+  peer_sent_t [NumPorts-1:0] peer_sent;
+  peer_cancel_t [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
   logic [NumChannels-1:0] arvalid;
   logic [NumChannels-1:0] arready;
   logic [NumChannels-1:0][MemIdWidth-1:0] arid;
@@ -114,6 +116,8 @@ module tb_drd;
       .peer_chk_i      (peer_chk),
       .peer_rsp_valid_o(peer_rsp_valid),
       .peer_rsp_o      (peer_rsp),
+      .peer_sent_i     (peer_sent),
+      .peer_cancel_o   (peer_cancel),
       .mem_arvalid_o   (arvalid),
       .mem_arready_i   (arready),
       .mem_arid_o      (arid),
@@ -588,6 +592,9 @@ module tb_drd;
   // PEER COMPLETION DRIVERS
   peer_cpl_chk_t chk_q  [NumPorts][$];
   peer_cpl_rsp_t rsp_exp[NumPorts][$];
+  peer_ref_t last_ref[NumPorts];  // slot of the last accepted completion, per requester
+  int unsigned chk_port_pipe[NumPorts][$];
+  int unsigned peer_chk_port[NumPorts];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -597,6 +604,10 @@ module tb_drd;
       for (int q = 0; q < NumPorts; q++) begin
         if (peer_chk_valid[q] && peer_chk_ready[q]) begin
           void'(chk_q[q].pop_front());
+          chk_port_pipe[q].push_back(int'(peer_chk[q].requester_port));
+        end
+        if (peer_rsp_valid[q] && chk_port_pipe[q].size() != 0) begin
+          peer_chk_port[q] = chk_port_pipe[q].pop_front();
         end
         peer_chk_valid[q] <= (chk_q[q].size() > 0);
         peer_chk[q] <= (chk_q[q].size() > 0) ? chk_q[q][0] : '0;
@@ -606,7 +617,13 @@ module tb_drd;
           end else begin
             peer_cpl_rsp_t want;
             want = rsp_exp[q].pop_front();
-            if (peer_rsp[q] != want) begin
+            if (peer_rsp[q].accept) begin
+              last_ref[peer_chk_port[q]] = peer_rsp[q].peer;
+              if (!peer_rsp[q].peer.valid) begin
+                fail($sformatf("port %0d: accepted completion without a slot", q));
+              end
+            end
+            if (peer_rsp[q].accept != want.accept || peer_rsp[q].last != want.last) begin
               fail($sformatf(
                    "port %0d: peer answer accept %0d last %0d, expected %0d %0d",
                    q,
@@ -642,7 +659,7 @@ module tb_drd;
     chk.status = CplSc;
     chk.length = 10'(dwords);
     chk_q[ingress].push_back(chk);
-    rsp_exp[ingress].push_back('{accept: accept, last: last});
+    rsp_exp[ingress].push_back('{accept: accept, last: last, peer: '0});
   endtask
 
   task automatic expect_syn(int unsigned port, int unsigned tag, cpl_status_e status,
@@ -756,6 +773,7 @@ module tb_drd;
       cfg.port[p].wrr_weight = 4'(1 + p % 3);
     end
     ctl = '0;
+    peer_sent = '0;
     for (int p = 0; p < NumPorts; p++) begin
       tag_next[p] = 0;
       in_flight[p] = 0;
@@ -859,6 +877,7 @@ module tb_drd;
     run_peer_timeout();
     run_target_containment();
     run_requester_flush();
+    run_early_close();
 
     if (errors != 0) begin
       $fatal(1, "tb_drd: %0d errors", errors);
@@ -894,6 +913,8 @@ module tb_drd;
     wait_cycles(4);
     opened = cycle;
     queue_chk(2, 0, 210, 16, 1'b1, 1'b0);
+    wait_cycles(6);
+    send_report(0, last_ref[0], 256, 7'h40, 16);
     expect_syn(0, 210, CplCa, 192, 7'h00, opened + period - TickPeriod,
                opened + period + 2 * TickPeriod + 10);
     err_expected[ErrCplTimeout]++;
@@ -930,7 +951,9 @@ module tb_drd;
     wait_cycles(10);
     // 48 bytes up to the 64-byte boundary, 152 still owed
     queue_chk(6, 1, 220, 12, 1'b1, 1'b0);
-    wait_cycles(10);
+    wait_cycles(6);
+    send_report(1, last_ref[1], 200, 7'h10, 12);
+    wait_cycles(4);
     expect_syn(1, 220, CplUr, 152, 7'h40, cycle, cycle + 40);
     expect_syn(1, 221, CplUr, 100, 7'h00, cycle, cycle + 40);
     expect_syn(3, 223, CplUr, 8, 7'h00, cycle, cycle + 40);
@@ -944,6 +967,90 @@ module tb_drd;
     queue_chk(6, 1, 221, 16, 1'b0, 1'b0);
     queue_chk(4, 1, 222, 4, 1'b1, 1'b1);
     wait_idle("target containment");
+  endtask
+
+  // EARLY CLOSURE WITH COMPLETIONS NOT YET SENT
+  // The transmit unit's sent reports move the start of the synthesized
+  // completion; accepted but unsent bytes are covered by it.
+  task automatic send_report(int unsigned port, peer_ref_t peer, int unsigned byte_count,
+                             logic [6:0] lower_addr, int unsigned dwords);
+    peer_sent[port] <= '{
+        peer: peer,
+        byte_count: 12'(byte_count),
+        lower_addr: lower_addr,
+        length: 10'(dwords)
+    };
+    @(posedge clk);
+    peer_sent[port] <= '0;
+  endtask
+
+  task automatic check_cancel(int unsigned port, peer_ref_t peer, bit want, string what);
+    peer_cancel_t record;
+    record = peer_cancel[port][peer.slot];
+    if ((record.valid && record.gen == peer.gen) != want) begin
+      fail($sformatf("%s: port %0d slot %0d gen %0d cancel record %0d/%0d, expected %0d", what,
+                     port, peer.slot, peer.gen, record.valid, record.gen, want));
+    end
+  endtask
+
+  task automatic run_early_close();
+    peer_ref_t first;
+    peer_ref_t second;
+    peer_ref_t normal;
+
+    // A read that closes normally leaves no cancel record
+    queue_peer_read(2, 4, 239, 48'h0000_0999_0000, 64);
+    wait_cycles(10);
+    queue_chk(4, 2, 239, 16, 1'b1, 1'b1);
+    wait_idle("normal closure");
+    normal = last_ref[2];
+    check_cancel(2, normal, 1'b0, "normal closure");
+
+    // 256 bytes from 0x20: 32 bytes, then 64 and 64, all accepted. The third is
+    // never sent, so it is cancelled and its bytes go to the synthesized UR.
+    queue_peer_read(2, 5, 240, 48'h0000_0999_1020, 256);
+    wait_cycles(10);
+    queue_chk(5, 2, 240, 8, 1'b1, 1'b0);
+    wait_cycles(6);
+    first = last_ref[2];
+    queue_chk(5, 2, 240, 16, 1'b1, 1'b0);
+    wait_cycles(6);
+    second = last_ref[2];
+    queue_chk(5, 2, 240, 16, 1'b1, 1'b0);
+    wait_cycles(6);
+    if (first.slot != second.slot || first.gen != second.gen) begin
+      fail("completions of one read named different slots");
+    end
+    if (normal.slot == first.slot && normal.gen == first.gen) begin
+      fail("a reused slot kept its allocation count");
+    end
+    send_report(2, first, 256, 7'h20, 8);
+    wait_cycles(3);
+    check_cancel(2, first, 1'b0, "open read");
+    // The second completion starts in the cycle of the flush, so its report
+    // arrives one cycle later and still counts. 160 bytes from 0x80 stay unsent.
+    expect_syn(2, 240, CplUr, 160, 7'h00, cycle, cycle + 40);
+    ctl[5] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[5] <= '{state: PortContained, flush: 1'b0};
+    send_report(2, second, 224, 7'h40, 16);
+    check_cancel(2, first, 1'b1, "read closed by the target flush");
+    wait_cycles(30);
+    ctl[5] <= '{state: PortNormal, flush: 1'b0};
+    wait_idle("early closure after sent completions");
+
+    // A timeout with one completion accepted and none sent covers the whole read
+    queue_peer_read(6, 1, 241, 48'h0000_0999_2000, 128);
+    wait_cycles(10);
+    queue_chk(1, 6, 241, 16, 1'b1, 1'b0);
+    wait_cycles(6);
+    first = last_ref[6];
+    expect_syn(6, 241, CplCa, 128, 7'h00, cycle + TimeoutTicks * TickPeriod - 2 * TickPeriod,
+               cycle + TimeoutTicks * TickPeriod + 2 * TickPeriod + 10);
+    err_expected[ErrCplTimeout]++;
+    wait_idle("timeout with unsent completion");
+    check_cancel(6, first, 1'b1, "read closed by its timeout");
+    $display("early closure: synthesized completions cover the accepted but unsent bytes");
   endtask
 
   // FLUSH OF THE REQUESTER

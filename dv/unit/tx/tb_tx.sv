@@ -72,6 +72,9 @@ module tb_tx;
     bit cut_through;  // request from an ingress port
     int unsigned last_cycle;
     int unsigned id;
+    peer_ref_t peer;  // read slot of a peer completion
+    bit announced;  // the slot check's answer has reached the egress queues
+    bit cancelled;  // must never reach the link
   endclass
 
   function automatic int unsigned data_dwords(tlp_hdr_t hdr);
@@ -207,6 +210,7 @@ module tb_tx;
     tlp.hdr[2] = dw2;
     tlp.cls = ClassCpl;
     tlp.exempt = dw0.attr[1];
+    tlp.peer = '{valid: 1'b1, slot: SlotIdxWidth'(tlp.id), gen: PeerGenWidth'(tlp.id / 32)};
     fill_payload(tlp, length);
     return tlp;
   endfunction
@@ -358,6 +362,10 @@ module tb_tx;
   tlp_beat_t [NumPorts-1:0] link_tx;
   logic [NumPorts-1:0] link_ready;
   logic [NumPorts-1:0] stall;
+  peer_cancel_t [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
+  peer_sent_t [NumPorts-1:0] peer_sent;
+  logic [NumPorts-1:0] peer_rsp_valid;
+  peer_cpl_rsp_t [NumPorts-1:0] peer_rsp;
 
   cal_order_egress #(
       .Build(Build)
@@ -369,6 +377,8 @@ module tb_tx;
       .ing_push_valid_i (ing_valid),
       .ing_push_ready_o (ing_ready),
       .ing_push_i       (ing_beat),
+      .peer_rsp_valid_i (peer_rsp_valid),
+      .peer_rsp_i       (peer_rsp),
       .outb_push_valid_i(outb_valid),
       .outb_push_ready_o(outb_ready),
       .outb_push_i      (outb_beat),
@@ -399,12 +409,28 @@ module tb_tx;
         .head_valid_i   (head_valid[port]),
         .head_i         (head[port]),
         .pop_o          (pop[port]),
+        .peer_cancel_i  (peer_cancel[port]),
+        .peer_sent_o    (peer_sent[port]),
         .data_rd_o      (data_rd[port]),
         .data_i         (data[port]),
         .link_tx_o      (link_tx[port]),
         .link_tx_ready_i(link_ready[port]),
         .stall_o        (stall[port])
     );
+  end
+
+  // SENT REPORTS
+  // Every peer completion started on a port is reported once, in start order.
+  peer_sent_t sent_reports[NumPorts][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (peer_sent[port].peer.valid) begin
+          sent_reports[port].push_back(peer_sent[port]);
+        end
+      end
+    end
   end
 
   // STALL MONITOR
@@ -470,7 +496,7 @@ module tb_tx;
         parts[index].push_cycle = cycle;
         expected[tlp.dest][ClassCpl].push_back(parts[index]);
       end
-    end else begin
+    end else if (!tlp.cancelled) begin
       expected[tlp.dest][tlp.cls].push_back(tlp);
     end
     if (tlp.cls == ClassPosted) begin
@@ -520,8 +546,22 @@ module tb_tx;
             beat_index[driver]++;
           end
         end
-        // An ingress port never pauses inside a request once its start beat is taken
-        if (!drv_valid[driver] || drv_ready[driver]) begin
+        // A peer completion's slot reaches the egress queues with the slot check's
+        // answer, at least a cycle before the completion is pushed
+        if (driver < NumPorts) begin
+          peer_rsp_valid[driver] <= 1'b0;
+          peer_rsp[driver] <= '0;
+        end
+        if (driver < NumPorts && (!drv_valid[driver] || drv_ready[driver]) &&
+            send_queue[driver].size() != 0 && beat_index[driver] == 0 &&
+            send_queue[driver][0].peer.valid && !send_queue[driver][0].announced) begin
+          send_queue[driver][0].announced = 1'b1;
+          peer_rsp_valid[driver] <= 1'b1;
+          peer_rsp[driver] <= '{accept: 1'b1, last: 1'b0, peer: send_queue[driver][0].peer};
+          drv_valid[driver] <= 1'b0;
+          drv_beat[driver] <= '0;
+        end else if (!drv_valid[driver] || drv_ready[driver]) begin
+          // An ingress port never pauses inside a request once its start beat is taken
           if (send_queue[driver].size() != 0 && (pick(100) >= gap_percent || (driver < NumPorts
               && beat_index[driver] != 0 && send_queue[driver][0].cls != ClassCpl))) begin
             drv_valid[driver] <= 1'b1;
@@ -601,6 +641,23 @@ module tb_tx;
       return;
     end
     want = expected[port][cls].pop_front();
+    if (want.peer.valid) begin
+      if (sent_reports[port].size() == 0) begin
+        fail($sformatf("port %0d: peer completion id %0d sent without a sent report", port,
+                       want.id));
+      end else if (sent_reports[port][0] != '{
+              peer: want.peer,
+              byte_count: want.hdr[1][11:0],
+              lower_addr: want.hdr[2][6:0],
+              length: want.hdr[0][9:0]
+          }) begin
+        fail($sformatf("port %0d: sent report %p for peer completion id %0d", port,
+                       sent_reports[port][0], want.id));
+        void'(sent_reports[port].pop_front());
+      end else begin
+        void'(sent_reports[port].pop_front());
+      end
+    end
     if (rx_hdr[port] != want.hdr) begin
       fail($sformatf(
            "port %0d: %s header %h, expected %h (id %0d)",
@@ -850,6 +907,9 @@ module tb_tx;
     measure_wait = 1'b0;
     cfg = '0;
     ctl = '0;
+    peer_cancel = '0;
+    peer_rsp_valid = '0;
+    peer_rsp = '0;
     link_up = '1;
     for (int port = 0; port < NumPorts; port++) begin
       cfg.port[port].wrr_weight = 4'd1;
@@ -1097,6 +1157,71 @@ module tb_tx;
       wait_drained(100000);
     end
     $display("tb_tx: link down and flush dropped the queued TLPs, later traffic passed");
+
+    // R2-5: completions of a peer read closed early are popped unsent, in any
+    // position of the queue, while other completions and requests still leave
+    begin
+      tlp_c closed[$];
+      tlp_c orphan;
+      int unsigned reports_before;
+      infinite[3] = '0;
+      ready_percent[3] = 70;
+      credit_hold[3][ClassCpl] = 1'b1;
+      hdr_limit[3][ClassCpl] = hdr_used[3][ClassCpl];
+      for (int unsigned count = 0; count < 12; count++) begin
+        tlp_c tlp;
+        tlp = peer_completion(3, 1 + pick(16));
+        if (count % 3 != 1) begin
+          tlp.peer = '{valid: 1'b1, slot: 5'd9, gen: 3'd6};
+          closed.push_back(tlp);
+        end
+        send_queue[count % 2 == 0 ? 5 : 6].push_back(tlp);
+        if (count % 4 == 0) begin
+          send_queue[DrdFirst+3].push_back(descriptor(3, read_address(pick(64)), 1 + pick(200),
+                                                      1'b0));
+          send_queue[OutbSource].push_back(nonposted(3));
+        end
+      end
+      wait_sources(20000);
+      repeat (10) @(posedge clk);
+      // The read of slot 9 closes; none of its completions may be sent
+      foreach (closed[index]) begin
+        closed[index].cancelled = 1'b1;
+        for (int position = 0; position < expected[3][ClassCpl].size(); position++) begin
+          if (expected[3][ClassCpl][position] == closed[index]) begin
+            expected[3][ClassCpl].delete(position);
+            break;
+          end
+        end
+      end
+      peer_cancel[3][9] = '{valid: 1'b1, gen: 3'd6};
+      // A completion that arrives without its slot is an orphan and is dropped
+      orphan = peer_completion(3, 4);
+      orphan.announced = 1'b1;
+      orphan.cancelled = 1'b1;
+      send_queue[5].push_back(orphan);
+      // An earlier allocation of the same slot is not cancelled
+      begin
+        tlp_c other;
+        other = peer_completion(3, 2);
+        other.peer = '{valid: 1'b1, slot: 5'd9, gen: 3'd5};
+        send_queue[6].push_back(other);
+      end
+      reports_before = sent_reports[3].size();
+      repeat (50) @(posedge clk);
+      release_hold(3, ClassCpl);
+      hdr_limit[3][ClassCpl] += 40;
+      wait_drained(20000);
+      peer_cancel[3][9] = '0;
+      foreach (sent_reports[port]) begin
+        if (sent_reports[port].size() != 0) begin
+          fail($sformatf("port %0d: %0d sent reports without a completion on the link", port,
+                         sent_reports[port].size()));
+        end
+      end
+      $display("tb_tx: %0d completions of a closed read and an orphan were dropped unsent",
+               closed.size());
+    end
 
     // The fan-in phase also checks that no class reports a stall while traffic moves
     cfg.egress_stall_limit = 24'(StallLimit);
