@@ -232,6 +232,51 @@ module cal_tx
     return diff[EgrSeqWidth-1];
   endfunction
 
+  // SENIORITY
+  // The sequence compare only holds within 2048 TLPs. A head that has seen a
+  // TLP 1024 younger than itself at another head is marked senior and stays
+  // older than every later TLP until it leaves, however long it lacks credits.
+  // Every TLP is a head for at least one cycle, so the distance passes through
+  // that window before it could wrap.
+  logic [NumClasses-1:0] senior_q;
+  logic [NumClasses-1:0] senior_set;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      senior_set[cls] = 1'b0;
+      for (int unsigned other = 0; other < NumClasses; other++) begin
+        logic [EgrSeqWidth-1:0] distance;
+        distance = head_i[other].seq - head_i[cls].seq;
+        if (other != cls && head_valid_i[cls] && head_valid_i[other] &&
+            (distance[EgrSeqWidth-1:EgrSeqWidth-2] == 2'b01)) begin
+          senior_set[cls] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      senior_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (discard || pop_o[cls] || !head_valid_i[cls]) begin
+          senior_q[cls] <= 1'b0;
+        end else if (senior_set[cls]) begin
+          senior_q[cls] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic head_older(logic [EgrSeqWidth-1:0] first_seq, logic first_senior,
+                                      logic [EgrSeqWidth-1:0] second_seq, logic second_senior);
+    if (first_senior != second_senior) begin
+      return first_senior;
+    end
+    return older(first_seq, second_seq);
+  endfunction
+
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       candidate[cls] = head_valid_i[cls] && head_i[cls].eligible && credit_ok[cls];
@@ -240,7 +285,9 @@ module cal_tx
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       choose[cls] = candidate[cls];
       for (int unsigned other = 0; other < NumClasses; other++) begin
-        if (other != cls && candidate[other] && !older(head_i[cls].seq, head_i[other].seq)) begin
+        if (other != cls && candidate[other] && !head_older(
+                head_i[cls].seq, senior_q[cls], head_i[other].seq, senior_q[other]
+            )) begin
           choose[cls] = 1'b0;
         end
       end

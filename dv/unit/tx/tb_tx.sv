@@ -1318,6 +1318,39 @@ module tb_tx;
     end
     cfg.egress_stall_limit = '0;
 
+    // A request held for credits while more than 2048 younger writes pass it is
+    // still the oldest once its credits come
+    begin
+      tlp_c request;
+      int unsigned writes_at_release;
+      ready_percent[7] = 100;
+      infinite[7] = '0;
+      set_credits(7, 16, 256);
+      credit_hold[7][ClassNonPosted] = 1'b1;
+      hdr_limit[7][ClassNonPosted] = hdr_used[7][ClassNonPosted];
+      request = nonposted(7);
+      send_queue[OutbSource].push_back(request);
+      wait_sources(1000);
+      for (int unsigned count = 0; count < 2600; count++) begin
+        send_queue[count % 4].push_back(mem_write(7, 1));
+      end
+      while (posted_out[7] < request.stamp + 2300) begin
+        @(posedge clk);
+      end
+      writes_at_release = posted_out[7];
+      release_hold(7, ClassNonPosted);
+      hdr_limit[7][ClassNonPosted] += 1;
+      while (expected[7][ClassNonPosted].size() != 0) begin
+        @(posedge clk);
+      end
+      $display("tb_tx: request held past %0d younger writes left %0d writes after its credits",
+               writes_at_release - request.stamp, posted_out[7] - writes_at_release);
+      if (posted_out[7] - writes_at_release > 8) begin
+        fail("a request held past 2048 younger TLPs lost its place");
+      end
+      wait_drained(20000);
+    end
+
     if (errors != 0) begin
       $fatal(1, "tb_tx: %0d errors", errors);
     end
