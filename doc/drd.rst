@@ -7,16 +7,18 @@ completion RAM and is pushed to the requester port's egress queue as a
 single read descriptor. A peer read takes a slot as well, but only to track
 the completions that the target returns through the block.
 
-The unit is split into four modules:
+The unit is split into five modules:
 
-* ``cal_drd`` allocates slots, runs the peer completion check, the
-  channel-to-port crossbar and the synthesized completion queue.
+* ``cal_drd`` allocates slots, runs the peer completion check and the
+  synthesized completion queue.
 * ``cal_drd_slots`` holds the slot table and the quarantine records. Every
   slot transition is made in its single update stage.
 * ``cal_drd_chan`` (one per channel) arbitrates AR, reserves RAM space,
   lands R beats and chooses the next landed read to stream out.
 * ``cal_drd_reader`` reads the channel RAM, realigns the data and queues
   the egress beats.
+* ``cal_drd_xbar`` binds each port to one channel at a time and moves the
+  channel's beats to the port's egress push.
 
 Slots
 -----
@@ -46,6 +48,8 @@ is taken and dropped without a slot.
      - Being streamed out. The slot is freed when its last beat is pushed.
    * - Peer
      - Open peer read
+   * - Closing
+     - Peer read closed early, for one cycle while a late sent report lands
    * - Syn
      - Closed, a synthesized completion waiting for ``syn_o``
 
@@ -172,14 +176,17 @@ Peer slots
 
 A peer read records the requester ID, tag, target port, remaining byte
 count, lower address and a deadline of ``cpl_timeout + 1`` ticks of
-``tick_i``. The extra tick makes the timeout fire no earlier than
+``tick_i``. Every allocation of a slot also advances its 3-bit allocation
+count, so that a completion of an earlier read in the same slot can be told
+from one of the current read. The extra tick makes the timeout fire no earlier than
 programmed and at most one tick (250 ns) after. No AR is issued.
 
 A completion arriving from port q is registered from ``peer_chk_i[q]`` and
 matched in the slot update stage against the open peer slots of its
 requester port. It is accepted when requester ID and tag match and the
 slot's target is q. The answer appears on ``peer_rsp_o[q]`` two cycles after
-the handshake, in order. ``peer_chk_ready_o`` is always high.
+the handshake, in order, and names the slot and its allocation count
+(``peer_ref_t``). ``peer_chk_ready_o`` is always high.
 
 * The bytes carried by a completion are its length in dwords times four,
   less the lower address bits [1:0]. The slot's remaining count and lower
@@ -194,17 +201,30 @@ real completion, a synthesized completion or the timeout. A completion
 accepted in the cycle of expiry wins, and the expiry closes the slot in the
 next cycle if bytes are still owed.
 
-* Timeout: Completer Abort for the remaining bytes, ``ErrCplTimeout``.
-* Flush of the target port: Unsupported Request for the remaining bytes,
-  no error report (containment reports its own cause). A new peer read to a
-  target that is not normal gets the same answer at once.
+* Timeout: Completer Abort for the bytes not yet sent, ``ErrCplTimeout``.
+* Flush of the target port (containment or link down): Unsupported Request
+  for the bytes not yet sent, no error report (containment reports its own
+  cause). A new peer read to a target that is not normal gets the same
+  answer at once.
 * Flush of the requester port: the slot closes without a completion.
+
+Accepted is not the same as sent. An accepted completion can still wait in
+the requester's egress queue when the read is closed early, and it is then
+cancelled there (see Quarantine). The transmit unit of the requester port
+reports every peer completion it starts on ``peer_sent_i`` (slot,
+allocation count, byte count, lower address and length), one cycle later.
+The slot keeps the byte count and lower address of the first byte not yet
+sent from these reports, and the synthesized completion uses them, so it
+covers every byte that the requester has not seen. An early closure moves
+the slot to Closing for one cycle before Syn, because the transmit unit can
+start a completion in the cycle of closure, before the closure reaches it.
 
 Quarantine
 ~~~~~~~~~~
 
 After a timeout or a flush closes a peer slot, its (requester ID, tag,
-target) is quarantined for one timeout period. While quarantined:
+target) and allocation count are quarantined for one timeout period. While
+quarantined:
 
 * A late completion for that triple finds no open slot and is dropped, even
   when a new read with the same tag has opened a slot to another target.
@@ -212,8 +232,15 @@ target) is quarantined for one timeout period. While quarantined:
   Abort for its full byte count, and no slot is opened. This avoids
   a late completion from the old read being taken as the new read's data.
 
+* Completions of that allocation still queued at the requester's egress
+  port are cancelled. ``peer_cancel_o[p][s]`` gives the record's valid bit
+  and allocation count to the transmit unit of port p, which pops a queued
+  completion of slot s with that count without sending it.
+
 The record is kept beside the slot that was closed, and free slots without a
-live record are allocated first.
+live record are allocated first. A record whose allocation count comes round
+again at a new allocation of its slot is cleared, so that it never cancels
+the new read's completions.
 
 Containment
 -----------
@@ -246,7 +273,12 @@ from all ports, small reads with in-order memory, one port's reads over all
 channels with equal latency and a check that RREADY never drops, 32 reads in
 flight per port, R errors, peer accept and last, unexpected completions,
 timeout with quarantine and its expiry, containment of the target and a
-flush of the requester with reads in flight.
+flush of the requester with reads in flight. The early closure phase checks
+that the slot named by every accepted answer is the same for one read and
+changes its allocation count on reuse, that a read closed normally leaves no
+cancel record and one closed early does, and that the synthesized UR and
+Completer Abort start at the first unsent byte, with a sent report that
+arrives in the cycle after a target flush still counted.
 
 ``make test`` runs it in Verilator for the seeds listed in
 ``dv/unit/drd/seeds``, and ``make test-alt`` runs it in the simulator. By
@@ -258,8 +290,8 @@ hand:
      --top-module tb_drd -Mdir build/drd/vl
    build/drd/vl/Vtb_drd +seed=1
 
-It passes for seeds 1, 2 and 3 in Verilator and for seeds 1 and 2 in the
-simulator (see ``tools/``). The figures below are printed by the test and
+It passes for seeds 1, 2 and 3 in Verilator. The second simulator (see
+``tools/``) was last run on it before the early closure phase was added. The figures below are printed by the test and
 are from seed 1 in Verilator. Every port reached 32 reads in flight in the
 two throughput runs, and the test fails otherwise.
 
@@ -300,6 +332,12 @@ Known weaknesses
   smaller reads that keep fitting.
 * A quarantine record lives beside its slot. If every free slot of a port
   has a live record, a slot is reused, and a timeout or flush of the new
-  read within the old record's period replaces the old record early.
+  read within the old record's period replaces the old record early. The
+  old read's completions still queued are then no longer cancelled.
+* A completion that waits in the requester's egress queue for longer than
+  one timeout period after its read closed early is no longer cancelled,
+  because its record has expired. Only a partner that takes completions
+  slower than that while still taking some, so that the egress stall timer
+  never fires, can cause it.
 * The read-out start path (landed queue head, slot table, port grant and
   header build) is combinational in one cycle and has not been timed.

@@ -77,7 +77,12 @@ also pushes the read request to the target's egress queue. A completion
 arriving from port q for a peer slot is offered on ``peer_chk``. The slot
 update stage answers on ``peer_rsp`` in request order, with ``accept`` set
 when the completion matches an open slot whose target is q and ``last``
-set when it closes the slot. Only accepted completions are forwarded.
+set when it closes the slot. An accepted answer names the slot and its
+allocation count, which the egress queues attach to the completion when the
+ingress port pushes it. ``cal_tx`` reports each peer completion it starts on
+``peer_sent`` and pops, unsent, the completions of a read that
+``peer_cancel`` marks as closed early. Only accepted completions are
+forwarded.
 Completions for the root port's own requester ID go to ``cal_outb`` on
 ``cpu_cpl`` as a stream of ``egr_beat_t`` beats.
 

@@ -156,6 +156,20 @@ keeps it as described with the issue logic. Buffer space, the order stamps,
 ``seq`` and the credit check are the same for both kinds of entry. A head is
 popped with its last read, which comes after its last write.
 
+Peer completion slots
+~~~~~~~~~~~~~~~~~~~~~
+
+A completion pushed by an ingress port is always a peer completion that the
+host read unit accepted for an open slot. ``cal_order_egress`` keeps for
+each ingress port a FIFO of eight slot references taken from the accepted
+answers on ``peer_rsp``. The ingress port pushes its accepted completions in
+the order they were accepted, so each completion start beat takes the oldest
+reference of its port, and the entry keeps it (``egr_entry_t.peer``). A flush
+of the ingress port clears its references, because the port drops the
+accepted completions it has not started to push. A completion that the port
+still pushes after the flush finds no reference and is queued as an orphan.
+It belongs to a read that the flush closed, so it is never sent.
+
 Order stamps
 ~~~~~~~~~~~~
 
@@ -163,9 +177,12 @@ Each port counts posted entries enqueued (``posted_enq``) and posted entries
 popped by ``cal_tx`` (``posted_sent``), both modulo 256. A non-posted entry or
 a completion is stamped with ``posted_enq`` when it is enqueued, which for a
 ``cal_drd`` completion is the push of its descriptor. Its ``eligible`` bit is
-set once ``posted_sent`` equals the stamp and then stays set. The pop count
-moves by at most one a cycle and never runs ahead of the enqueue count, so the
-equality compare cannot miss. A completion with RO set and every posted entry
+set once ``posted_sent`` equals the stamp and then stays set. The queues
+compare the registered count, so eligibility follows the posted pop by one
+cycle, which keeps the pop decision of ``cal_tx`` out of the compare. The pop
+count moves by at most one a cycle and never runs ahead of the enqueue
+count, so the equality compare cannot miss. Buffer space of a popped entry
+is also returned one cycle after the pop. A completion with RO set and every posted entry
 are eligible from the start. Arrival order across the three classes is given
 by ``seq``, a 12-bit count of enqueued TLPs.
 
@@ -200,6 +217,32 @@ candidate by ``seq`` is sent. A posted write therefore passes an older request
 or completion only when that one lacks credits or is still waiting for its
 stamp, and a stream of posted writes cannot starve the other classes. At most
 one TLP is started a cycle.
+
+``seq`` orders TLPs less than 2048 apart. A head that waits while a TLP 1024
+younger than itself is at another head is marked senior and counts as older
+than every head that is not senior until it leaves. Every TLP is a head for
+at least a cycle, so the distance passes through that window before it could
+wrap, and a request held for credits behind thousands of posted writes keeps
+its place.
+
+Once queued, a TLP therefore starts after at most the TLPs queued ahead of
+it in arrival order. Under posted fan-in these are the posted entries queued
+before it (at most 64 beats) and the beats already in the output FIFO and
+the read stage (at most 5), which gives the 72-beat bound of the
+specification. The wait to join the queue is set by the weighted round
+robin of the sources, each winner holding the write path for at most one
+TLP of 16 beats.
+
+Cancelled completions
+~~~~~~~~~~~~~~~~~~~~~
+
+``peer_cancel_i`` holds the quarantine records of the port's read slots
+(valid bit and allocation count). A completion at the head whose slot record
+names its allocation, and every orphan, is not a candidate. It is popped
+without being sent in a cycle with no other pop, unless it is the TLP being
+sent. A peer completion that starts is reported on ``peer_sent_o`` one cycle
+later with its slot, byte count, lower address and length, so that a
+synthesized completion for its read covers only the bytes after it.
 
 While ``link_up_i`` is low, or the port is not normal, every valid head is
 popped and dropped each cycle, and the output queue and any partly sent TLP
@@ -260,10 +303,19 @@ Output
 A started TLP issues one command a cycle: one buffer read per output beat, plus
 one leading read when the payload must be realigned. Read data returns a cycle
 later, is realigned and enters a four-beat output FIFO whose head drives
-``link_tx_o``. Commands stop while the FIFO could overflow. ``progress_o``
-pulses when the last beat of a TLP is taken by the link, and ``waiting_o`` is
-high while the port holds any TLP, queued or in flight, except while it
-discards.
+``link_tx_o``. Commands stop while the FIFO could overflow.
+
+Egress stall
+~~~~~~~~~~~~
+
+``cal_tx_stall`` keeps one 24-bit timer per class. A class counts every cycle
+in which it holds a TLP (a queue head, or a TLP started whose last beat the
+link has not taken) while the port is normal and the link up. The count
+restarts when the link takes the last beat of a TLP of that class, when the
+class holds nothing, and while the port discards. When a count reaches
+``EGRESS_STALL_LIMIT`` the registered ``stall_o`` pulses for one cycle, and
+``cal_err`` contains the port in the next cycle if the trigger is enabled.
+A limit of zero turns the timers off.
 
 Latency
 -------
@@ -292,7 +344,9 @@ TLPs from one source leave at one a cycle.
 Verification
 ------------
 
-Two unit tests cover these units. Both run in Verilator and in the simulator.
+Two unit tests cover these units. Both run in Verilator and in the
+simulator, although ``dv/unit/tx`` has not been run in the simulator since
+the egress stall and cancellation phases were added.
 
 .. list-table::
    :header-rows: 1
@@ -323,7 +377,16 @@ Two unit tests cover these units. Both run in Verilator and in the simulator.
        from the first beat for writes and from the last beat for completions;
        32 one-beat writes from one ingress port leaving in 32 cycles;
        link down and a flush of one port with TLPs queued behind held credits,
-       after which new traffic to the port must pass
+       after which new traffic to the port must pass; completions of a peer
+       read whose slot record is set, at several queue positions behind held
+       completion credits, and an orphan, never sent while other completions
+       (including an earlier allocation of the same slot) are; a sent report
+       for every peer completion, in order, with its header fields; a port
+       whose partner withholds non-posted credits while it takes posted
+       writes reports one non-posted stall, 400 to 402 cycles after the
+       request joined, and no stall is reported under posted fan-in; a
+       request held for credits past 2300 younger writes leaves within 8
+       writes of its credits
 
 Not covered by these tests: a link down or flush that strikes in the middle of
 a TLP being pushed or sent, the weighted arbitration ratios, and the cycle
@@ -359,10 +422,19 @@ under ``make test`` with seed 1.
    * - longest wait of a request or completion under posted fan-in (link ready
        60% of cycles)
      - bounded, 600 cycles in the test
-     - 169 cycles (request), 159 cycles (completion)
+     - 180 cycles (request), 165 cycles (completion)
+   * - non-posted stall with posted writes flowing, limit 400, request joined
+       to stall pulse
+     - the limit, plus the report register
+     - 401 cycles
+   * - posted writes sent after a request held past 2300 younger writes got
+       its credits
+     - one TLP in flight
+     - 2 writes
 
 The exhaustive split sweep is not part of ``make test``. It was run by hand on
 the Verilator image of ``dv/unit/tx`` with ``+seed=7 +full_sweep`` and passed,
 checking 522,752 read descriptors (every length from 1 byte to 512 at every
 lower address from 0 to 127, on ports with MPS 128, 256 and 512 bytes) and
-992,770 completions.
+992,770 completions. It has not been rerun since the cancelled completions,
+the seniority mark and the registered stamp compare were added.

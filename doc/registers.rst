@@ -151,8 +151,9 @@ Global registers
      - 23:0
      - RW
      - 360000
-     - Cycles with TLPs waiting and no transmit progress before an egress
-       stall is reported (1 ms at reset). Zero disables the detector
+     - Cycles that one class (posted, non-posted or completion) of a port
+       may hold a TLP without sending one before an egress stall is
+       reported (1 ms at reset). Zero disables the detector
 
 Per-port registers
 ------------------
@@ -502,10 +503,10 @@ Notes:
   asserted two cycles after the last beat.
 * The drain time is fixed at 360 cycles (1 us at 360 MHz), the time within
   which every unit answers the port's outstanding requests.
-* An egress stall is counted while ``tx_waiting_i`` is high and
-  ``tx_progress_i`` low, in normal state only. It is reported once when the
-  count reaches EGRESS_STALL_LIMIT, and it is logged as an error whether or
-  not its trigger is enabled. Link down is logged as an error on every fall of
+* An egress stall is timed per class by the transmit unit, in normal state
+  only, and arrives as one pulse on ``tx_stall_i`` when a class has held a
+  TLP for EGRESS_STALL_LIMIT cycles without sending one. It is logged as an
+  error whether or not its trigger is enabled. Link down is logged as an error on every fall of
   link up in normal state.
 * Reports from other units are logged but never trigger containment.
 * While a port is not normal, synthesized completions owed to it are accepted

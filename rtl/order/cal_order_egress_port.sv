@@ -105,6 +105,7 @@ module cal_order_egress_port
   logic [StampWidth-1:0] posted_sent_q;
   logic [StampWidth-1:0] posted_sent_d;
   logic [EgrSeqWidth-1:0] seq_q;
+  logic [NumClasses-1:0][BeatCountWidth-1:0] freed_q;  // beats of last cycle's pops
 
   assign normal = (ctl_i.state == PortNormal);
 
@@ -289,6 +290,7 @@ module cal_order_egress_port
       posted_enq_q <= '0;
       posted_sent_q <= '0;
       seq_q <= '0;
+      freed_q <= '0;
     end else if (ctl_i.flush) begin
       alloc_offset_q <= '0;
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
@@ -297,12 +299,14 @@ module cal_order_egress_port
       posted_enq_q <= '0;
       posted_sent_q <= '0;
       seq_q <= '0;
+      freed_q <= '0;
     end else begin
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         logic [BeatCountWidth-1:0] taken;
         logic [BeatCountWidth-1:0] freed;
         taken = (reserve && (beat.cls == tlp_class_e'(cls))) ? start_beats : '0;
-        freed = pop_i[cls] ? head_beats[cls] : '0;
+        freed = freed_q[cls];
+        freed_q[cls] <= pop_i[cls] ? head_beats[cls] : '0;
         data_free_q[cls] <= data_free_q[cls] - taken + freed;
         if (reserve && (beat.cls == tlp_class_e'(cls))) begin
           alloc_offset_q[cls] <=
@@ -339,7 +343,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .pop_i        (pop_i[ClassPosted]),
       .head_valid_o (head_valid_o[ClassPosted]),
       .head_o       (head_o[ClassPosted]),
@@ -358,7 +362,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .pop_i        (pop_i[ClassNonPosted]),
       .head_valid_o (head_valid_o[ClassNonPosted]),
       .head_o       (head_o[ClassNonPosted]),
@@ -377,7 +381,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .pop_i        (pop_i[ClassCpl]),
       .head_valid_o (head_valid_o[ClassCpl]),
       .head_o       (head_o[ClassCpl]),

@@ -245,10 +245,9 @@ module cal_tx
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       senior_set[cls] = 1'b0;
       for (int unsigned other = 0; other < NumClasses; other++) begin
-        logic [EgrSeqWidth-1:0] distance;
-        distance = head_i[other].seq - head_i[cls].seq;
-        if (other != cls && head_valid_i[cls] && head_valid_i[other] &&
-            (distance[EgrSeqWidth-1:EgrSeqWidth-2] == 2'b01)) begin
+        logic [1:0] band;  // distance in quarters of the sequence range
+        band = 2'((head_i[other].seq - head_i[cls].seq) >> (EgrSeqWidth - 2));
+        if (other != cls && head_valid_i[cls] && head_valid_i[other] && (band == 2'b01)) begin
           senior_set[cls] = 1'b1;
         end
       end
