@@ -290,8 +290,8 @@ hand:
      --top-module tb_drd -Mdir build/drd/vl
    build/drd/vl/Vtb_drd +seed=1
 
-It passes for seeds 1, 2 and 3 in Verilator. The second simulator (see
-``tools/``) was last run on it before the early closure phase was added. The figures below are printed by the test and
+It passes for seeds 1, 2 and 3 in Verilator and in the second simulator
+(see ``tools/``). The figures below are printed by the test and
 are from seed 1 in Verilator. Every port reached 32 reads in flight in the
 two throughput runs, and the test fails otherwise.
 

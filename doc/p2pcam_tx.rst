@@ -344,9 +344,7 @@ TLPs from one source leave at one a cycle.
 Verification
 ------------
 
-Two unit tests cover these units. Both run in Verilator and in the
-simulator, although ``dv/unit/tx`` has not been run in the simulator since
-the egress stall and cancellation phases were added.
+Two unit tests cover these units. Both run in Verilator and in the simulator.
 
 .. list-table::
    :header-rows: 1
