@@ -145,7 +145,9 @@ Every other TLP joins with its last beat: completions from the ingress ports,
 read descriptors from ``cal_drd``, synthesized completions and every push from
 ``cal_outb``. A completion therefore starts only when all of its data is in
 the buffer. A queue is a FIFO in flops, so an entry pushed into an empty queue
-is the head in the next cycle without a separate bypass path.
+is the head in the next cycle without a separate bypass path. The head is
+kept in its own register, loaded from the entry behind it at a pop or from
+the push into an empty queue, so that ``cal_tx`` chooses from flops.
 
 Cut-through is safe because an ingress port never pauses inside a request
 once its start beat is taken. The egress port writes beat k of such a request

@@ -88,16 +88,42 @@ module cal_order_egress_queue
   end
 
   // HEAD
+  // The head entry is kept in its own register, loaded from the entry behind it
+  // or from the push, so that the transmit unit's choice starts from flops
+  // instead of a read of the whole queue.
+  egr_entry_t head_q;
+  logic [7:0] head_beats_q;
+  logic load_head;
+  logic [PtrWidth-1:0] head_next_ptr;
+
+  assign head_next_ptr = pop_i ? next_ptr(read_ptr_q) : read_ptr_q;
+  assign load_head = !flush_i && (pop_i || (count_q == '0));
+
+  always_ff @(posedge clk_i) begin
+    if (load_head) begin
+      if (push_i && (head_next_ptr == write_ptr_q)) begin
+        head_q <= push_entry_i;
+        head_beats_q <= push_beats_i;
+      end else begin
+        head_q <= entry_q[head_next_ptr];
+        head_beats_q <= beats_q[head_next_ptr];
+      end
+    end
+  end
+
   always_comb begin
-    head_o = entry_q[read_ptr_q];
+    head_o = head_q;
     head_o.eligible = eligible_q[read_ptr_q];
   end
 
   assign head_valid_o = (count_q != '0);
-  assign head_beats_o = beats_q[read_ptr_q];
+  assign head_beats_o = head_beats_q;
   assign count_o = count_q;
 
   `CAL_ASSERT(egr_queue_no_overflow, push_i |-> (count_q != CountWidth'(Depth)) || pop_i)
   `CAL_ASSERT(egr_queue_no_underflow, pop_i |-> head_valid_o)
+  `CAL_ASSERT(
+      egr_queue_head_copy,
+      head_valid_o |-> (head_q == entry_q[read_ptr_q]) && (head_beats_q == beats_q[read_ptr_q]))
 
 endmodule
