@@ -12,7 +12,7 @@ module cal_order_egress
     /* verilator lint_off SYNCASYNCNET */
     input  logic                                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the per-port source weights are read
+    // Only the per-port source weights and primary bus numbers are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  cal_cfg_t                                    cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -47,8 +47,8 @@ module cal_order_egress
   localparam int unsigned RefDepth = 8;  // accepted peer completions in transit per ingress port
 
   // SYNTHESIZED COMPLETION HEADER
-  // The completer is the root port itself, device number = port on bus 0.
-  function automatic tlp_hdr_t syn_header(syn_cpl_t syn);
+  // The completer is the root port itself: its primary bus, device = port.
+  function automatic tlp_hdr_t syn_header(syn_cpl_t syn, logic [7:0] pri_bus);
     tlp_dw0_t dw0;
     tlp_cpl_dw1_t dw1;
     tlp_cpl_dw2_t dw2;
@@ -60,7 +60,7 @@ module cal_order_egress
     dw0.attr_ido = syn.attr[2];
     dw0.attr = syn.attr[1:0];
     dw1 = '0;
-    dw1.completer_id = '{bus: 8'h00, dev: 5'(syn.port), func: 3'h0};
+    dw1.completer_id = '{bus: pri_bus, dev: 5'(syn.port), func: 3'h0};
     dw1.status = syn.status;
     dw1.byte_count = syn.byte_count;
     dw2 = '0;
@@ -106,7 +106,7 @@ module cal_order_egress
       port_beat[port][SynSource].cls = ClassCpl;
       port_beat[port][SynSource].sop = 1'b1;
       port_beat[port][SynSource].eop = 1'b1;
-      port_beat[port][SynSource].hdr = syn_header(err_syn_i[port]);
+      port_beat[port][SynSource].hdr = syn_header(err_syn_i[port], cfg_i.port[port].pri_bus);
     end
   end
 

@@ -321,7 +321,7 @@ module tb_tx;
     dw0.attr_ido = syn.attr[2];
     dw0.attr = syn.attr[1:0];
     dw1 = '0;
-    dw1.completer_id = {8'h00, 5'(dest), 3'h0};
+    dw1.completer_id = {cfg.port[dest].pri_bus, 5'(dest), 3'h0};
     dw1.status = syn.status;
     dw1.byte_count = syn.byte_count;
     dw2 = '0;
@@ -914,6 +914,7 @@ module tb_tx;
     for (int port = 0; port < NumPorts; port++) begin
       cfg.port[port].wrr_weight = 4'd1;
       cfg.port[port].mps = Mps256;
+      cfg.port[port].pri_bus = 8'(16 + 3 * port);
       mps_bytes[port] = 256;
       ready_percent[port] = 100;
       infinite[port] = '1;
