@@ -408,15 +408,32 @@ When port q is contained:
 
 * ``link_disable_o[q]`` is asserted within 4 cycles of the triggering TLP's
   last beat.
-* The triggering TLP and everything received after it are discarded. TLPs
-  queued before it drain normally. Nothing of the discarded traffic
-  reaches an AXI port or a peer.
+* The triggering TLP and everything received after it are discarded.
+  Nothing of the discarded traffic reaches an AXI port or a peer.
+* Posted TLPs that q committed before the trigger drain normally. Each
+  reaches its AXI port, the doorbell or its peer exactly once, in the order
+  and under the fences of the Ordering section. Requests and completions
+  that q committed before the trigger are discarded without a log entry,
+  because no completion can be returned to q and q's own outstanding
+  requests are answered as below.
 * Every request outstanding to q is answered within 1 us: CPU requests get
   error responses, peer reads of other ports that target q get UR
-  completions for their remaining bytes.
-* The port moves from normal to contained to drained. Software releases a
-  drained port, ``link_disable_o[q]`` drops, and the port returns to
-  normal at link up.
+  completions for their remaining bytes, and non-posted requests of other
+  ports that are queued for q get UR completions, also while they wait
+  behind fenced writes. Such a queued request is then skipped when it
+  reaches the head of its queue. The 1 us holds while the requester's link
+  grants completion credits.
+* The port moves from normal to contained to drained. It is drained once
+  every request to or from it is closed: every CPU request to q is
+  answered, every peer read that targets q or was opened by q is closed,
+  every queued request of another port for q is answered, q's posted TLPs
+  committed before the trigger have been issued, and q's egress queues are
+  empty. There is no fixed drain time.
+* Software releases a drained port and ``link_disable_o[q]`` drops in the
+  next cycle. If ``link_up_i[q]`` is high when the release is written, the
+  port is normal in that next cycle and a CPU request to q is accepted
+  from then on. Otherwise it returns to normal at link up. A release
+  written in any other state is ignored.
 
 Egress stall is timed per class. The timer of a class restarts whenever
 that class sends a TLP or its queue is empty, so a partner that withholds
@@ -430,9 +447,11 @@ read's requester ID, tag and target are quarantined for one timeout
 period. A late completion that matches them is dropped as unexpected, and
 a new peer read that matches them is answered with a Completer Abort.
 
-Surprise link down runs the same flush without ``link_disable_o``, passes
-through drained, and returns to normal at the next link up. With the link
-down trigger enabled, the port is contained instead and waits for release.
+Surprise link down runs the same flush without ``link_disable_o``. The
+port enters down, moves to drained under the same rule as a contained
+port, and returns to normal when the link is up, without a release. With
+the link down trigger enabled, the port is contained instead and waits for
+release.
 
 Timeouts and timestamps
 -----------------------

@@ -481,11 +481,15 @@ for the one cycle in which the port leaves normal.
      - down
      - flush, link disable stays low
    * - contained, down
-     - 360 cycles after the flush
+     - no busy flag of the port set, from the fourth cycle after the flush
      - drained
      -
    * - drained
-     - CONTAIN_RELEASE written while link disable is set
+     - CONTAIN_RELEASE written while link disable is set, link up high
+     - normal
+     - link disable cleared
+   * - drained
+     - CONTAIN_RELEASE written while link disable is set, link up low
      - drained
      - link disable cleared
    * - drained
@@ -500,8 +504,39 @@ Notes:
   CONTAIN_EN is set. The report arrives no later than the cycle after the
   TLP's last beat, and link disable is set at the next clock edge, so it is
   asserted two cycles after the last beat.
-* The drain time is fixed at 360 cycles (1 us at 360 MHz), the time within
-  which every unit answers the port's outstanding requests.
+* There is no drain timer. Each unit reports per port whether it still
+  holds a request to or from the port (busy flags in the table below), and
+  the port is drained once none is set. The first three cycles after the
+  flush are not sampled, so that every unit has seen the flush and its
+  registered flag has settled.
+* An assertion (``contain_drained_bound``) requires drained within 4096
+  cycles of leaving normal. This covers the 1 us (360 cycles) in which the
+  units answer requests to the port, plus the drain of up to 64 posted
+  writes queued before the trigger, which is one W beat a cycle while the
+  memory ports accept writes. It holds only while the memory ports and the
+  requesters' links make progress, and testbenches that stall them longer
+  must stay within it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Busy flag
+     - Set while
+   * - CPU path
+     - a CPU request to the port waits for its tag or its completion
+   * - Read unit
+     - a read slot opened by the port is not free, or a peer read slot of
+       another port that targets the port is open or owes its UR completion
+   * - Ingress
+     - the port's receive queues hold an entry, a posted entry waits for its
+       release, its issue logic holds an offer or a push, or a non-posted
+       request of another port routed to the port is queued and not yet
+       answered
+   * - Egress
+     - the port's egress queues hold an entry or a push into them is in
+       progress
+   * - Error unit
+     - the port's synthesized completion queue is not empty
 * An egress stall is counted while ``tx_waiting_i`` is high and
   ``tx_progress_i`` low, in normal state only. It is reported once when the
   count reaches EGRESS_STALL_LIMIT, and it is logged as an error whether or
