@@ -20,6 +20,7 @@ rtl/cdiv/cal_cdiv_chan.sv
 rtl/cdiv/cal_cdiv_ns.sv
 rtl/rx/cal_rx_parse.sv
 rtl/rx/cal_rx_hdrq.sv
+rtl/rx/cal_rx_syn.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 rtl/p2pcam/cal_p2pcam.sv

@@ -200,6 +200,28 @@ module cal_top
   logic          [NumPorts-1:0]                   tx_progress;
   logic          [NumPorts-1:0]                   tx_waiting;
 
+  // CONTAINMENT TRACKING
+  logic          [MaxPorts-1:0]                   port_down;
+  logic          [NumPorts-1:0]                   rx_np_doom;
+  logic          [NumPorts-1:0]                   rx_np_skip;
+  logic          [NumPorts-1:0]                   rx_np_held;
+  logic          [NumPorts-1:0][    MaxPorts-1:0] rx_busy_to;
+  logic          [NumPorts-1:0]                   rx_busy;
+  logic          [NumPorts-1:0]                   order_ingress_busy;
+  logic          [NumPorts-1:0]                   ingress_busy;
+  logic          [NumPorts-1:0]                   egress_busy;
+  logic          [NumPorts-1:0]                   drd_busy;
+  logic          [NumPorts-1:0]                   outb_busy;
+
+  always_comb begin
+    port_down = '0;
+    ingress_busy = order_ingress_busy | rx_busy;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      port_down[port] = (port_ctl[port].state != PortNormal);
+      ingress_busy = ingress_busy | rx_busy_to[port][NumPorts-1:0];
+    end
+  end
+
   // PER-PORT RECEIVE, ROUTE AND TRANSMIT
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
     cal_rx #(
@@ -230,7 +252,13 @@ module cal_top
         .err_o           (rx_err[port]),
         .syn_valid_o     (rx_syn_valid[port]),
         .syn_ready_i     (rx_syn_ready[port]),
-        .syn_o           (rx_syn[port])
+        .syn_o           (rx_syn[port]),
+        .port_down_i     (port_down),
+        .np_held_i       (rx_np_held[port]),
+        .np_head_doom_o  (rx_np_doom[port]),
+        .np_head_skip_o  (rx_np_skip[port]),
+        .busy_to_o       (rx_busy_to[port]),
+        .busy_o          (rx_busy[port])
     );
 
     cal_route #(
@@ -363,7 +391,12 @@ module cal_top
       .egr_head_o       (egr_head),
       .egr_pop_i        (egr_pop),
       .egr_rd_i         (egr_rd),
-      .egr_data_o       (egr_data)
+      .egr_data_o       (egr_data),
+      .rx_np_doom_i     (rx_np_doom),
+      .rx_np_skip_i     (rx_np_skip),
+      .rx_np_held_o     (rx_np_held),
+      .ingress_busy_o   (order_ingress_busy),
+      .egress_busy_o    (egress_busy)
   );
 
   // HOST WRITES
@@ -439,7 +472,8 @@ module cal_top
       .syn_valid_o     (drd_syn_valid),
       .syn_ready_i     (drd_syn_ready),
       .syn_o           (drd_syn),
-      .err_o           (drd_err)
+      .err_o           (drd_err),
+      .port_busy_o     (drd_busy)
   );
 
   // CPU PATH
@@ -479,7 +513,8 @@ module cal_top
       .cpl_i        (cpu_cpl),
       .cfgbus_req_o (cfgbus_req),
       .cfgbus_rsp_i (cfgbus_rsp),
-      .err_o        (outb_err)
+      .err_o        (outb_err),
+      .port_busy_o  (outb_busy)
   );
 
   // ERRORS AND CONTAINMENT
@@ -518,7 +553,11 @@ module cal_top
       .reg_req_i        (regbus_req),
       .reg_rsp_o        (err_regbus_rsp),
       .irq_error_o      (irq_error_o),
-      .irq_contain_o    (irq_contain_o)
+      .irq_contain_o    (irq_contain_o),
+      .outb_busy_i      (outb_busy),
+      .drd_busy_i       (drd_busy),
+      .ingress_busy_i   (ingress_busy),
+      .egress_busy_i    (egress_busy)
   );
 
   // TIME AND EVENT LOG

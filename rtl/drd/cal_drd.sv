@@ -36,7 +36,8 @@ module cal_drd
     output logic                                            syn_valid_o,
     input  logic                                            syn_ready_i,
     output syn_cpl_t                                        syn_o,
-    output err_report_t                                     err_o
+    output err_report_t                                     err_o,
+    output logic          [   NumPorts-1:0]                 port_busy_o
 );
 
   localparam int unsigned NumSlots = build_read_slots(Build);
@@ -586,6 +587,34 @@ module cal_drd
   assign err_o = err_q;
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // OPEN SLOTS PER PORT
+  // A port is busy while a slot it opened is not free, or while a peer read of
+  // another port that targets it is open or still owes its UR completion.
+  logic [NumPorts-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumPorts; q++) begin
+        busy_q[q] <= 1'b0;
+        for (int unsigned p = 0; p < NumPorts; p++) begin
+          for (int unsigned s = 0; s < NumSlots; s++) begin
+            if ((p == q) && (slot[p][s].state != SlotFree)) begin
+              busy_q[q] <= 1'b1;
+            end
+            if ((slot[p][s].target == PortIdxWidth'(q)) && ((slot[p][s].state == SlotPeer) ||
+                ((slot[p][s].state == SlotSyn) && (slot[p][s].status == CplUr)))) begin
+              busy_q[q] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assign port_busy_o = busy_q;
 
   // ASSERTIONS
   `CAL_ASSERT_HANDSHAKE(syn_stable, syn_valid_o, syn_ready_i, syn_o)

@@ -42,14 +42,20 @@ module cal_err
     input regbus_req_t reg_req_i,
     output regbus_rsp_t reg_rsp_o,
     output logic irq_error_o,
-    output logic irq_contain_o
+    output logic irq_contain_o,
+
+    // Open requests per port, for the drained state
+    input logic [NumPorts-1:0] outb_busy_i,
+    input logic [NumPorts-1:0] drd_busy_i,
+    input logic [NumPorts-1:0] ingress_busy_i,
+    input logic [NumPorts-1:0] egress_busy_i
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned NumErrSources = 2 * NumPorts + 3;
   localparam int unsigned NumSynSources = 2 * NumPorts + 1;
   localparam int unsigned SynDepth = 32;
-  localparam int unsigned DrainCycles = 360;  // 1 us at 360 MHz
+  localparam int unsigned DrainBound = 4096;
   localparam int unsigned CountWidth = 16;
   localparam logic [3:0] RegionErr = 4'h3;
 
@@ -104,6 +110,17 @@ module cal_err
     end
   end
 
+  // OPEN REQUESTS
+  logic [NumPorts-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= outb_busy_i | drd_busy_i | ingress_busy_i | egress_busy_i | syn_valid_o;
+    end
+  end
+
   // PER-PORT STATE
   port_state_e [NumPorts-1:0] state;
   logic [NumPorts-1:0] flush;
@@ -142,7 +159,7 @@ module cal_err
     end
 
     cal_err_contain #(
-        .DrainCycles(DrainCycles)
+        .DrainBound(DrainBound)
     ) u_contain (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -153,6 +170,7 @@ module cal_err
         .tx_waiting_i  (tx_waiting_i[port]),
         .tx_progress_i (tx_progress_i[port]),
         .release_i     (release_write),
+        .busy_i        (busy_q[port]),
         .ctl_o         (ctl_o[port]),
         .link_disable_o(link_disable_o[port]),
         .link_down_o   (link_down_seen[port]),

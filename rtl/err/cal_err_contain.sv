@@ -4,7 +4,7 @@
 module cal_err_contain
   import cal_pkg::*;
 #(
-    parameter int unsigned DrainCycles = 360
+    parameter int unsigned DrainBound = 4096  // cycles from leaving normal to drained, asserted
 ) (
     input  logic               clk_i,
     input  logic               rst_ni,
@@ -15,6 +15,7 @@ module cal_err_contain
     input  logic               tx_waiting_i,
     input  logic               tx_progress_i,
     input  logic               release_i,
+    input  logic               busy_i,          // a request to or from the port is open
     output port_ctl_t          ctl_o,
     output logic               link_disable_o,
     output logic               link_down_o,     // surprise link down seen
@@ -24,7 +25,9 @@ module cal_err_contain
     output err_type_e          cause_o
 );
 
-  localparam int unsigned DrainWidth = $clog2(DrainCycles);
+  localparam int unsigned ElapsedWidth = $clog2(DrainBound + 1);
+  // Busy flags are registered once here and up to twice in the units
+  localparam int unsigned SettleCycles = 3;
   localparam int unsigned StallWidth = 24;
 
   // TRIGGERS
@@ -59,7 +62,7 @@ module cal_err_contain
   logic flush_q;
   logic disable_q;
   logic link_up_q;
-  logic [DrainWidth-1:0] drain_q;
+  logic [ElapsedWidth-1:0] elapsed_q;  // cycles since the flush, saturating
   logic [StallWidth-1:0] stall_q;
   logic link_down_q;
   logic stall_event_q;
@@ -78,7 +81,7 @@ module cal_err_contain
       flush_q <= 1'b0;
       disable_q <= 1'b0;
       link_up_q <= 1'b0;
-      drain_q <= '0;
+      elapsed_q <= '0;
       stall_q <= '0;
       link_down_q <= 1'b0;
       stall_event_q <= 1'b0;
@@ -92,6 +95,12 @@ module cal_err_contain
       release_q <= 1'b0;
       link_down_q <= (state_q == PortNormal) && link_fall;
       stall_event_q <= stall_hit;
+
+      if (state_q == PortNormal) begin
+        elapsed_q <= '0;
+      end else if (elapsed_q != '1) begin
+        elapsed_q <= elapsed_q + 1'b1;
+      end
 
       // Consecutive stalled cycles, saturating
       if ((state_q == PortNormal) && stalled) begin
@@ -110,26 +119,27 @@ module cal_err_contain
             flush_q   <= 1'b1;
             disable_q <= 1'b1;
             contain_q <= 1'b1;
-            drain_q   <= DrainWidth'(DrainCycles - 1);
             cause_q   <= tlp_trigger ? tlp_cause : (link_fall ? ErrLinkDown : ErrEgressStall);
           end else if (link_fall) begin
             state_q <= PortDown;
             flush_q <= 1'b1;
-            drain_q <= DrainWidth'(DrainCycles - 1);
           end
         end
         PortContained, PortDown: begin
-          if (drain_q == '0) begin
+          if ((elapsed_q >= ElapsedWidth'(SettleCycles)) && !busy_i) begin
             state_q <= PortDrained;
-          end else begin
-            drain_q <= drain_q - 1'b1;
           end
         end
         PortDrained: begin
+          // A release with the link up returns to normal at once, so the
+          // first request to the port is taken in the next cycle.
           if (disable_q) begin
             if (release_i) begin
               disable_q <= 1'b0;
               release_q <= 1'b1;
+              if (link_up_i) begin
+                state_q <= PortNormal;
+              end
             end
           end else if (link_up_i) begin
             state_q <= PortNormal;
@@ -156,6 +166,11 @@ module cal_err_contain
   `CAL_ASSERT(contain_disable_only_when_out, disable_q |-> (state_q != PortNormal))
   `CAL_ASSERT(contain_down_no_disable, (state_q == PortDown) |-> !disable_q)
   `CAL_ASSERT_KNOWN(contain_link_up_known, link_up_i)
+  `CAL_ASSERT(
+      contain_drained_bound,
+      (state_q == PortContained) || (state_q == PortDown) |-> (elapsed_q < ElapsedWidth'(DrainBound)))
+  `CAL_ASSERT(contain_no_early_drain, (state_q == PortDrained) && ($past(state_q)
+                                      != PortDrained) |-> !$past(busy_i))
   `CAL_COVER(contain_cover_release, release_q)
   `CAL_COVER(contain_cover_down, state_q == PortDown)
 

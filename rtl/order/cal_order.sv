@@ -13,6 +13,9 @@ module cal_order
     input port_ctl_t [NumPorts-1:0] ctl_i,
     input logic [NumPorts-1:0][2:0] rx_head_valid_i,
     input rx_entry_t [NumPorts-1:0][2:0] rx_head_i,
+    input logic [NumPorts-1:0] rx_np_doom_i,
+    input logic [NumPorts-1:0] rx_np_skip_i,
+    output logic [NumPorts-1:0] rx_np_held_o,
     output logic [NumPorts-1:0][2:0] rx_pop_o,
     output logic [NumPorts-1:0] rx_p_release_o,
     output rx_data_rd_t [NumPorts-1:0] rx_p_rd_o,
@@ -58,13 +61,22 @@ module cal_order
     output egr_entry_t [NumPorts-1:0][2:0] egr_head_o,
     input logic [NumPorts-1:0][2:0] egr_pop_i,
     input egr_data_rd_t [NumPorts-1:0] egr_rd_i,
-    output logic [NumPorts-1:0][DataWidth-1:0] egr_data_o
+    output logic [NumPorts-1:0][DataWidth-1:0] egr_data_o,
+    output logic [NumPorts-1:0] ingress_busy_o,  // an issue by or to the port is open
+    output logic [NumPorts-1:0] egress_busy_o
 );
 
   // INGRESS PORTS
   logic [NumPorts-1:0] ing_push_valid;
   logic [NumPorts-1:0] ing_push_ready;
   egr_beat_t [NumPorts-1:0] ing_push;
+  logic [NumPorts-1:0] port_down;
+  logic [NumPorts-1:0] ing_busy;
+  logic [NumPorts-1:0][NumPorts-1:0] ing_busy_to;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_down
+    assign port_down[p] = ctl_i[p].state != PortNormal;
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_ingress
     rx_data_rd_t ingress_p_rd;
@@ -81,8 +93,12 @@ module cal_order
         .rst_ni          (rst_ni),
         .msi_base_i      (cfg_i.msi_base),
         .ctl_i           (ctl_i[p]),
+        .port_down_i     (port_down),
         .head_valid_i    (rx_head_valid_i[p]),
         .head_i          (rx_head_i[p]),
+        .np_doom_i       (rx_np_doom_i[p]),
+        .np_skip_i       (rx_np_skip_i[p]),
+        .np_held_o       (rx_np_held_o[p]),
         .pop_o           (rx_pop_o[p]),
         .p_rd_o          (ingress_p_rd),
         .dwr_rd_i        (dwr_data_rd_i[p]),
@@ -116,8 +132,17 @@ module cal_order
         .syn_ready_i     (syn_ready_i[p]),
         .syn_o           (syn_o[p]),
         .intx_valid_o    (intx_valid_o[p]),
-        .intx_o          (intx_o[p])
+        .intx_o          (intx_o[p]),
+        .busy_o          (ing_busy[p]),
+        .busy_to_o       (ing_busy_to[p])
     );
+  end
+
+  always_comb begin
+    ingress_busy_o = ing_busy;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      ingress_busy_o = ingress_busy_o | ing_busy_to[p];
+    end
   end
 
   // EGRESS QUEUES
@@ -144,7 +169,8 @@ module cal_order
       .egr_head_o       (egr_head_o),
       .egr_pop_i        (egr_pop_i),
       .egr_rd_i         (egr_rd_i),
-      .egr_data_o       (egr_data_o)
+      .egr_data_o       (egr_data_o),
+      .port_busy_o      (egress_busy_o)
   );
 
   // ASSERTIONS

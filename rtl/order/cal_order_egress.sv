@@ -33,7 +33,8 @@ module cal_order_egress
     output egr_entry_t   [NumPorts-1:0][          2:0] egr_head_o,
     input  logic         [NumPorts-1:0][          2:0] egr_pop_i,
     input  egr_data_rd_t [NumPorts-1:0]                egr_rd_i,
-    output logic         [NumPorts-1:0][DataWidth-1:0] egr_data_o
+    output logic         [NumPorts-1:0][DataWidth-1:0] egr_data_o,
+    output logic         [NumPorts-1:0]                port_busy_o
 );
 
   localparam int unsigned NumSources = NumPorts + 3;
@@ -143,7 +144,8 @@ module cal_order_egress
         .head_o      (egr_head_o[port]),
         .pop_i       (egr_pop_i[port]),
         .rd_i        (egr_rd_i[port]),
-        .data_o      (egr_data_o[port])
+        .data_o      (egr_data_o[port]),
+        .busy_o      (port_busy_o[port])
     );
   end
 

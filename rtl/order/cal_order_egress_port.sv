@@ -21,7 +21,8 @@ module cal_order_egress_port
     output egr_entry_t   [           2:0]      head_o,
     input  logic         [           2:0]      pop_i,
     input  egr_data_rd_t                       rd_i,
-    output logic         [ DataWidth-1:0]      data_o
+    output logic         [ DataWidth-1:0]      data_o,
+    output logic                               busy_o
 );
 
   localparam int unsigned NumArbSources = NumSources - 1;
@@ -266,6 +267,9 @@ module cal_order_egress_port
       end
     end
   end
+
+  assign busy_o = (posted_count != '0) || (nonposted_count != '0) || (cpl_count != '0) ||
+                  owner_busy_q;
 
   // ALLOCATION AND ORDER COUNTS
   assign posted_sent_d = posted_sent_q + StampWidth'(pop_i[ClassPosted]);

@@ -11,10 +11,14 @@ module cal_order_ingress
     input logic                              rst_ni,
     input logic      [AddrWidth-1:PageShift] msi_base_i,
     input port_ctl_t                         ctl_i,
+    input logic      [         NumPorts-1:0] port_down_i, // ports that are not normal
 
     // Receive queue heads
     input  logic        [          2:0] head_valid_i,
     input  rx_entry_t   [          2:0] head_i,
+    input  logic                        np_doom_i,     // NP head waits for its UR completion
+    input  logic                        np_skip_i,     // NP head was answered, pop it unserved
+    output logic                        np_held_o,
     output logic        [          2:0] pop_o,
     output rx_data_rd_t                 p_rd_o,
     // Only the enable of the host write reads is needed
@@ -62,7 +66,11 @@ module cal_order_ingress
     input  logic         syn_ready_i,
     output syn_cpl_t     syn_o,
     output logic         intx_valid_o,
-    output intx_update_t intx_o
+    output intx_update_t intx_o,
+
+    // Containment
+    output logic                busy_o,    // an entry of the port is being issued
+    output logic [NumPorts-1:0] busy_to_o  // a read to the port is being issued
 );
 
   localparam int unsigned NumDest = NumWriteDest + NumPorts;
@@ -115,7 +123,7 @@ module cal_order_ingress
   assign np_head = head_i[ClsNp];
   assign cpl_head = head_i[ClsCpl];
 
-  // A port that leaves normal drops every entry that has not issued
+  // A port that leaves normal drains its posted entries and drops the others
   assign drop_mode = ctl_i.flush || (ctl_i.state != PortNormal);
 
   // The helpers take whole headers and routes and read a few fields
@@ -365,9 +373,7 @@ module cal_order_ingress
     intx_fire = 1'b0;
     p_engine_req = 1'b0;
     p_err_req = 1'b0;
-    if (p_ready && drop_mode) begin
-      p_pop_head = 1'b1;
-    end else if (p_ready) begin
+    if (p_ready) begin
       case (p_head.route.dest)
         RouteHost: begin
           host_load  = p_fence_ok && host_free && !posted_stream;
@@ -395,7 +401,7 @@ module cal_order_ingress
   end
 
   assign p_pop = p_pop_head || (engine_read_done && (engine_owner == OwnerP));
-  assign msi_load = msi_read_q && !drop_mode;
+  assign msi_load = msi_read_q;
 
   always_comb begin
     fence_issue = 1'b0;
@@ -407,16 +413,8 @@ module cal_order_ingress
     end
   end
 
-  // Offers withdrawn by a flush count as completed, since they never reach AXI
-  always_comb begin
-    fence_drop = '0;
-    if (drop_mode && host_wr_valid_q && !host_wr_ready_i) begin
-      fence_drop[DestWidth'(host_wr_q.chan)] = 1'b1;
-    end
-    if (drop_mode && msi_valid_q && !msi_ready_i) begin
-      fence_drop[DoorbellDest] = 1'b1;
-    end
-  end
+  // Posted offers drain after a flush, so none is withdrawn
+  assign fence_drop = '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,7 +445,7 @@ module cal_order_ingress
         host_wr_q.last_be <= p_head.hdr[1][7:4];
         host_wr_q.ro <= p_ro;
         host_wr_q.data_ptr <= p_head.data_ptr;
-      end else if (host_wr_ready_i || drop_mode) begin
+      end else if (host_wr_ready_i) begin
         host_wr_valid_q <= 1'b0;
       end
 
@@ -458,7 +456,7 @@ module cal_order_ingress
         msi_q.requester_id <= p_head.hdr[1][31:16];
         msi_q.offset <= hdr_addr(p_head.hdr) - {msi_base_i, {PageShift{1'b0}}};
         msi_q.data <= p_data_i[31:0];
-      end else if (msi_ready_i || drop_mode) begin
+      end else if (msi_ready_i) begin
         msi_valid_q <= 1'b0;
       end
 
@@ -487,7 +485,7 @@ module cal_order_ingress
       .pop_host_i     (host_load),
       .accept_i       (host_wr_valid_q && host_wr_ready_i),
       .accept_length_i(host_wr_q.length),
-      .drop_i         (drop_mode && host_wr_valid_q && !host_wr_ready_i),
+      .drop_i         (1'b0),
       .read_i         (dwr_rd_i.en),
       .release_o      (p_release_o),
       .pending_o      (end_count)
@@ -520,12 +518,25 @@ module cal_order_ingress
   logic np_pop;
   logic np_routed;
   logic np_has_data;
+  logic np_target_down;
+  logic np_wait;
+  logic np_skip;
 
   assign np_stamp_ok = np_head.posted_clear;
   assign np_fence_ok = np_stamp_ok && snap_met[SnapNp];
   assign np_routed = (np_head.route.dest == RouteHost) || (np_head.route.dest == RoutePeer);
+
+  // A read for a port that left normal is answered by the receive queue and skipped here
+  assign np_target_down = (np_head.route.dest == RoutePeer) &&
+      port_down_i[np_head.route.egress_port[$clog2(
+      NumPorts
+  )-1:0]];
+  assign np_skip = head_valid_i[ClsNp] && (np_state_q == NpIdle) && np_skip_i;
+  assign np_wait = !np_skip_i && (np_doom_i || np_target_down);
+  assign np_held_o = (np_state_q != NpIdle);
+
   assign snap_take[SnapNp] = head_valid_i[ClsNp] && (np_state_q == NpIdle) && np_stamp_ok
-                           && np_routed && !drop_mode;
+                           && np_routed && !drop_mode && !np_wait && !np_skip_i;
   assign snap_done[SnapNp] = np_pop;
   assign np_err_req = head_valid_i[ClsNp] && (np_state_q == NpIdle) && !drop_mode && !np_routed;
   assign np_has_data = hdr_has_data(np_head.hdr);
@@ -541,7 +552,7 @@ module cal_order_ingress
       NpRead:  np_pop = drop_mode ? 1'b0 : (rd_req_ready_i && (np_head.route.dest == RouteHost));
       NpPush:  np_pop = drop_mode || engine_grant[ClsNp];
       NpSyn:   np_pop = syn_ready_i;
-      default: np_pop = 1'b0;
+      default: np_pop = np_skip;
     endcase
   end
 
@@ -551,7 +562,7 @@ module cal_order_ingress
     end else begin
       case (np_state_q)
         NpIdle: begin
-          if (head_valid_i[ClsNp]) begin
+          if (head_valid_i[ClsNp] && !np_skip_i && !np_wait) begin
             if (drop_mode) begin
               np_state_q <= NpSyn;
             end else if (!np_routed) begin
@@ -752,6 +763,18 @@ module cal_order_ingress
     end
   end
 
+  // OPEN ISSUES
+  assign busy_o = (head_valid_i != '0) || host_wr_valid_q || msi_read_q || msi_valid_q ||
+                  (end_count != '0) || !engine_ready || push_valid_o || cpu_cpl_valid_o ||
+                  (np_state_q != NpIdle) || (cpl_state_q != CplIdle);
+
+  always_comb begin
+    busy_to_o = '0;
+    if (((np_state_q == NpRead) || (np_state_q == NpPush)) && (np_head.route.dest == RoutePeer)) begin
+      busy_to_o[np_head.route.egress_port[$clog2(NumPorts)-1:0]] = 1'b1;
+    end
+  end
+
   // ASSERTIONS
   `CAL_ASSERT(ingress_pop_valid, (pop_o & ~head_valid_i) == '0)
   `CAL_ASSERT(ingress_one_issue, $onehot0({host_load, msi_load, engine_grant[ClsP]}))
@@ -761,7 +784,9 @@ module cal_order_ingress
               head_valid_i[ClsCpl] && cpl_stamp_ok && !cpl_pop |=> cpl_stamp_ok)
   `CAL_ASSERT(ingress_rsp_expected, peer_rsp_valid_i |-> (cpl_state_q == CplWait))
 
-  // Offers are withdrawn only when the port leaves normal
+  `CAL_ASSERT(ingress_skip_only_idle, np_skip_i && head_valid_i[ClsNp] |-> (np_state_q == NpIdle))
+
+  // Read and check offers are withdrawn only when the port leaves normal
   logic host_wr_held;
   logic msi_held;
   logic rd_req_held;
@@ -772,9 +797,8 @@ module cal_order_ingress
   assign rd_req_held = rd_req_valid_o && !rd_req_ready_i;
   assign peer_chk_held = peer_chk_valid_o && !peer_chk_ready_i;
 
-  `CAL_ASSERT(ingress_host_wr_hold, host_wr_held |=> (host_wr_valid_o && $stable(host_wr_o)
-                                    ) || drop_mode)
-  `CAL_ASSERT(ingress_msi_hold, msi_held |=> (msi_valid_o && $stable(msi_o)) || drop_mode)
+  `CAL_ASSERT(ingress_host_wr_hold, host_wr_held |=> host_wr_valid_o && $stable(host_wr_o))
+  `CAL_ASSERT(ingress_msi_hold, msi_held |=> msi_valid_o && $stable(msi_o))
   `CAL_ASSERT(ingress_rd_req_hold, rd_req_held |=> (rd_req_valid_o && $stable(rd_req_o)
                                    ) || drop_mode)
   `CAL_ASSERT(ingress_peer_chk_hold, peer_chk_held |=> (peer_chk_valid_o && $stable(peer_chk_o)

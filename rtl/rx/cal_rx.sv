@@ -11,35 +11,42 @@ module cal_rx
     // verilator lint_on UNUSEDPARAM
     parameter int unsigned PortIndex = 0
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  tlp_beat_t                     link_rx_i,
-    input  logic                          link_up_i,
-    output fc_return_t                    fc_return_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input tlp_beat_t link_rx_i,
+    input logic link_up_i,
+    output fc_return_t fc_return_o,
     // Only this port's fields are read
     // verilator lint_off UNUSEDSIGNAL
-    input  cal_cfg_t                      cfg_i,
+    input cal_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  port_ctl_t                     ctl_i,
-    output logic                          route_valid_o,
-    input  logic                          route_ready_i,
-    output rx_route_req_t                 route_req_o,
-    input  logic                          route_wb_valid_i,
-    input  rx_route_wb_t                  route_wb_i,
-    output logic          [          2:0] head_valid_o,
-    output rx_entry_t     [          2:0] head_o,
-    input  logic          [          2:0] pop_i,
+    input port_ctl_t ctl_i,
+    output logic route_valid_o,
+    input logic route_ready_i,
+    output rx_route_req_t route_req_o,
+    input logic route_wb_valid_i,
+    input rx_route_wb_t route_wb_i,
+    output logic [2:0] head_valid_o,
+    output rx_entry_t [2:0] head_o,
+    input logic [2:0] pop_i,
     // Oldest popped posted entry's data has been read
-    input  logic                          p_release_i,
-    input  rx_data_rd_t                   p_rd_i,
-    output logic          [DataWidth-1:0] p_data_o,
-    input  rx_data_rd_t                   cpl_rd_i,
-    output logic          [DataWidth-1:0] cpl_data_o,
-    output logic          [          1:0] cam_inuse_o,
-    output err_report_t                   err_o,
-    output logic                          syn_valid_o,
-    input  logic                          syn_ready_i,
-    output syn_cpl_t                      syn_o
+    input logic p_release_i,
+    input rx_data_rd_t p_rd_i,
+    output logic [DataWidth-1:0] p_data_o,
+    input rx_data_rd_t cpl_rd_i,
+    output logic [DataWidth-1:0] cpl_data_o,
+    output logic [1:0] cam_inuse_o,
+    output err_report_t err_o,
+    output logic syn_valid_o,
+    input logic syn_ready_i,
+    output syn_cpl_t syn_o,
+    // CONTAINMENT
+    input logic [MaxPorts-1:0] port_down_i,  // ports that are not normal
+    input logic np_held_i,  // the issue logic serves the NP head
+    output logic np_head_doom_o,  // NP head waits for its UR completion
+    output logic np_head_skip_o,  // NP head was answered, pop it unserved
+    output logic [MaxPorts-1:0] busy_to_o,  // a queued request to the port is open
+    output logic busy_o  // a queue slot is in use
 );
 
   localparam int unsigned NumClasses = 3;
@@ -276,6 +283,15 @@ module cal_rx
   logic [NumClasses-1:0] class_released;
   // verilator lint_on UNUSEDSIGNAL
   logic wb_apply;
+  // Only the non-posted queue tracks peer targets
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumClasses-1:0] class_doom_valid;
+  tlp_hdr_t [NumClasses-1:0] class_doom_hdr;
+  logic [NumClasses-1:0] class_head_doom;
+  logic [NumClasses-1:0] class_head_skip;
+  logic [NumClasses-1:0][MaxPorts-1:0] class_busy_to;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NumClasses-1:0] class_live;
 
   // A queued NP or Cpl entry is clear of posted entries once the posted pops
   // reach its stamp. A commit can meet a pop in the same cycle.
@@ -298,7 +314,8 @@ module cal_rx
     cal_rx_hdrq #(
         .Depth           (Depth),
         .HoldUntilRelease(cls == ClassPosted),
-        .TrackPosted     (cls != ClassPosted)
+        .TrackPosted     (cls != ClassPosted),
+        .TrackTarget     (cls == ClassNonPosted)
     ) u_hdrq (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -327,7 +344,16 @@ module cal_rx
         .posted_pops_i     (posted_pops_q),
         .posted_pops_next_i(posted_pops_next_q),
         .release_hdr_o     (release_hdr[cls]),
-        .released_o        (class_released[cls])
+        .released_o        (class_released[cls]),
+        .port_down_i       (port_down_i),
+        .head_held_i       (np_held_i),
+        .doom_ack_i        ((cls == ClassNonPosted) && doom_ack),
+        .doom_valid_o      (class_doom_valid[cls]),
+        .doom_hdr_o        (class_doom_hdr[cls]),
+        .head_doom_o       (class_head_doom[cls]),
+        .head_skip_o       (class_head_skip[cls]),
+        .busy_to_o         (class_busy_to[cls]),
+        .live_o            (class_live[cls])
     );
 
     assign write_slot[cls] = RxSlotWidth'(write_slot_narrow);
@@ -338,6 +364,10 @@ module cal_rx
   assign write_slot[ClassCodes-1] = '0;
   assign take_slot[ClassCodes-1] = '0;
   assign take_hdr[ClassCodes-1] = '0;
+
+  assign np_head_doom_o = class_head_doom[ClassNonPosted];
+  assign np_head_skip_o = class_head_skip[ClassNonPosted];
+  assign busy_to_o = class_busy_to[ClassNonPosted];
 
   assign cam_inuse_o = class_inuse[ClassPosted] | class_inuse[ClassNonPosted] |
                        class_inuse[ClassCpl];
@@ -550,60 +580,35 @@ module cal_rx
   // UNSUPPORTED REQUEST COMPLETIONS
   // The header credit of a non-posted TLP answered here returns when the error
   // unit takes the request, so the queue below can never overflow.
-  localparam int unsigned SynWidth = $bits(syn_cpl_t) + 1;
-
-  syn_cpl_t syn_new;
   logic syn_push;
   logic syn_full;
-  logic syn_empty;
-  logic syn_pop;
   logic syn_release;
-  logic [SynWidth-1:0] syn_head;
-  logic [$clog2(SynDepth + 1)-1:0] syn_count;
+  logic doom_valid;
+  tlp_hdr_t doom_hdr;
+  logic doom_ack;
 
-  always_comb begin
-    logic mem_read;
-    logic [6:2] low_address;
-    mem_read = (hdr_fmt_type(tlp_hdr) == TlpMemRd32) || (hdr_fmt_type(tlp_hdr) == TlpMemRd64) ||
-        (hdr_fmt_type(tlp_hdr) == TlpMemRdLk32) || (hdr_fmt_type(tlp_hdr) == TlpMemRdLk64);
-    low_address = hdr_is_4dw(tlp_hdr) ? tlp_hdr[3][6:2] : tlp_hdr[2][6:2];
-    syn_new = '0;
-    syn_new.port = PortIdxWidth'(PortIndex);
-    syn_new.requester_id = tlp_hdr[1][31:16];
-    syn_new.tag = tlp_hdr[1][15:8];
-    syn_new.tc = tlp_hdr[0][22:20];
-    syn_new.attr = {tlp_hdr[0][18], tlp_hdr[0][13:12]};
-    syn_new.status = CplUr;
-    if (mem_read) begin
-      syn_new.byte_count =
-          read_byte_count(tlp_hdr[0][LengthWidth-1:0], tlp_hdr[1][3:0], tlp_hdr[1][7:5]);
-      syn_new.lower_addr = {low_address, first_byte_offset(tlp_hdr[1][3:0])};
-    end else begin
-      syn_new.byte_count = ByteCountWidth'(4);
-    end
-  end
-
+  assign doom_valid = class_doom_valid[ClassNonPosted];
+  assign doom_hdr = class_doom_hdr[ClassNonPosted];
   assign syn_push = eop && (info.cls == ClassNonPosted) && (err_kind != ErrNone) &&
                     !(overflow_now && syn_full);
-  assign syn_pop = syn_valid_o && syn_ready_i;
-  assign syn_valid_o = !syn_empty;
-  assign syn_o = syn_cpl_t'(syn_head[SynWidth-1:1]);
-  assign syn_release = syn_pop && syn_head[0];
 
-  cal_fifo #(
-      .Width(SynWidth),
-      .Depth(SynDepth)
-  ) u_syn_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .push_i     (syn_push),
-      .push_data_i({syn_new, !overflow_now}),
-      .full_o     (syn_full),
-      .pop_i      (syn_pop),
-      .pop_data_o (syn_head),
-      .empty_o    (syn_empty),
-      .count_o    (syn_count)
+  cal_rx_syn #(
+      .PortIndex(PortIndex),
+      .Depth    (SynDepth)
+  ) u_syn (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (syn_push),
+      .push_hdr_i   (tlp_hdr),
+      .push_credit_i(!overflow_now),
+      .full_o       (syn_full),
+      .doom_valid_i (doom_valid),
+      .doom_hdr_i   (doom_hdr),
+      .doom_ack_o   (doom_ack),
+      .syn_valid_o  (syn_valid_o),
+      .syn_ready_i  (syn_ready_i),
+      .syn_o        (syn_o),
+      .credit_o     (syn_release)
   );
 
   // CREDIT ACCOUNTING
@@ -703,12 +708,12 @@ module cal_rx
 
   assign fc_return_o = fc_return_q;
 
+  // OPEN ENTRIES
+  assign busy_o = (class_live != '0) || (inflight_count_q != '0) || cur_live_q;
+
   // ASSERTIONS
   `CAL_ASSERT(rx_route_stable,
               route_valid_o && !route_ready_i && !cancel |=> route_valid_o && $stable(route_req_o))
-  `CAL_ASSERT_HANDSHAKE(rx_syn_handshake, syn_valid_o, syn_ready_i, syn_o)
-  `CAL_ASSERT(rx_syn_room, syn_push |-> !syn_full)
-  `CAL_ASSERT(rx_syn_bound, syn_count <= ($clog2(SynDepth + 1))'(SynDepth))
   `CAL_ASSERT(rx_wb_expected, route_wb_valid_i |-> (inflight_count_q != '0))
   `CAL_ASSERT(
       rx_wb_in_order,

@@ -7,6 +7,7 @@ module cal_rx_hdrq
     parameter int unsigned Depth = 64,
     parameter bit HoldUntilRelease = 1'b0,  // posted: a popped slot is kept until its data is freed
     parameter bit TrackPosted = 1'b0,  // NP and Cpl: keep a posted clear bit per entry
+    parameter bit TrackTarget = 1'b0,  // NP: answer entries whose peer target left normal
     localparam int unsigned SlotWidth = $clog2(Depth)
 ) (
     input logic clk_i,
@@ -50,7 +51,21 @@ module cal_rx_hdrq
     input  logic     [StampWidth-1:0] posted_pops_next_i,  // posted_pops_i + 1
     /* verilator lint_on UNUSEDSIGNAL */
     output tlp_hdr_t                  release_hdr_o,
-    output logic                      released_o           // every popped slot has been released
+    output logic                      released_o,          // every popped slot has been released
+
+    // PEER TARGETS THAT LEFT NORMAL
+    // Only the non-posted instance reads these
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [MaxPorts-1:0] port_down_i,
+    input  logic                    head_held_i,   // the issue logic is serving the head
+    input  logic                    doom_ack_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                    doom_valid_o,
+    output tlp_hdr_t                doom_hdr_o,
+    output logic                    head_doom_o,   // head waits for its UR completion
+    output logic                    head_skip_o,   // head was answered, pop it unserved
+    output logic     [MaxPorts-1:0] busy_to_o,     // an unanswered entry targets the port
+    output logic                    live_o
 );
 
   // POINTERS
@@ -241,6 +256,88 @@ module cal_rx_hdrq
     if (wb_valid_i) begin
       inuse_o[wb_route_i.cam_version] = 1'b1;
     end
+  end
+
+  assign live_o = |live_q;
+
+  // PEER TARGET TRACKING
+  // Every committed entry compares its route with the ports that are not
+  // normal, so a request queued behind fenced writes is answered at once. The
+  // head is left alone while the issue logic serves it, because its read slot
+  // answers it then.
+  if (TrackTarget) begin : gen_target
+    logic [Depth-1:0] doom_q;  // routed to a peer port that left normal
+    logic [Depth-1:0] answered_q;  // its UR completion has been taken
+    logic [Depth-1:0] doom_hit;
+    logic [Depth-1:0] doom_wait;
+    logic doom_offer_q;
+    logic [SlotWidth-1:0] doom_slot_q;
+    logic doom_pick_valid;
+    logic [SlotWidth-1:0] doom_pick;
+
+    always_comb begin
+      busy_to_o = '0;
+      for (int slot = 0; slot < Depth; slot++) begin
+        logic peer;
+        peer = committed_q[slot] && routed_q[slot] && (route_result_q[slot].dest == RoutePeer);
+        doom_hit[slot] = peer && port_down_i[route_result_q[slot].egress_port] &&
+            !(head_held_i && (SlotWidth'(slot) == read_slot));
+        if (peer && !answered_q[slot]) begin
+          busy_to_o[route_result_q[slot].egress_port] = 1'b1;
+        end
+      end
+    end
+
+    assign doom_wait = doom_q & ~answered_q &
+        ~((doom_offer_q && doom_ack_i) ? (Depth'(1) << doom_slot_q) : '0);
+
+    always_comb begin
+      doom_pick_valid = 1'b0;
+      doom_pick = '0;
+      for (int slot = Depth - 1; slot >= 0; slot--) begin
+        if (doom_wait[slot]) begin
+          doom_pick_valid = 1'b1;
+          doom_pick = SlotWidth'(slot);
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        doom_q <= '0;
+        answered_q <= '0;
+        doom_offer_q <= 1'b0;
+        doom_slot_q <= '0;
+      end else begin
+        doom_q <= doom_q | doom_hit;
+        if (doom_offer_q && doom_ack_i) begin
+          answered_q[doom_slot_q] <= 1'b1;
+        end
+        if (pop_i) begin
+          doom_q[read_slot] <= 1'b0;
+          answered_q[read_slot] <= 1'b0;
+        end
+        if (!doom_offer_q || doom_ack_i) begin
+          doom_offer_q <= doom_pick_valid;
+          doom_slot_q  <= doom_pick;
+        end
+      end
+    end
+
+    assign doom_valid_o = doom_offer_q;
+    assign doom_hdr_o   = hdr_q[doom_slot_q];
+    assign head_doom_o  = doom_q[read_slot];
+    assign head_skip_o  = answered_q[read_slot];
+
+    `CAL_ASSERT(hdrq_doom_not_popped, pop_i |-> !doom_q[read_slot] || answered_q[read_slot])
+    `CAL_ASSERT(hdrq_doom_offer_live,
+                doom_offer_q |-> doom_q[doom_slot_q] && !answered_q[doom_slot_q])
+  end else begin : gen_no_target
+    assign doom_valid_o = 1'b0;
+    assign doom_hdr_o = '0;
+    assign head_doom_o = 1'b0;
+    assign head_skip_o = 1'b0;
+    assign busy_to_o = '0;
   end
 
   // ASSERTIONS
