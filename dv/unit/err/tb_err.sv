@@ -8,7 +8,9 @@ module tb_err
 
   localparam int unsigned NumPorts = build_ports(Build);
   localparam int unsigned NumSynSources = 2 * NumPorts + 1;
-  localparam int unsigned DrainCycles = 360;
+  localparam int unsigned DrainCycles = 360;  // upper bound used by the waits
+  localparam int unsigned SettleCycles = 4;  // flush to drained with no busy flag
+  localparam int unsigned BusyLatency = 2;  // busy flag low to drained
   localparam int unsigned DisableLimit = 3;  // cycles from the report, one after the last beat
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned MaxErrors = 10;
@@ -97,6 +99,10 @@ module tb_err
   regbus_rsp_t reg_rsp;
   logic irq_error;
   logic irq_contain;
+  logic [NumPorts-1:0] outb_busy;
+  logic [NumPorts-1:0] drd_busy;
+  logic [NumPorts-1:0] ingress_busy;
+  logic [NumPorts-1:0] egress_busy;
 
   cal_err #(
       .Build(Build)
@@ -133,8 +139,25 @@ module tb_err
       .reg_req_i        (reg_req),
       .reg_rsp_o        (reg_rsp),
       .irq_error_o      (irq_error),
-      .irq_contain_o    (irq_contain)
+      .irq_contain_o    (irq_contain),
+      .outb_busy_i      (outb_busy),
+      .drd_busy_i       (drd_busy),
+      .ingress_busy_i   (ingress_busy),
+      .egress_busy_i    (egress_busy)
   );
+
+  // BUSY FLAGS
+  // One unit at a time holds a port busy, chosen in turn.
+  int unsigned busy_source;
+
+  task automatic set_busy(input int unsigned port, input int unsigned source, input logic value);
+    unique case (source % 4)
+      0: outb_busy[port] = value;
+      1: drd_busy[port] = value;
+      2: ingress_busy[port] = value;
+      default: egress_busy[port] = value;
+    endcase
+  endtask
 
   // REGISTER BUS MASTER
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] wdata);
@@ -284,6 +307,7 @@ module tb_err
     int unsigned flushes;
     flushes = flush_count[port];
     @(negedge clk);
+    arm_busy(port);
     rx_err[port] = make_report(port, err, 1'b1, random_hdr());
     waited = 0;
     @(negedge clk);
@@ -302,15 +326,39 @@ module tb_err
     if (flush_count[port] != flushes + 1) fail("not exactly one flush pulse");
   endtask
 
-  task automatic drain_and_release(input int unsigned port);
+  // Holds one unit's busy flag for a random time after the flush, then checks
+  // that drained follows the flag and never comes before it.
+  task automatic arm_busy(input int unsigned port);
+    busy_source++;
+    set_busy(port, busy_source, 1'b1);
+  endtask
+
+  task automatic wait_drained(input int unsigned port);
+    int unsigned hold;
+    int unsigned dropped;
     int unsigned waited;
+    hold = 20 + rand32() % 300;
+    while (cycle < flush_cycle[port] + hold) begin
+      @(negedge clk);
+      if (ctl[port].state == PortDrained) fail($sformatf("port %0d drained while busy", port));
+    end
+    set_busy(port, busy_source, 1'b0);
+    dropped = cycle;
     wait_state(port, PortDrained, DrainCycles + 10, waited);
     @(negedge clk);
-    if (drained_cycle[port] - flush_cycle[port] != DrainCycles) begin
-      fail($sformatf(
-           "port %0d drained %0d cycles after flush", port, drained_cycle[port] - flush_cycle[port]
-           ));
+    if (drained_cycle[port] - dropped > BusyLatency + 1) begin
+      fail($sformatf("port %0d drained %0d cycles after its busy flag dropped", port,
+                     drained_cycle[port] - dropped));
     end
+  endtask
+
+  task automatic drain_and_release(input int unsigned port);
+    wait_drained(port);
+    release_link_down(port);
+  endtask
+
+  task automatic release_link_down(input int unsigned port);
+    int unsigned waited;
     if (!link_disable[port]) fail("link disable dropped before release");
     link_up[port] = 1'b0;
     reg_write(port_reg(port, OffRelease), 32'h1);
@@ -319,6 +367,25 @@ module tb_err
     if (ctl[port].state != PortDrained) fail("left drained before link up");
     link_up[port] = 1'b1;
     wait_state(port, PortNormal, 4, waited);
+  endtask
+
+  // A release with the link up makes the port normal in the next cycle
+  task automatic drain_and_release_up(input int unsigned port);
+    wait_drained(port);
+    if (!link_disable[port]) fail("link disable dropped before release");
+    @(negedge clk);
+    reg_req.valid = 1'b1;
+    reg_req.write = 1'b1;
+    reg_req.addr  = port_reg(port, OffRelease);
+    reg_req.wdata = 32'h1;
+    reg_req.strb  = 4'hF;
+    @(negedge clk);
+    reg_req = '0;
+    if (ctl[port].state != PortNormal || ctl[port].flush) begin
+      fail($sformatf("port %0d state %s in the cycle after a release with the link up", port,
+                     ctl[port].state.name()));
+    end
+    if (link_disable[port]) fail("link disable held after release");
   endtask
 
   // SYNTHESIZED COMPLETION TRAFFIC
@@ -449,6 +516,11 @@ module tb_err
     tx_progress = '0;
     tx_waiting = '0;
     reg_req = '0;
+    outb_busy = '0;
+    drd_busy = '0;
+    ingress_busy = '0;
+    egress_busy = '0;
+    busy_source = 0;
     syn_run = 1'b0;
     syn_ready_percent = 100;
     rst_n = 1'b0;
@@ -582,9 +654,10 @@ module tb_err
     expect_event(EventError, 1, 16'(ErrLinkDown));
     wait_state(1, PortDrained, DrainCycles + 5, waited);
     @(negedge clk);
-    if (drained_cycle[1] - flush_cycle[1] != DrainCycles) begin
+    if (drained_cycle[1] - flush_cycle[1] != SettleCycles) begin
       fail($sformatf(
-           "port 1 drained %0d cycles after the link-down flush", drained_cycle[1] - flush_cycle[1]
+           "port 1 drained %0d cycles after the link-down flush with no busy flag",
+           drained_cycle[1] - flush_cycle[1]
            ));
     end
     repeat (20) @(negedge clk);
@@ -620,22 +693,24 @@ module tb_err
     // Link down with its trigger enabled contains and waits for release
     cfg.port[1].contain_en.link_down = 1'b1;
     @(negedge clk);
+    arm_busy(1);
     link_up[1] = 1'b0;
     wait_state(1, PortContained, 3, waited);
     if (!link_disable[1]) fail("no link disable with the link-down trigger");
     expect_event(EventContain, 1, 16'(ErrLinkDown));
     expect_event(EventError, 1, 16'(ErrLinkDown));
     link_up[1] = 1'b1;
-    wait_state(1, PortDrained, DrainCycles + 5, waited);
+    wait_drained(1);
     repeat (10) @(negedge clk);
     if (ctl[1].state != PortDrained) fail("returned without release");
-    drain_and_release(1);
+    release_link_down(1);
     expect_event(EventRelease, 1, 16'h0);
     cfg.port[1].contain_en.link_down = 1'b0;
     reg_write(port_reg(1, OffStatus), 32'hFFFF_FFFF);
 
     // EGRESS STALL: progress restarts the count, then the limit contains
     @(negedge clk);
+    arm_busy(0);
     tx_waiting[0] = 1'b1;
     repeat (int'(cfg.egress_stall_limit) - 5) @(negedge clk);
     tx_progress[0] = 1'b1;
@@ -648,7 +723,7 @@ module tb_err
     tx_waiting[0] = 1'b0;
     expect_event(EventContain, 0, 16'(ErrEgressStall));
     expect_event(EventError, 0, 16'(ErrEgressStall));
-    drain_and_release(0);
+    drain_and_release_up(0);
     expect_event(EventRelease, 0, 16'h0);
     reg_write(port_reg(0, OffStatus), 32'hFFFF_FFFF);
 
