@@ -96,6 +96,12 @@ module tb_order;
   logic syn_ready;
   syn_cpl_t syn;
   logic intx_valid;
+  logic [NumPorts-1:0] port_down;
+  logic np_doom;
+  logic np_skip;
+  logic np_held;
+  logic ingress_busy;
+  logic [NumPorts-1:0] ingress_busy_to;
   intx_update_t intx;
 
   cal_order_ingress #(
@@ -106,8 +112,12 @@ module tb_order;
       .rst_ni          (rst_n),
       .msi_base_i      (MsiBase),
       .ctl_i           (ctl),
+      .port_down_i     (port_down),
       .head_valid_i    (head_valid),
       .head_i          (head),
+      .np_doom_i       (np_doom),
+      .np_skip_i       (np_skip),
+      .np_held_o       (np_held),
       .pop_o           (pop),
       .p_rd_o          (p_rd),
       .dwr_rd_i        (dwr_rd),
@@ -141,7 +151,9 @@ module tb_order;
       .syn_ready_i     (syn_ready),
       .syn_o           (syn),
       .intx_valid_o    (intx_valid),
-      .intx_o          (intx)
+      .intx_o          (intx),
+      .busy_o          (ingress_busy),
+      .busy_to_o       (ingress_busy_to)
   );
 
   // ENTRY RECORDS
@@ -175,6 +187,8 @@ module tb_order;
     int signed   read_end;       // host write beats read by then, -1 before its grant
     int signed   granted;        // cycle of the host write grant, -1 before
     logic        flushed;
+    logic        doomed;         // queued read for a peer port that left normal
+    logic        answered;       // its UR completion was sent by the receive queue model
   } item_t;
 
   item_t items[$];
@@ -268,6 +282,8 @@ module tb_order;
     it.read_end = -1;
     it.granted = -1;
     it.flushed = 1'b0;
+    it.doomed = 1'b0;
+    it.answered = 1'b0;
     it.posted_before = posted_count;
     it.dest = chan;
     it.entry = '0;
@@ -412,6 +428,33 @@ module tb_order;
         head[cls].posted_clear = (posted_pops >= items[queue_ids[cls][0]].posted_before);
       end
     end
+    np_doom = head_valid[1] && items[queue_ids[1][0]].doomed;
+    np_skip = head_valid[1] && items[queue_ids[1][0]].answered;
+  end
+
+  // Queued reads for a port that left normal are marked and answered out of
+  // order, one at a time, as the receive queue does. The head is left alone
+  // while the issue logic serves it.
+  int unsigned doom_answers;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic answered_one;
+      answered_one = 1'b0;
+      for (int unsigned index = 0; index < queue_ids[1].size(); index++) begin
+        int unsigned id;
+        id = queue_ids[1][index];
+        if (items[id].kind == KindPeerRd && port_down[items[id].port]
+            && !(np_held && index == 0)) begin
+          items[id].doomed = 1'b1;
+        end
+        if (!answered_one && items[id].doomed && !items[id].answered && rand_below(4) == 0) begin
+          items[id].answered = 1'b1;
+          answered_one = 1'b1;
+          doom_answers++;
+        end
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -438,6 +481,21 @@ module tb_order;
             if (cls == 0) begin
               popped_posted.push_back(id);
               posted_pops++;
+            end
+            if (items[id].doomed && !items[id].answered) begin
+              fail($sformatf("read %0d for a port that left normal popped unanswered", id));
+            end
+            if (items[id].answered) begin
+              int signed found;
+              found = -1;
+              for (int unsigned index = 0; index < rd_ids.size(); index++) begin
+                if (rd_ids[index] == id) found = int'(index);
+              end
+              if (found < 0) begin
+                fail($sformatf("answered read %0d was requested", id));
+              end else begin
+                rd_ids.delete(found);
+              end
             end
             if (items[id].offered < 0) begin
               items[id].offered = int'(cycle);
@@ -863,6 +921,8 @@ module tb_order;
     next_cpl_ptr = 0;
     ctl = '0;
     ctl.state = PortNormal;
+    port_down = '0;
+    doom_answers = 0;
     host_wr_ready = 1'b0;
     msi_ready = 1'b0;
     wr_done = '0;
@@ -1074,7 +1134,8 @@ module tb_order;
     $display("order: %0d host write payloads read %0d or more cycles after the grant", late_reads,
              ReadDelay);
 
-    // A flush drops unissued entries and answers reads with UR
+    // A flush drains the queued posted writes, answers reads with UR and drops
+    // completions. The port stays busy until the last write is offered.
     set_latency(10, 0);
     host_block = 1'b1;
     read_block = 1'b1;
@@ -1086,10 +1147,9 @@ module tb_order;
     add_item(KindHostRd, 1, 0, 1'b0, 4);
     add_item(KindCpuCpl, 0, 0, 1'b0, 4);
     repeat (50) @(posedge clk);
-    for (int unsigned id = mark; id < items.size(); id++) begin
+    for (int unsigned id = mark + 3; id < items.size(); id++) begin
       items[id].flushed = 1'b1;
     end
-    host_ids.delete();
     cpu_ids.delete();
     while (rd_ids.size() > 0) begin
       syn_ids.push_back(rd_ids.pop_front());
@@ -1099,13 +1159,51 @@ module tb_order;
     @(posedge clk);
     ctl.flush <= 1'b0;
     repeat (40) @(posedge clk);
-    ctl.state <= PortNormal;
+    if (!ingress_busy) fail("port not busy with posted writes still queued");
+    if (host_ids.size() != 3) fail("a queued write was dropped or offered while held");
     host_block = 1'b0;
     read_block = 1'b0;
     wait_idle();
-    if (items[mark].offered < 0 || items[mark+3].offered < 0 || items[mark+5].offered < 0) begin
+    if (ingress_busy) fail("port still busy after its queues drained");
+    ctl.state <= PortNormal;
+    @(posedge clk);
+    for (int unsigned id = mark; id < mark + 3; id++) begin
+      if (items[id].offered < 0 || items[id].granted < 0) begin
+        fail($sformatf("posted write %0d queued before the flush did not drain", id));
+      end
+    end
+    if (items[mark+3].offered < 0 || items[mark+5].offered < 0) begin
       fail("flush left entries in the queues");
     end
+
+    // Reads queued behind fenced writes for a port that leaves normal are
+    // answered by the receive queue and skipped, long before the writes' B.
+    set_latency(1500, 0);
+    mark = items.size();
+    add_item(KindHostWr, 0, 0, 1'b0, 8);
+    add_item(KindPeerRd, 0, 5, 1'b0, 4);
+    add_item(KindPeerRd, 0, 5, 1'b0, 4);
+    add_item(KindPeerRd, 0, 6, 1'b0, 4);
+    add_item(KindPeerRd, 0, 5, 1'b0, 4);
+    repeat (20) @(posedge clk);
+    port_down[5] <= 1'b1;
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (!(items[mark+1].offered >= 0 && items[mark+2].offered >= 0) && waited < 360) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("order: two queued reads for a port that left normal skipped %0d cycles after it",
+               waited);
+      if (waited >= 360) fail("queued reads for a port that left normal were not skipped in 1 us");
+      if (items[mark+3].offered >= 0) fail("read for a normal port passed its fence");
+      if (!items[mark+1].answered || !items[mark+2].answered) fail("skipped read not answered");
+    end
+    wait_idle();
+    port_down[5] <= 1'b0;
+    if (items[mark+3].answered || !items[mark+4].answered) fail("wrong reads answered");
+    set_latency(10, 0);
 
     // Random mix
     set_latency(30, 10);
