@@ -77,6 +77,11 @@ module tb_rx;
   logic syn_ready = 1'b0;
   logic [2:0] issue_busy = '0;
   syn_cpl_t syn;
+  logic [MaxPorts-1:0] port_down = '0;
+  logic np_head_doom;
+  logic np_head_skip;
+  logic [MaxPorts-1:0] busy_to;
+  logic rx_busy;
   logic div_valid;
   logic [PageWidth-1:0] div_page;
   logic div_chan_valid;
@@ -116,7 +121,13 @@ module tb_rx;
       .err_o           (err),
       .syn_valid_o     (syn_valid),
       .syn_ready_i     (syn_ready),
-      .syn_o           (syn)
+      .syn_o           (syn),
+      .port_down_i     (port_down),
+      .np_held_i       (issue_busy[ClassNonPosted]),
+      .np_head_doom_o  (np_head_doom),
+      .np_head_skip_o  (np_head_skip),
+      .busy_to_o       (busy_to),
+      .busy_o          (rx_busy)
   );
 
   cal_route #(
@@ -384,6 +395,7 @@ module tb_rx;
     logic cam_route;
     int stamp;
     int posted_before;
+    logic expect_skip;
     logic [31:0] payload[$];
   endclass
 
@@ -391,6 +403,7 @@ module tb_rx;
   err_type_e exp_err[$];
   tlp_hdr_t exp_err_hdr[$];
   tlp_hdr_t exp_syn[$];
+  tlp_hdr_t exp_doom[$];  // answered out of order, for a port that left normal
   int posted_commits = 0;
   int errors_seen = 0;
   int pops_seen = 0;
@@ -586,6 +599,7 @@ module tb_rx;
     item.payload = payload;
     item.stamp = posted_commits % 256;
     item.posted_before = posted_commits;
+    item.expect_skip = 1'b0;
     if (class_of(hdr) == ClassPosted) begin
       posted_commits++;
     end
@@ -651,6 +665,10 @@ module tb_rx;
             fail($sformatf("class %0d header %h, expected %h", cls, entry.hdr, item.hdr));
           end
           check_route(item, entry.route);
+          if (cls == ClassNonPosted && np_head_skip != item.expect_skip) begin
+            fail($sformatf("NP head %h skip flag %0d, expected %0d", entry.hdr, np_head_skip,
+                           item.expect_skip));
+          end
           if (cls != ClassPosted && int'(entry.p_stamp) != item.stamp) begin
             fail($sformatf("class %0d order stamp %0d, expected %0d", cls, entry.p_stamp, item.stamp
                  ));
@@ -785,7 +803,23 @@ module tb_rx;
     ready = ($urandom_range(99) < syn_percent);
     if (rst_n && syn_valid && ready) begin
       tlp_hdr_t hdr;
+      int doom_index;
       syn_seen++;
+      doom_index = -1;
+      for (int index = 0; index < exp_doom.size(); index++) begin
+        if (syn.tag == exp_doom[index][1][15:8]) begin
+          doom_index = index;
+        end
+      end
+      if (doom_index >= 0) begin
+        hdr = exp_doom[doom_index];
+        exp_doom.delete(doom_index);
+        // Four dwords from a 4 KB-aligned address with every byte enabled
+        if (syn.byte_count != ByteCountWidth'(16) || syn.lower_addr != '0) begin
+          fail($sformatf("UR completion for a port that left normal: %p", syn));
+        end
+        exp_syn.push_front(hdr);
+      end
       if (exp_syn.size() == 0) begin
         fail("unexpected synthesized completion request");
       end
@@ -1257,6 +1291,46 @@ module tb_rx;
     drain("posted writes passing a held read and completion");
   endtask
 
+  // Reads held in the NP queue for a port that leaves normal are answered at
+  // once from the queue, lowest slot first, and marked to be skipped at issue.
+  task automatic test_target_down();
+    logic [15:0] rid;
+    int waited;
+    int first;
+    rid = dev_rid(PortIndex);
+    class_hold = 3'b010;
+    payload.delete();
+    first = expected[ClassNonPosted].size();
+    send_good(mem_hdr(1'b0, 64'h7300_2000, 4, rid, 8'h40), payload);
+    send_good(mem_hdr(1'b0, {32'h0, mem_base(3), 20'h04000}, 4, rid, 8'h41), payload, 0, 1'b1);
+    send_good(mem_hdr(1'b0, {32'h0, mem_base(4), 20'h04000}, 4, rid, 8'h42), payload, 0, 1'b1);
+    send_good(mem_hdr(1'b0, {32'h0, mem_base(3), 20'h05000}, 4, rid, 8'h43), payload, 0, 1'b1);
+    send_good(mem_hdr(1'b0, 64'h7300_3000, 4, rid, 8'h44), payload);
+    repeat (30) @(negedge clk);
+    if (!busy_to[3] || !busy_to[4] || busy_to[5]) begin
+      fail($sformatf("queued peer reads give busy_to %b", busy_to));
+    end
+    if (np_head_doom || np_head_skip) fail("NP head marked before its target left normal");
+    expected[ClassNonPosted][first+1].expect_skip = 1'b1;
+    expected[ClassNonPosted][first+3].expect_skip = 1'b1;
+    exp_doom.push_back(expected[ClassNonPosted][first+1].hdr);
+    exp_doom.push_back(expected[ClassNonPosted][first+3].hdr);
+    port_down[3] = 1'b1;
+    waited = 0;
+    while (exp_doom.size() != 0 && waited < 360) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("two queued reads for a port that left normal answered %0d cycles after it", waited);
+    if (exp_doom.size() != 0) fail("queued reads for a port that left normal not answered in 1 us");
+    repeat (4) @(negedge clk);
+    if (busy_to[3] || !busy_to[4]) fail($sformatf("busy_to %b after the answers", busy_to));
+    port_down[3] = 1'b0;
+    class_hold = '0;
+    drain("reads queued for a port that left normal");
+    if (rx_busy) fail("receive unit busy with its queues empty");
+  endtask
+
   // MAIN
   int seed;
 
@@ -1287,6 +1361,7 @@ module tb_rx;
     test_decode();
     test_cache();
     test_ghost_and_latency();
+    test_target_down();
     test_flush();
 
     $display("pops %0d, error reports %0d, completion requests %0d, CAM lookups %0d", pops_seen,
