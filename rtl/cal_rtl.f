@@ -21,11 +21,13 @@ rtl/cdiv/cal_cdiv_ns.sv
 rtl/rx/cal_rx_parse.sv
 rtl/rx/cal_rx_hdrq.sv
 rtl/rx/cal_rx_syn.sv
+rtl/rx/cal_rx_credit.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 rtl/p2pcam/cal_p2pcam.sv
 rtl/order/cal_order_fence.sv
 rtl/order/cal_order_issue_push.sv
+rtl/order/cal_order_issue_cpl.sv
 rtl/order/cal_order_issue_release.sv
 rtl/order/cal_order_ingress.sv
 rtl/order/cal_order_egress_queue.sv

@@ -92,15 +92,6 @@ module cal_order_ingress
     NpSyn  = 2'd3
   } np_state_e;
 
-  typedef enum logic [2:0] {
-    CplIdle   = 3'd0,
-    CplCheck  = 3'd1,
-    CplWait   = 3'd2,
-    CplReject = 3'd3,
-    CplPush   = 3'd4,
-    CplStream = 3'd5
-  } cpl_state_e;
-
   typedef enum logic [1:0] {
     OwnerP   = 2'd0,
     OwnerNp  = 2'd1,
@@ -629,115 +620,40 @@ module cal_order_ingress
   end
 
   // COMPLETION HEAD
-  cpl_state_e cpl_state_q;
-  logic cpl_stamp_ok;
-  logic cpl_ro;
-  logic cpl_fence_ok;
   logic cpl_pop;
-  logic cpl_routed;
+  logic cpl_busy;
 
-  assign cpl_stamp_ok = cpl_head.posted_clear;
-  assign cpl_ro = cpl_head.hdr[0][RoBit];
-  assign cpl_fence_ok = cpl_stamp_ok && (cpl_ro || snap_met[SnapCpl]);
-  assign cpl_routed = (cpl_head.route.dest == RouteCpu) || (cpl_head.route.dest == RoutePeer);
-  assign snap_take[SnapCpl] = head_valid_i[ClsCpl] && (cpl_state_q == CplIdle) && cpl_stamp_ok
-                            && !cpl_ro && cpl_routed && !drop_mode;
+  cal_order_issue_cpl #(
+      .PortIndex(PortIndex)
+  ) u_cpl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .drop_i            (drop_mode),
+      .head_valid_i      (head_valid_i[ClsCpl]),
+      .head_i            (cpl_head),
+      .snap_met_i        (snap_met[SnapCpl]),
+      .snap_take_o       (snap_take[SnapCpl]),
+      .err_req_o         (cpl_err_req),
+      .err_type_o        (cpl_err_type),
+      .err_grant_i       (cpl_err_grant),
+      .engine_req_o      (cpl_engine_req),
+      .engine_grant_i    (engine_grant[ClsCpl]),
+      .engine_read_done_i(engine_read_done),
+      .engine_owned_i    (owner_q == OwnerCpl),
+      .peer_chk_valid_o  (peer_chk_valid_o),
+      .peer_chk_ready_i  (peer_chk_ready_i),
+      .peer_chk_o        (peer_chk_o),
+      .peer_rsp_valid_i  (peer_rsp_valid_i),
+      .peer_rsp_i        (peer_rsp_i),
+      .pop_o             (cpl_pop),
+      .busy_o            (cpl_busy)
+  );
+
   assign snap_done[SnapCpl] = cpl_pop;
-  assign cpl_err_req = head_valid_i[ClsCpl] && !drop_mode
-      && (((cpl_state_q == CplIdle) && !cpl_routed) || (cpl_state_q == CplReject));
-  assign cpl_err_type = (cpl_state_q == CplReject) ? ErrUnexpCpl : route_err(cpl_head.route);
-  assign cpl_engine_req = !drop_mode && (((cpl_state_q == CplIdle) && cpl_routed
-      && (cpl_head.route.dest == RouteCpu) && cpl_fence_ok && head_valid_i[ClsCpl])
-      || (cpl_state_q == CplPush));
-  assign peer_chk_valid_o = (cpl_state_q == CplCheck) && !drop_mode;
-
-  always_comb begin
-    cpl_pop = 1'b0;
-    case (cpl_state_q)
-      CplIdle:   cpl_pop = head_valid_i[ClsCpl] && (drop_mode || (!cpl_routed && cpl_err_grant));
-      CplCheck:  cpl_pop = drop_mode;
-      CplWait:   cpl_pop = peer_rsp_valid_i && peer_rsp_i.accept && drop_mode;
-      CplReject: cpl_pop = drop_mode || cpl_err_grant;
-      CplPush:   cpl_pop = drop_mode;
-      CplStream: cpl_pop = engine_read_done && (owner_q == OwnerCpl);
-      default:   cpl_pop = 1'b0;
-    endcase
-    // A one-beat completion can finish its reads in the grant cycle
-    if (engine_grant[ClsCpl] && engine_read_done) begin
-      cpl_pop = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_state_q <= CplIdle;
-    end else begin
-      case (cpl_state_q)
-        CplIdle: begin
-          if (engine_grant[ClsCpl]) begin
-            cpl_state_q <= cpl_pop ? CplIdle : CplStream;
-          end else if (head_valid_i[ClsCpl] && !drop_mode && cpl_fence_ok
-                       && (cpl_head.route.dest == RoutePeer)) begin
-            cpl_state_q <= CplCheck;
-          end
-        end
-        CplCheck: begin
-          if (drop_mode) begin
-            cpl_state_q <= CplIdle;
-          end else if (peer_chk_ready_i) begin
-            cpl_state_q <= CplWait;
-          end
-        end
-        CplWait: begin
-          if (peer_rsp_valid_i) begin
-            if (!peer_rsp_i.accept) begin
-              cpl_state_q <= CplReject;
-            end else begin
-              cpl_state_q <= drop_mode ? CplIdle : CplPush;
-            end
-          end
-        end
-        CplReject: begin
-          if (cpl_pop) begin
-            cpl_state_q <= CplIdle;
-          end
-        end
-        CplPush: begin
-          if (drop_mode) begin
-            cpl_state_q <= CplIdle;
-          end else if (engine_grant[ClsCpl]) begin
-            cpl_state_q <= cpl_pop ? CplIdle : CplStream;
-          end
-        end
-        default: begin
-          if (cpl_pop) begin
-            cpl_state_q <= CplIdle;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Completion header fields that the slot check does not compare
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    tlp_cpl_dw1_t dw1;
-    tlp_cpl_dw2_t dw2;
-    dw1 = tlp_cpl_dw1_t'(cpl_head.hdr[1]);
-    dw2 = tlp_cpl_dw2_t'(cpl_head.hdr[2]);
-    peer_chk_o.ingress_port = PortIdxWidth'(PortIndex);
-    peer_chk_o.requester_port = cpl_head.route.egress_port;
-    peer_chk_o.requester_id = dw2.requester_id;
-    peer_chk_o.tag = dw2.tag;
-    peer_chk_o.status = dw1.status;
-    peer_chk_o.byte_count = dw1.byte_count;
-    peer_chk_o.length = cpl_head.hdr[0][LengthWidth-1:0];
-  end
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // POPS AND ERROR REPORT
-  assign pop_o[ClsP]   = p_pop;
-  assign pop_o[ClsNp]  = np_pop;
+  assign pop_o[ClsP] = p_pop;
+  assign pop_o[ClsNp] = np_pop;
   assign pop_o[ClsCpl] = cpl_pop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -766,7 +682,7 @@ module cal_order_ingress
   // OPEN ISSUES
   assign busy_o = (head_valid_i != '0) || host_wr_valid_q || msi_read_q || msi_valid_q ||
                   (end_count != '0) || !engine_ready || push_valid_o || cpu_cpl_valid_o ||
-                  (np_state_q != NpIdle) || (cpl_state_q != CplIdle);
+                  (np_state_q != NpIdle) || cpl_busy;
 
   always_comb begin
     busy_to_o = '0;
@@ -780,9 +696,6 @@ module cal_order_ingress
   `CAL_ASSERT(ingress_one_issue, $onehot0({host_load, msi_load, engine_grant[ClsP]}))
   `CAL_ASSERT(ingress_engine_onehot, $onehot0(engine_grant))
   `CAL_ASSERT(ingress_np_clear_held, head_valid_i[ClsNp] && np_stamp_ok && !np_pop |=> np_stamp_ok)
-  `CAL_ASSERT(ingress_cpl_clear_held,
-              head_valid_i[ClsCpl] && cpl_stamp_ok && !cpl_pop |=> cpl_stamp_ok)
-  `CAL_ASSERT(ingress_rsp_expected, peer_rsp_valid_i |-> (cpl_state_q == CplWait))
 
   `CAL_ASSERT(ingress_skip_only_idle, np_skip_i && head_valid_i[ClsNp] |-> (np_state_q == NpIdle))
 

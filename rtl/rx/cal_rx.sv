@@ -59,19 +59,6 @@ module cal_rx
   localparam int unsigned InflightPtrWidth = $clog2(InflightDepth);
   localparam int unsigned SynDepth = RxNonPostedHdrs;
 
-  // Initial credits. Data credits stay below the RAM size because every TLP
-  // starts a new beat: N headers and D credits need at most (D + N) / 2 beats.
-  localparam logic [7:0] InitPh = 8'd64;
-  localparam logic [11:0] InitPd = 12'd448;
-  localparam logic [7:0] InitNph = 8'd32;
-  localparam logic [11:0] InitNpd = 12'd0;  // infinite, NP payload is discarded
-  localparam logic [7:0] InitCplh = 8'd32;
-  localparam logic [11:0] InitCpld = 12'd224;
-
-  `CAL_STATIC_ASSERT(
-      (RxPostedBeats * 2 >= int'(InitPd) + int'(InitPh)) && (RxCplBeats * 2 >= int'(InitCpld) + int'(InitCplh)),
-      "data RAM below the worst case of the advertised credits")
-
   port_cfg_t port_cfg;
   assign port_cfg = cfg_i.port[PortIndex];
 
@@ -129,52 +116,47 @@ module cal_rx
   end
 
   // CREDITS AVAILABLE TO THE PARTNER
-  logic       [     ClassCodes-1:0][ 7:0] hdr_free_q;
-  logic       [     ClassCodes-1:0][11:0] data_free_q;
-  fc_counts_t                             released;
-  // NP data credits are infinite, so their consumed field stays unused
-  // verilator lint_off UNUSEDSIGNAL
-  fc_counts_t                             consumed;
-  // verilator lint_on UNUSEDSIGNAL
+  logic      [     ClassCodes-1:0][ 7:0] hdr_free;
+  logic      [     ClassCodes-1:0][11:0] data_free;
 
   // RECEPTION CONTEXT
-  logic                                   cur_live_q;  // accepted TLP in reception
-  logic                                   cur_alloc_q;  // holds a queue slot
-  logic                                   cur_overflow_q;
-  rx_parse_t                              cur_info_q;
-  tlp_hdr_t                               cur_hdr_q;
-  logic       [DwordCountWidth-1:0]       cur_dwords_q;
-  logic       [ BeatCountWidth-1:0]       cur_beat_q;
+  logic                                  cur_live_q;  // accepted TLP in reception
+  logic                                  cur_alloc_q;  // holds a queue slot
+  logic                                  cur_overflow_q;
+  rx_parse_t                             cur_info_q;
+  tlp_hdr_t                              cur_hdr_q;
+  logic      [DwordCountWidth-1:0]       cur_dwords_q;
+  logic      [ BeatCountWidth-1:0]       cur_beat_q;
 
-  logic                                   start;
-  logic                                   sop_accept;
-  logic                                   sop_overflow;
-  logic                                   sop_alloc;
-  logic                                   tlp_live;
-  logic                                   alloc_now;
-  logic                                   overflow_now;
+  logic                                  start;
+  logic                                  sop_accept;
+  logic                                  sop_overflow;
+  logic                                  sop_alloc;
+  logic                                  tlp_live;
+  logic                                  alloc_now;
+  logic                                  overflow_now;
   // The queue and one-beat length fields are only read at sop
   // verilator lint_off UNUSEDSIGNAL
-  rx_parse_t                              info;
+  rx_parse_t                             info;
   // verilator lint_on UNUSEDSIGNAL
-  tlp_hdr_t                               tlp_hdr;
-  logic       [DwordCountWidth-1:0]       dwords_total;
-  logic       [ BeatCountWidth-1:0]       beat_index;
-  logic                                   eop;
-  logic                                   length_error;
-  err_type_e                              err_kind;
-  logic                                   commit;
-  logic                                   cancel;
+  tlp_hdr_t                              tlp_hdr;
+  logic      [DwordCountWidth-1:0]       dwords_total;
+  logic      [ BeatCountWidth-1:0]       beat_index;
+  logic                                  eop;
+  logic                                  length_error;
+  err_type_e                             err_kind;
+  logic                                  commit;
+  logic                                  cancel;
 
   assign start = beat_q.valid && beat_q.sop;
   assign sop_accept = start && normal_up && advertised_q && !ctl_i.flush;
 
   always_comb begin
     sop_overflow = 1'b0;
-    if (hdr_free_q[parse_q.cls] == '0) begin
+    if (hdr_free[parse_q.cls] == '0) begin
       sop_overflow = 1'b1;
     end
-    if ((parse_q.cls != ClassNonPosted) && (data_free_q[parse_q.cls] < parse_q.data_credits)) begin
+    if ((parse_q.cls != ClassNonPosted) && (data_free[parse_q.cls] < parse_q.data_credits)) begin
       sop_overflow = 1'b1;
     end
     sop_overflow = sop_overflow && sop_accept;
@@ -611,102 +593,28 @@ module cal_rx
       .credit_o     (syn_release)
   );
 
-  // CREDIT ACCOUNTING
-  // Posted header and data credits return at the release, not at the pop,
-  // because a host write's payload is read long after the pop. Holding the
-  // header credit too keeps the popped and queued entries within 64 headers,
-  // which the data RAM size relies on.
-  logic [11:0] posted_release_credits;
-  logic [11:0] cpl_head_credits;
-
-  assign posted_release_credits = (payload_dwords(release_hdr[ClassPosted]) + 12'd3) >> 2;
-  assign cpl_head_credits = (payload_dwords(head_o[ClassCpl].hdr) + 12'd3) >> 2;
-
-  always_comb begin
-    logic eop_release;
-    eop_release = eop && !overflow_now;
-
-    released = '0;
-    released.ph = 8'(p_release_i);
-    released.pd = p_release_i ? posted_release_credits : '0;
-    released.nph = 8'(pop_i[ClassNonPosted]) + 8'(syn_release);
-    released.cplh = 8'(pop_i[ClassCpl]);
-    released.cpld = pop_i[ClassCpl] ? cpl_head_credits : '0;
-
-    // TLPs consumed without a commit return their credits at the last beat
-    if (eop_release && !commit && (info.cls == ClassPosted)) begin
-      released.ph = released.ph + 8'd1;
-      released.pd = released.pd + info.data_credits;
-    end
-    if (eop_release && (info.cls == ClassNonPosted)) begin
-      released.npd = info.data_credits;
-    end
-    if (eop_release && !commit && (info.cls == ClassCpl)) begin
-      released.cplh = released.cplh + 8'd1;
-      released.cpld = released.cpld + info.data_credits;
-    end
-
-    consumed = '0;
-    if (sop_accept && !sop_overflow) begin
-      unique case (parse_q.cls)
-        ClassPosted: begin
-          consumed.ph = 8'd1;
-          consumed.pd = parse_q.data_credits;
-        end
-        ClassNonPosted: begin
-          consumed.nph = 8'd1;
-        end
-        default: begin
-          consumed.cplh = 8'd1;
-          consumed.cpld = parse_q.data_credits;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr_free_q  <= '0;
-      data_free_q <= '0;
-    end else if (init_pulse) begin
-      hdr_free_q[ClassPosted] <= InitPh;
-      hdr_free_q[ClassNonPosted] <= InitNph;
-      hdr_free_q[ClassCpl] <= InitCplh;
-      data_free_q[ClassPosted] <= InitPd;
-      data_free_q[ClassNonPosted] <= InitNpd;
-      data_free_q[ClassCpl] <= InitCpld;
-    end else begin
-      hdr_free_q[ClassPosted] <= hdr_free_q[ClassPosted] + released.ph - consumed.ph;
-      hdr_free_q[ClassNonPosted] <= hdr_free_q[ClassNonPosted] + released.nph - consumed.nph;
-      hdr_free_q[ClassCpl] <= hdr_free_q[ClassCpl] + released.cplh - consumed.cplh;
-      data_free_q[ClassPosted] <= data_free_q[ClassPosted] + released.pd - consumed.pd;
-      data_free_q[ClassCpl] <= data_free_q[ClassCpl] + released.cpld - consumed.cpld;
-    end
-  end
-
-  // CREDIT RETURN
-  fc_return_t fc_return_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fc_return_q <= '0;
-    end else if (init_pulse) begin
-      fc_return_q.init <= 1'b1;
-      fc_return_q.count <= '{
-          ph: InitPh,
-          pd: InitPd,
-          nph: InitNph,
-          npd: InitNpd,
-          cplh: InitCplh,
-          cpld: InitCpld
-      };
-    end else begin
-      fc_return_q.init  <= 1'b0;
-      fc_return_q.count <= normal_up ? released : '0;
-    end
-  end
-
-  assign fc_return_o = fc_return_q;
+  // CREDITS
+  cal_rx_credit u_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_i        (init_pulse),
+      .normal_up_i   (normal_up),
+      .take_i        (sop_accept && !sop_overflow),
+      .take_cls_i    (parse_q.cls),
+      .take_credits_i(parse_q.data_credits),
+      .eop_i         (eop && !overflow_now),
+      .eop_commit_i  (commit),
+      .eop_cls_i     (info.cls),
+      .eop_credits_i (info.data_credits),
+      .p_release_i   (p_release_i),
+      .release_hdr_i (release_hdr[ClassPosted]),
+      .pop_i         (pop_i),
+      .cpl_head_hdr_i(head_o[ClassCpl].hdr),
+      .syn_release_i (syn_release),
+      .hdr_free_o    (hdr_free),
+      .data_free_o   (data_free),
+      .fc_return_o   (fc_return_o)
+  );
 
   // OPEN ENTRIES
   assign busy_o = (class_live != '0) || (inflight_count_q != '0) || cur_live_q;

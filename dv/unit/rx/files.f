@@ -16,6 +16,7 @@ rtl/cdiv/cal_cdiv_chan.sv
 rtl/rx/cal_rx_parse.sv
 rtl/rx/cal_rx_hdrq.sv
 rtl/rx/cal_rx_syn.sv
+rtl/rx/cal_rx_credit.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 dv/unit/rx/tb_rx.sv

@@ -1,0 +1,166 @@
+// Completion head of one ingress port: fence, peer slot check and push or CPU stream.
+`include "cal_assert.svh"
+
+module cal_order_issue_cpl
+  import cal_pkg::*;
+#(
+    parameter int unsigned PortIndex = 0
+) (
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    input  logic          drop_i,              // the port left normal
+    input  logic          head_valid_i,
+    input  rx_entry_t     head_i,
+    input  logic          snap_met_i,
+    output logic          snap_take_o,
+    output logic          err_req_o,
+    output err_type_e     err_type_o,
+    input  logic          err_grant_i,
+    output logic          engine_req_o,
+    input  logic          engine_grant_i,
+    input  logic          engine_read_done_i,
+    input  logic          engine_owned_i,      // the push engine serves this head
+    output logic          peer_chk_valid_o,
+    input  logic          peer_chk_ready_i,
+    output peer_cpl_chk_t peer_chk_o,
+    input  logic          peer_rsp_valid_i,
+    // Slot closure is cal_drd's own; only accept is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  peer_cpl_rsp_t peer_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          pop_o,
+    output logic          busy_o
+);
+
+  localparam int unsigned RoBit = 13;
+
+  typedef enum logic [2:0] {
+    CplIdle   = 3'd0,
+    CplCheck  = 3'd1,
+    CplWait   = 3'd2,
+    CplReject = 3'd3,
+    CplPush   = 3'd4,
+    CplStream = 3'd5
+  } cpl_state_e;
+
+  // The helper reads one field of the route, and the stamp is not passed on
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic err_type_e route_err(route_t route);
+    return (route.err == ErrNone) ? ErrUnsupported : route.err;
+  endfunction
+
+  rx_entry_t cpl_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  cpl_state_e cpl_state_q;
+  logic cpl_stamp_ok;
+  logic cpl_ro;
+  logic cpl_fence_ok;
+  logic cpl_routed;
+
+  assign cpl_head = head_i;
+  assign cpl_stamp_ok = cpl_head.posted_clear;
+  assign cpl_ro = cpl_head.hdr[0][RoBit];
+  assign cpl_fence_ok = cpl_stamp_ok && (cpl_ro || snap_met_i);
+  assign cpl_routed = (cpl_head.route.dest == RouteCpu) || (cpl_head.route.dest == RoutePeer);
+  assign snap_take_o = head_valid_i && (cpl_state_q == CplIdle) && cpl_stamp_ok
+                            && !cpl_ro && cpl_routed && !drop_i;
+  assign err_req_o = head_valid_i && !drop_i
+      && (((cpl_state_q == CplIdle) && !cpl_routed) || (cpl_state_q == CplReject));
+  assign err_type_o = (cpl_state_q == CplReject) ? ErrUnexpCpl : route_err(cpl_head.route);
+  assign engine_req_o = !drop_i && (((cpl_state_q == CplIdle) && cpl_routed
+      && (cpl_head.route.dest == RouteCpu) && cpl_fence_ok && head_valid_i)
+      || (cpl_state_q == CplPush));
+  assign peer_chk_valid_o = (cpl_state_q == CplCheck) && !drop_i;
+
+  always_comb begin
+    pop_o = 1'b0;
+    case (cpl_state_q)
+      CplIdle:   pop_o = head_valid_i && (drop_i || (!cpl_routed && err_grant_i));
+      CplCheck:  pop_o = drop_i;
+      CplWait:   pop_o = peer_rsp_valid_i && peer_rsp_i.accept && drop_i;
+      CplReject: pop_o = drop_i || err_grant_i;
+      CplPush:   pop_o = drop_i;
+      CplStream: pop_o = engine_read_done_i && engine_owned_i;
+      default:   pop_o = 1'b0;
+    endcase
+    // A one-beat completion can finish its reads in the grant cycle
+    if (engine_grant_i && engine_read_done_i) begin
+      pop_o = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_state_q <= CplIdle;
+    end else begin
+      case (cpl_state_q)
+        CplIdle: begin
+          if (engine_grant_i) begin
+            cpl_state_q <= pop_o ? CplIdle : CplStream;
+          end else if (head_valid_i && !drop_i && cpl_fence_ok
+                       && (cpl_head.route.dest == RoutePeer)) begin
+            cpl_state_q <= CplCheck;
+          end
+        end
+        CplCheck: begin
+          if (drop_i) begin
+            cpl_state_q <= CplIdle;
+          end else if (peer_chk_ready_i) begin
+            cpl_state_q <= CplWait;
+          end
+        end
+        CplWait: begin
+          if (peer_rsp_valid_i) begin
+            if (!peer_rsp_i.accept) begin
+              cpl_state_q <= CplReject;
+            end else begin
+              cpl_state_q <= drop_i ? CplIdle : CplPush;
+            end
+          end
+        end
+        CplReject: begin
+          if (pop_o) begin
+            cpl_state_q <= CplIdle;
+          end
+        end
+        CplPush: begin
+          if (drop_i) begin
+            cpl_state_q <= CplIdle;
+          end else if (engine_grant_i) begin
+            cpl_state_q <= pop_o ? CplIdle : CplStream;
+          end
+        end
+        default: begin
+          if (pop_o) begin
+            cpl_state_q <= CplIdle;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Completion header fields that the slot check does not compare
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    tlp_cpl_dw1_t dw1;
+    tlp_cpl_dw2_t dw2;
+    dw1 = tlp_cpl_dw1_t'(cpl_head.hdr[1]);
+    dw2 = tlp_cpl_dw2_t'(cpl_head.hdr[2]);
+    peer_chk_o.ingress_port = PortIdxWidth'(PortIndex);
+    peer_chk_o.requester_port = cpl_head.route.egress_port;
+    peer_chk_o.requester_id = dw2.requester_id;
+    peer_chk_o.tag = dw2.tag;
+    peer_chk_o.status = dw1.status;
+    peer_chk_o.byte_count = dw1.byte_count;
+    peer_chk_o.length = cpl_head.hdr[0][LengthWidth-1:0];
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign busy_o = (cpl_state_q != CplIdle);
+
+  // ASSERTIONS
+  `CAL_ASSERT(ingress_cpl_clear_held, head_valid_i && cpl_stamp_ok && !pop_o |=> cpl_stamp_ok)
+  `CAL_ASSERT(ingress_rsp_expected, peer_rsp_valid_i |-> (cpl_state_q == CplWait))
+
+endmodule
