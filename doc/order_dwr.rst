@@ -1,8 +1,8 @@
 Issue logic and host writes
 ===========================
 
-Each root port has its own issue logic in ``cal_order`` (``cal_order_ingress``).
-It takes the P, NP and Cpl heads of the port's receive queues, holds each head
+Each root port has its own issue logic in ``cal_order`` (``cal_order_ingress``,
+with the completion head in ``cal_order_issue_cpl``). It takes the P, NP and Cpl heads of the port's receive queues, holds each head
 until its fence allows it, and sends it to one of the block's paths: host
 writes and MSIs to ``cal_dwr``, reads to ``cal_drd``, peer TLPs to the egress
 queues and CPU completions to ``cal_outb``. ``cal_dwr`` runs one engine per
@@ -138,12 +138,32 @@ flush are released like the others, one release per pop.
 Flush
 -----
 
-From the edge where ``flush`` pulses, and while the port is not normal, every
-head is dropped: posted entries are popped, NP entries are answered with UR
-through ``syn``, completions are popped. A host write or MSI offer that was
-not taken is withdrawn and counted as completed. A read request or peer check
-that was not taken is withdrawn. Writes already granted and TLPs already in
-the push engine finish.
+The posted entries that a port committed before it left normal drain as
+usual: host writes, MSIs and peer writes are issued under their fences, and
+a host write or MSI offer that was not taken stays offered. From the edge
+where ``flush`` pulses, and while the port is not normal, the other heads are
+dropped: NP entries are answered with UR through ``syn`` (which ``cal_err``
+discards for a port that is not normal), and completions are popped without
+an error report. A read request or peer check that was not taken is
+withdrawn. TLPs already in the push engine finish.
+
+``busy_o`` is high while a head is valid, an offer, MSI read, push or CPU
+completion stream is in progress, a class handler is not idle, or a granted
+host write waits for its payload reads. ``busy_to_o[q]`` is high while the NP
+handler holds a read for peer port q that ``cal_drd`` has not yet taken.
+``cal_order`` ORs them per port for ``cal_err``, which keeps a contained port
+out of drained while either is set.
+
+Reads for a port that left normal
+---------------------------------
+
+A non-posted head routed to a peer port that is not normal (``port_down_i``)
+is never issued. The receive queue answers such entries with UR wherever they
+sit in the queue (see ``rx_route.rst``) and flags the head: the NP handler
+waits while the head is doomed and not yet answered, and pops an answered
+head at once without a fence, a read request or a UR of its own. A head that
+the handler has already moved to the read request stays with the handler,
+and ``cal_drd`` answers it.
 
 Host write engines
 ------------------
@@ -221,9 +241,12 @@ to a new channel, an RO write that must not wait with a read behind it, 700
 one-dword writes to one channel (counter wrap), 200 writes to a slow channel
 (outstanding limit), 320 posted writes passing a held read and a held
 completion (a second pair queues behind them halfway), 160 posted entries
-whose host write payloads are read 300 or more cycles after the grant, and a
-flush with a
-held write, two reads and a completion. A random phase of 600 entries mixes
+whose host write payloads are read 300 or more cycles after the grant, a
+flush with three held writes, two reads and a completion (the writes must
+still be offered and released, the port busy until then and idle after), and
+four peer reads behind a write with a 1500-cycle B latency, of which the
+three for port 5 are marked when port 5 leaves normal (the two at the head of
+the queue must be skipped within 360 cycles, before the B). A random phase of 600 entries mixes
 every route outcome. Posted data releases are checked against the pop order
 and the host write reads. The receive queue model writes a posted payload
 only into RAM space already released and reads host write payloads at their
@@ -232,7 +255,9 @@ count of posted pops. In every phase a push of a request must present a beat
 in every cycle from its start beat to its last.
 
 Both tests were run with Verilator 5 (``--binary --timing --assert``) on
-seeds 1 to 7 and in the simulator on one seed each. Both pass. With the
+seeds 1 to 7. ``dv/unit/dwr`` was run in the simulator on one seed.
+``dv/unit/order`` was last run in the simulator before the flush and skip
+changes. Both pass. With the
 earlier pass bound of 127 (the earlier issue logic, in a copy),
 ``dv/unit/order`` stops at the cycle watchdog in the posted pass phase. A fence
 removed in a copy of the RTL (strict write, NP snapshot, sticky met bit) made
@@ -256,6 +281,8 @@ most writes outstanding on one channel                      127               ``
                                                                               (unit/order)
 posted writes passing a held read and completion            320 of 320        ``make test``
                                                                               (unit/order)
+two queued reads for a port that left normal, port down to  6 to 11 cycles    ``make test``
+both skipped (receive queue model answers at random)        (seeds 1 to 7)    (unit/order)
 ==========================================================  ================  ===================
 
 Known issues

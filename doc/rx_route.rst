@@ -15,8 +15,11 @@ File                       Contents
 ========================== ==================================================
 ``rtl/rx/cal_rx_pkg.sv``   parse record, route cache and result entry types
 ``rtl/rx/cal_rx_parse.sv`` header decode and header-only checks
-``rtl/rx/cal_rx_hdrq.sv``  header queue of one class, in flops
-``rtl/rx/cal_rx.sv``       input register, checks, queues, data RAMs, credits
+``rtl/rx/cal_rx_hdrq.sv``  header queue of one class, in flops, with the peer
+                           target compare of the non-posted queue
+``rtl/rx/cal_rx_syn.sv``   UR completion requests and their queue
+``rtl/rx/cal_rx_credit.sv`` credit counters and the credit return
+``rtl/rx/cal_rx.sv``       input register, checks, route order, data RAMs
 ``rtl/route/cal_route.sv`` window decode, CAM request, route result buffer
 ========================== ==================================================
 
@@ -175,7 +178,35 @@ defines are consumed without a report.
 
 On ``ctl_i.flush`` the TLP in reception is cancelled and its remaining beats
 are ignored. Entries committed before stay and drain. While the port is not
-normal, or its link is down, no TLP is accepted.
+normal, or its link is down, no TLP is accepted. ``busy_o`` is high while any
+header slot is live (a posted slot until its release), a route request is in
+flight or a TLP is in reception, and ``cal_err`` holds a contained port out of
+drained until it falls.
+
+Requests for a port that left normal
+------------------------------------
+
+A non-posted entry routed to a peer port can wait in the queue behind fenced
+writes for much longer than the 1 us in which a contained port's requests
+must be answered. The non-posted queue therefore compares every committed
+and routed entry's kept route with ``port_down_i`` (the ports that are not
+normal) in every cycle. A match sets the entry's doomed bit. The doomed
+entries are answered lowest slot first: one is registered as an offer, its UR
+completion is built from the kept header, and ``cal_rx_syn`` shows it on
+``syn_o`` whenever its own queue of error completions is empty. When the
+completion is taken the entry's answered bit is set.
+
+The issue logic sees the head's bits on ``np_head_doom_o`` and
+``np_head_skip_o``. It holds a doomed head that is not yet answered and pops
+an answered head without serving it, so the request never reaches
+``cal_drd``. The head is left out of the compare while ``np_held_i`` says the
+issue logic is serving it, because the read slot of such a request answers
+it. ``busy_to_o[q]`` is high while a committed entry routed to peer port q is
+not answered, and ``cal_err`` counts it as a request open to q.
+
+The answer does not take a slot of the error completion queue, because an
+answered entry returns its header credit only when it is popped, and the
+queue could otherwise fill behind credits the partner has reused.
 
 Route decode
 ------------
@@ -254,6 +285,10 @@ Late release                  300 posted writes whose payload is read 200 to 300
 Posted pass                   320 posted writes pass a held read and a held completion, a
                               second pair queued behind them halfway, ``posted_clear`` of
                               both heads set afterwards
+Target left normal            two of five held reads route to port 3, which leaves normal:
+                              both answered from the queue with byte count and lower
+                              address, skip flags at the head, ``busy_to_o`` per port,
+                              ``busy_o`` low once drained
 Flush                         a TLP cut mid-way is discarded, later traffic is ignored,
                               credits advertised again after link down and up
 ============================= =================================================================
@@ -262,8 +297,10 @@ After every phase the testbench waits for the queues to drain and checks that
 the partner holds exactly the initial credits again. At the end it checks
 one release for each posted commit.
 
-The test passed in Verilator 5 with assertions on for seeds 1 to 7, and in
-the simulator for seeds 1 and 2. With the posted credits returned at the pop
+The test passed in Verilator 5 with assertions on for seeds 1 to 7. In the
+target-left-normal phase both reads were answered 4 to 7 cycles after the
+port left normal, with the completion consumer ready 70% of the time
+(``make test``, unit/rx). With the posted credits returned at the pop
 instead (the earlier receive unit, in a copy), the late release phase fails
 on overwritten payload. The whole top was linted with Verilator
 ``-Wall`` and slang in both builds with no warning from these files.
@@ -288,3 +325,9 @@ Known weaknesses:
   request queue has room.
 * Framing is taken from the link layer as correct. A sop inside a TLP is not
   checked.
+* A non-posted entry for a port that left normal is found only once its route
+  has been written back. An entry committed just before the containment whose
+  route is still in flight is not counted in ``busy_to_o`` for those few
+  cycles.
+* The peer target compare covers 32 entries against the port-down vector in
+  one cycle and has not been through synthesis.
