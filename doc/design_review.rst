@@ -100,7 +100,9 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - At containment, non-posted entries routed to the contained port are
        found by a parallel compare, answered with UR and skipped at issue.
-     - Not built. Top-level ``test_contain_fenced_reads`` not yet written
+     - ``tb_rx`` (target left normal) and ``tb_order`` (skip behind
+       fenced writes) unit tests; top-level ``test_contain_fenced_reads``
+       not yet written
    * - DR-11
      - Eight ports of one-dword peer writes need about six CAM lookups a
        cycle against two.

@@ -24,7 +24,8 @@ Common rules
   over ``NumChannels``, both taken from the build parameter. Struct fields
   that hold a port, channel or slot are sized for the large build.
 * ``port_ctl_t`` comes from ``cal_err``. A unit drops a port's traffic from
-  the edge where ``flush`` pulses until the port is normal again.
+  the edge where ``flush`` pulses until the port is normal again, except the
+  posted TLPs that the port's receive queues hold at the flush, which drain.
 
 Receive to route
 ----------------
@@ -110,6 +111,29 @@ Synthesized completions
 contained target) and ``cal_drd`` (peer read timeout or containment) hand
 ``syn_cpl_t`` requests to ``cal_err``. ``cal_err`` queues them per
 requester port and offers them to the egress queues.
+
+Containment tracking
+--------------------
+
+A port that left normal becomes drained only when no unit holds a request to
+or from it. Each unit reports a busy vector indexed by port, driven from
+state it already keeps:
+
+* ``cal_outb`` (``port_busy_o``): a CPU request to the port is queued or its
+  tag waits for a completion.
+* ``cal_drd`` (``port_busy_o``, registered): a slot opened by the port is not
+  free, or a peer read slot of another port that targets it is open or owes
+  its UR completion.
+* ``cal_rx`` and ``cal_order`` (``ingress_busy``): the port's receive queues
+  hold a slot, its issue logic is serving an entry, or a non-posted entry of
+  another port routed to it is not yet answered.
+* ``cal_order`` egress queues (``egress_busy_o``): the port's egress queues
+  hold an entry or a push into them is in progress.
+* ``cal_err``: the port's synthesized completion queue is not empty.
+
+``cal_err`` registers the OR of the vectors and samples it from the fourth
+cycle after the flush, so a flag may lag the port state by up to two cycles.
+A unit that adds state owing an answer to a port must add it to its flag.
 
 Register buses
 --------------
