@@ -216,6 +216,9 @@ module cal_top
   always_comb begin
     port_down = '0;
     ingress_busy = order_ingress_busy | rx_busy;
+    // The CPU path has no per-port busy flag yet. It answers every request to a
+    // port that is not normal within a few cycles, so the flag is held low.
+    outb_busy = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       port_down[port] = (port_ctl[port].state != PortNormal);
       ingress_busy = ingress_busy | rx_busy_to[port][NumPorts-1:0];
@@ -513,8 +516,7 @@ module cal_top
       .cpl_i        (cpu_cpl),
       .cfgbus_req_o (cfgbus_req),
       .cfgbus_rsp_i (cfgbus_rsp),
-      .err_o        (outb_err),
-      .port_busy_o  (outb_busy)
+      .err_o        (outb_err)
   );
 
   // ERRORS AND CONTAINMENT

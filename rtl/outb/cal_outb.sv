@@ -41,8 +41,7 @@ module cal_outb
     input  egr_beat_t   [  NumPorts-1:0] cpl_i,
     output cfgbus_req_t                  cfgbus_req_o,
     input  cfgbus_rsp_t                  cfgbus_rsp_i,
-    output err_report_t                  err_o,
-    output logic        [  NumPorts-1:0] port_busy_o
+    output err_report_t                  err_o
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
@@ -180,8 +179,7 @@ module cal_outb
         .wdone_ack_i  (wdone_ack[p]),
         .err_valid_o  (err_valid[p]),
         .err_o        (err_req[p]),
-        .err_ack_i    (err_ack[p]),
-        .busy_o       (port_busy_o[p])
+        .err_ack_i    (err_ack[p])
     );
   end
 

@@ -63,9 +63,7 @@ module cal_outb_port
     // ERRORS
     output logic                           err_valid_o,
     output err_report_t                    err_o,
-    input  logic                           err_ack_i,
-    // CONTAINMENT
-    output logic                           busy_o
+    input  logic                           err_ack_i
 );
 
   typedef enum logic [1:0] {
@@ -608,16 +606,6 @@ module cal_outb_port
       err_o.hdr = unexp_hdr_q;
     end else begin
       err_o.err = ErrCplTimeout;
-    end
-  end
-
-  // OPEN REQUESTS
-  always_comb begin
-    busy_o = !rq_empty || !cw_empty;
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      if (state_q[s] == SlotWait) begin
-        busy_o = 1'b1;
-      end
     end
   end
 
