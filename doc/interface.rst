@@ -433,7 +433,28 @@ When port q is contained:
   next cycle. If ``link_up_i[q]`` is high when the release is written, the
   port is normal in that next cycle and a CPU request to q is accepted
   from then on. Otherwise it returns to normal at link up. A release
-  written in any other state is ignored.
+  written in any other state is ignored. The link layer is not expected to
+  keep the link up while ``link_disable_o[q]`` is asserted.
+
+While q is not normal, traffic of other ports to q is handled as follows.
+None of it is logged as an error.
+
+* TLPs already in q's egress queues at the trigger (peer requests, peer and
+  host read completions, CPU requests, synthesized completions) are
+  discarded, and so is every TLP that reaches q's egress queues later. A
+  peer write to q counts as completed for its port's fences when it is
+  discarded.
+* A non-posted request of another port p routed to q, whether queued before
+  the trigger or received later, gets a UR completion on p. Its byte count
+  is the request's byte count and its lower address follows the PCIe rules
+  for the request's address and first byte enables.
+* A peer read of p that is open to q is closed with one UR completion whose
+  byte count is the number of bytes not yet sent and whose lower address is
+  that of the first byte not yet sent.
+* The completer ID of every such UR completion is p's root port ID, as for
+  every completion the block sends to a device.
+* A CPU request to q is answered at once (SLVERR, with all-ones data for
+  reads).
 
 Egress stall is timed per class. The timer of a class restarts whenever
 that class sends a TLP or its queue is empty, so a partner that withholds
