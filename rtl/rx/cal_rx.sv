@@ -274,6 +274,9 @@ module cal_rx
   logic [NumClasses-1:0][MaxPorts-1:0] class_busy_to;
   // verilator lint_on UNUSEDSIGNAL
   logic [NumClasses-1:0] class_live;
+  logic doom_valid;
+  tlp_hdr_t doom_hdr;
+  logic doom_ack;
 
   // A queued NP or Cpl entry is clear of posted entries once the posted pops
   // reach its stamp. A commit can meet a pop in the same cycle.
@@ -565,9 +568,6 @@ module cal_rx
   logic syn_push;
   logic syn_full;
   logic syn_release;
-  logic doom_valid;
-  tlp_hdr_t doom_hdr;
-  logic doom_ack;
 
   assign doom_valid = class_doom_valid[ClassNonPosted];
   assign doom_hdr = class_doom_hdr[ClassNonPosted];

@@ -807,7 +807,9 @@ module tb_rx;
       syn_seen++;
       doom_index = -1;
       for (int index = 0; index < exp_doom.size(); index++) begin
-        if (syn.tag == exp_doom[index][1][15:8]) begin
+        tlp_hdr_t candidate;
+        candidate = exp_doom[index];
+        if (syn.tag == candidate[1][15:8]) begin
           doom_index = index;
         end
       end
@@ -818,12 +820,11 @@ module tb_rx;
         if (syn.byte_count != ByteCountWidth'(16) || syn.lower_addr != '0) begin
           fail($sformatf("UR completion for a port that left normal: %p", syn));
         end
-        exp_syn.push_front(hdr);
+      end else if (exp_syn.size() == 0) begin
+        fail($sformatf("unexpected synthesized completion request %p", syn));
+      end else begin
+        hdr = exp_syn.pop_front();
       end
-      if (exp_syn.size() == 0) begin
-        fail("unexpected synthesized completion request");
-      end
-      hdr = exp_syn.pop_front();
       if (syn.status != CplUr || syn.requester_id != hdr[1][31:16] || syn.tag != hdr[1][15:8] ||
           syn.port != PortIdxWidth'(PortIndex)) begin
         fail($sformatf("synthesized completion %p for header %h", syn, hdr));
