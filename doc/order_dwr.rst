@@ -106,9 +106,9 @@ far past the snapshot while another destination still holds the entry.
 
 Wrap condition: issue to a destination stalls while 127 writes of the port
 are outstanding there, so ``issued - completed`` stays at or below 127 (half
-the counter range less one). A completed counter moves by at most two a cycle
-(a B and a flush drop), so it cannot step over the met window. Both bounds
-are assertions in ``cal_order_fence``.
+the counter range less one). A completed counter moves by at most one a cycle,
+because offers are not withdrawn at a flush, so it cannot step over the met
+window. The outstanding bound is an assertion in ``cal_order_fence``.
 
 Stamps
 ------

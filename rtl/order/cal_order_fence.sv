@@ -14,7 +14,6 @@ module cal_order_fence
     input logic                 issue_i,
     input logic [DestWidth-1:0] issue_dest_i,
     input logic [  NumDest-1:0] done_i,        // completions reported by the write paths
-    input logic [  NumDest-1:0] drop_i,        // issued writes withdrawn by a flush
 
     output logic [NumDest-1:0] clear_o,  // nothing outstanding
     output logic [NumDest-1:0] room_o,   // another write may issue
@@ -43,7 +42,7 @@ module cal_order_fence
         if (issue_i && (issue_dest_i == DestWidth'(d))) begin
           issued_q[d] <= issued_q[d] + 1'b1;
         end
-        done_q[d] <= done_q[d] + CountWidth'(done_i[d]) + CountWidth'(drop_i[d]);
+        done_q[d] <= done_q[d] + CountWidth'(done_i[d]);
       end
     end
   end
@@ -95,8 +94,7 @@ module cal_order_fence
   for (genvar d = 0; d < NumDest; d++) begin : gen_assert
     `CAL_ASSERT(fence_wrap, outstanding[d] <= CountWidth'(MaxOutstanding))
     `CAL_ASSERT(fence_issue_room, (issue_i && (issue_dest_i == DestWidth'(d))) |-> room_o[d])
-    `CAL_ASSERT(fence_done_issued, (done_i[d] || drop_i[d]) |-> !clear_o[d])
-    `CAL_ASSERT(fence_single_done, !(done_i[d] && drop_i[d] && (outstanding[d] < 2)))
+    `CAL_ASSERT(fence_done_issued, done_i[d] |-> !clear_o[d])
   end
 
 endmodule

@@ -74,6 +74,7 @@ module cal_order_ingress
 );
 
   localparam int unsigned NumDest = NumWriteDest + NumPorts;
+  localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned DestWidth = $clog2(NumDest);
   localparam int unsigned ClsP = 0;
   localparam int unsigned ClsNp = 1;
@@ -148,7 +149,6 @@ module cal_order_ingress
   logic fence_issue;
   logic [DestWidth-1:0] fence_dest;
   logic [NumDest-1:0] fence_done;
-  logic [NumDest-1:0] fence_drop;
   logic [NumDest-1:0] dest_clear;
   logic [NumDest-1:0] dest_room;
   logic [1:0] snap_take;
@@ -167,7 +167,6 @@ module cal_order_ingress
       .issue_i     (fence_issue),
       .issue_dest_i(fence_dest),
       .done_i      (fence_done),
-      .drop_i      (fence_drop),
       .clear_o     (dest_clear),
       .room_o      (dest_room),
       .snap_take_i (snap_take),
@@ -404,9 +403,6 @@ module cal_order_ingress
     end
   end
 
-  // Posted offers drain after a flush, so none is withdrawn
-  assign fence_drop = '0;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p_busy_q <= 1'b0;
@@ -476,7 +472,6 @@ module cal_order_ingress
       .pop_host_i     (host_load),
       .accept_i       (host_wr_valid_q && host_wr_ready_i),
       .accept_length_i(host_wr_q.length),
-      .drop_i         (1'b0),
       .read_i         (dwr_rd_i.en),
       .release_o      (p_release_o),
       .pending_o      (end_count)
@@ -519,9 +514,7 @@ module cal_order_ingress
 
   // A read for a port that left normal is answered by the receive queue and skipped here
   assign np_target_down = (np_head.route.dest == RoutePeer) &&
-      port_down_i[np_head.route.egress_port[$clog2(
-      NumPorts
-  )-1:0]];
+      port_down_i[np_head.route.egress_port[PortSelWidth-1:0]];
   assign np_skip = head_valid_i[ClsNp] && (np_state_q == NpIdle) && np_skip_i;
   assign np_wait = !np_skip_i && (np_doom_i || np_target_down);
   assign np_held_o = (np_state_q != NpIdle);
@@ -687,7 +680,7 @@ module cal_order_ingress
   always_comb begin
     busy_to_o = '0;
     if (((np_state_q == NpRead) || (np_state_q == NpPush)) && (np_head.route.dest == RoutePeer)) begin
-      busy_to_o[np_head.route.egress_port[$clog2(NumPorts)-1:0]] = 1'b1;
+      busy_to_o[np_head.route.egress_port[PortSelWidth-1:0]] = 1'b1;
     end
   end
 

@@ -13,7 +13,6 @@ module cal_order_issue_release
     input  logic                    pop_host_i,       // and its payload is read by cal_dwr
     input  logic                    accept_i,         // host write granted
     input  logic [ LengthWidth-1:0] accept_length_i,
-    input  logic                    drop_i,           // host write offer withdrawn
     input  logic                    read_i,           // host write payload beat read
     output logic                    release_o,
     output logic [PendingWidth-1:0] pending_o         // granted host writes not yet read
@@ -99,8 +98,7 @@ module cal_order_issue_release
         accepted_beats_q <= end_push;
       end
       read_beats_q <= read_beats_q + BeatTotalWidth'(read_i);
-      done_q <= done_q + DoneWidth'(end_pop) + DoneWidth'(drop_i)
-              - DoneWidth'(release_pop && release_wait);
+      done_q <= done_q + DoneWidth'(end_pop) - DoneWidth'(release_pop && release_wait);
       release_o <= release_pop;
     end
   end
