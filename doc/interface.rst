@@ -470,26 +470,70 @@ Requests that meet
 CPU requests
 ------------
 
-Each root port keeps its CPU posted writes apart from its tagged requests,
-and configuration writes are buffered apart as well, so a posted MMIO write
-is never held behind a read that waits for a tag. A port with no free tag
-back-pressures only its own queue of tagged requests. While a port is not
-normal, every queued and new CPU request to it is answered at once without
-a tag (SLVERR, with all-ones data for reads). A timed-out CPU read returns
-SLVERR with all-ones data, and its tag value is quarantined for one more
-timeout period while its slot is reused with a fresh value.
+Each root port has its own CPU tags (32, or 16 in the small build), a queue
+of four AXI reads waiting for tags and a queue of two configuration writes
+waiting for tags. A read is cut at 128-byte boundaries and every piece takes
+its own tag, so a port holds 32 single-dword reads in flight, and every port
+can do so at once. Posted MMIO writes take no tag and are never held behind
+a read that waits for one.
 
-The shared channels of the CPU slave are held in these cases:
+The AR and AW channels are shared by all ports. A request to port p is held
+there only for the state of p itself:
 
-* AR waits while the read table is full (16 outstanding AXI reads across
-  all ports), while the previous read is still being fed into a full port
-  queue, or while a root port header read waits for its bus.
-* AW and W wait while the write table is full (16 outstanding AXI writes),
-  the write buffer is full, or a configuration write waits for room in its
-  port's queue.
+* AR holds a read to p while the read queue of p is full, which happens only
+  while every tag of p is in use, and while p has 36 reads (20 in the small
+  build) accepted and not yet answered.
+* AW holds a configuration write to p while two configuration writes to p
+  wait for tags, and while p has 34 configuration writes (18 in the small
+  build) accepted and not yet answered.
 
-A silent device can therefore hold AR for up to one timeout period once
-its reads fill the read table.
+A device that never answers therefore delays only requests to its own port
+and requests with the same AXI ID as one of its requests, for up to one
+timeout period. The channels are also held for reasons that involve no port:
+AR while 16 reads answered without a TLP (decode errors, master aborts, root
+port headers, requests to a port that is not normal) wait for R, or while a
+root port header read waits for its bus, and AW and W while 32 writes that
+hold no tag wait for B, or while the posted write buffer is full.
+
+R and B are returned in order per AXI ID and independent across IDs.
+
+While a port is not normal, every queued and new CPU request to it is
+answered at once without a tag (SLVERR, with all-ones data for reads). A
+timed-out CPU read returns SLVERR with all-ones data, and its tag value is
+quarantined for one more timeout period while its slot is reused with a
+fresh value. A completion that starts in the last cycle before the expiry,
+or in the cycle of the expiry, completes its request normally. One that
+starts a cycle later is unexpected.
+
+Completion errors of CPU requests are logged on the port of the request and
+counted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Error type
+     - Logged header
+     - AXI answer
+   * - Completion status UR to a memory read or configuration request
+     - ``ErrCplUr`` (17)
+     - the completion's
+     - SLVERR for MMIO, OKAY with all ones for configuration
+   * - Completion status CA
+     - ``ErrCplAbort`` (16)
+     - the completion's
+     - SLVERR, all ones for reads
+   * - Completion timeout
+     - ``ErrCplTimeout`` (8)
+     - the request's four header dwords as sent, tag included
+     - SLVERR, all ones for reads
+   * - Completion for no waiting request
+     - ``ErrUnexpCpl`` (7)
+     - the completion's
+     - none
+
+A configuration completion with status CRS is answered with all ones and
+OKAY and is not logged.
 
 An ECAM access of more than one beat or wider than 4 bytes is answered
 with SLVERR, and so is a FIXED or WRAP burst of more than one beat.
