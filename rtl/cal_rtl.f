@@ -43,6 +43,9 @@ rtl/drd/cal_drd_chan.sv
 rtl/drd/cal_drd.sv
 rtl/outb/cal_outb_pkg.sv
 rtl/outb/cal_outb_decode.sv
+rtl/outb/cal_outb_idorder.sv
+rtl/outb/cal_outb_cpl.sv
+rtl/outb/cal_outb_rdtxn.sv
 rtl/outb/cal_outb_port.sv
 rtl/outb/cal_outb_rd.sv
 rtl/outb/cal_outb_wseg.sv

@@ -179,7 +179,10 @@ module cal_top
   logic                                           outb_push_valid;
   logic                                           outb_push_ready;
   egr_beat_t                                      outb_push;
-  err_report_t                                    outb_err;
+  err_report_t   [NumPorts-1:0]                   outb_err;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [NumPorts-1:0]                   outb_busy;  // for drained tracking in cal_err
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ORDER, ERRORS AND EGRESS
   err_report_t   [NumPorts-1:0]                   order_err;
@@ -479,7 +482,8 @@ module cal_top
       .cpl_i        (cpu_cpl),
       .cfgbus_req_o (cfgbus_req),
       .cfgbus_rsp_i (cfgbus_rsp),
-      .err_o        (outb_err)
+      .err_o        (outb_err),
+      .busy_o       (outb_busy)
   );
 
   // ERRORS AND CONTAINMENT

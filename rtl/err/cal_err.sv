@@ -20,7 +20,7 @@ module cal_err
     input err_report_t [NumPorts-1:0] order_err_i,
     input err_report_t dwr_err_i,
     input err_report_t drd_err_i,
-    input err_report_t outb_err_i,
+    input err_report_t [NumPorts-1:0] outb_err_i,
     input logic [NumPorts-1:0] rx_syn_valid_i,
     output logic [NumPorts-1:0] rx_syn_ready_o,
     input syn_cpl_t [NumPorts-1:0] rx_syn_i,
@@ -46,7 +46,7 @@ module cal_err
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned NumErrSources = 2 * NumPorts + 3;
+  localparam int unsigned NumErrSources = 3 * NumPorts + 2;
   localparam int unsigned NumSynSources = 2 * NumPorts + 1;
   localparam int unsigned SynDepth = 32;
   localparam int unsigned DrainCycles = 360;  // 1 us at 360 MHz
@@ -97,10 +97,10 @@ module cal_err
         report_q[port] <= rx_err_i[port];
         report_q[port].port <= PortIdxWidth'(port);
         report_q[NumPorts+port] <= order_err_i[port];
+        report_q[2*NumPorts+2+port] <= outb_err_i[port];
       end
       report_q[2*NumPorts]   <= dwr_err_i;
       report_q[2*NumPorts+1] <= drd_err_i;
-      report_q[2*NumPorts+2] <= outb_err_i;
     end
   end
 

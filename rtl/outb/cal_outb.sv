@@ -41,7 +41,8 @@ module cal_outb
     input  egr_beat_t   [  NumPorts-1:0] cpl_i,
     output cfgbus_req_t                  cfgbus_req_o,
     input  cfgbus_rsp_t                  cfgbus_rsp_i,
-    output err_report_t                  err_o
+    output err_report_t [  NumPorts-1:0] err_o,
+    output logic        [  NumPorts-1:0] busy_o
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
@@ -56,6 +57,8 @@ module cal_outb
   localparam int unsigned NumSlots = build_tags(Build);
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned RamAddrWidth = $clog2(NumSlots * ChunkRows);
+  localparam int unsigned PortTxns = port_rd_txns(Build);
+  localparam int unsigned RdTxns = rd_txns(Build);
   localparam int unsigned NumSources = NumPorts + 1;
   localparam int unsigned SourceWidth = $clog2(NumSources);
   localparam int unsigned PostedSource = NumPorts;
@@ -96,30 +99,31 @@ module cal_outb
   end
 
   // PORT SIGNALS
-  logic [NumPorts-1:0] rq_push;
-  treq_t rq_req;
-  logic [NumPorts-1:0] rq_full;
-  logic [NumPorts-1:0] rq_pop;
-  logic [NumPorts-1:0][TxnIdxWidth-1:0] rq_pop_txn;
-  logic [RdTxns-1:0] rd_txn_err;
+  logic [NumPorts-1:0] rd_push;
+  logic [CpuIdWidth-1:0] rd_push_id;
+  cpu_rd_t rd_req;
+  logic [NumPorts-1:0] rd_room;
+  logic [NumPorts-1:0][TxnIdxWidth-1:0] rd_alloc_txn;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [RdTxns-1:0] rd_has_pred;  // the immediate answers' part is read inside cal_outb_rd
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumPorts-1:0] offer_valid;
+  r_offer_t [NumPorts-1:0] offer;
+  logic [NumPorts-1:0][CpuIdWidth-1:0] offer_id;
+  logic [NumPorts-1:0] offer_take;
+  r_done_t [NumPorts-1:0] r_done;
   logic [NumPorts-1:0] cw_push;
   treq_t cw_req;
   logic [NumPorts-1:0] cw_full;
+  logic [NumPorts-1:0] cw_pop;
   logic [NumPorts-1:0] issue_valid;
   tlp_hdr_t [NumPorts-1:0] issue_hdr;
   logic [NumPorts-1:0] issue_write;
   logic [NumPorts-1:0][31:0] issue_wdata;
   logic [NumPorts-1:0][SlotWidth-1:0] issue_slot;
   logic [NumPorts-1:0] issue_grant;
-  logic [NumPorts-1:0] alloc_valid;
-  logic [NumPorts-1:0][SlotWidth-1:0] alloc_slot;
-  logic [NumPorts-1:0][TxnIdxWidth-1:0] alloc_txn;
   logic [NumPorts-1:0] sent;
   logic [SlotWidth-1:0] sent_slot;
-  logic [NumPorts-1:0][NumSlots-1:0] slot_done;
-  result_t [NumPorts-1:0][NumSlots-1:0] slot_result;
-  logic [NumPorts-1:0] slot_free;
-  logic [SlotWidth-1:0] slot_free_idx;
   logic [NumPorts-1:0] ram_re;
   logic [RamAddrWidth-1:0] ram_raddr;
   logic [NumPorts-1:0][DataWidth-1:0] ram_rdata;
@@ -127,59 +131,58 @@ module cal_outb
   logic [NumPorts-1:0][TxnIdxWidth-1:0] wdone_txn;
   axi_resp_e [NumPorts-1:0] wdone_resp;
   logic [NumPorts-1:0] wdone_ack;
-  logic [NumPorts-1:0] err_valid;
-  err_report_t [NumPorts-1:0] err_req;
-  logic [NumPorts-1:0] err_ack;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
     cal_outb_port #(
-        .PortIndex(p),
-        .NumSlots (NumSlots)
+        .PortIndex (p),
+        .NumSlots  (NumSlots),
+        .NumTxns   (PortTxns),
+        .TxnBase   (p * PortTxns),
+        .CpuIdWidth(CpuIdWidth)
     ) u_port (
-        .clk_i        (clk_i),
-        .rst_ni       (rst_ni),
-        .normal_i     (port_normal[p]),
-        .tick_count_i (tick_count_q),
-        .timeout_i    (cfg_i.cpl_timeout),
-        .epoch_flip_i (epoch_flip),
-        .epoch_bank_i (epoch_bank_q),
-        .rq_push_i    (rq_push[p]),
-        .rq_req_i     (rq_req),
-        .rq_full_o    (rq_full[p]),
-        .rq_pop_o     (rq_pop[p]),
-        .rq_pop_txn_o (rq_pop_txn[p]),
-        .rd_txn_err_i (rd_txn_err),
-        .cw_push_i    (cw_push[p]),
-        .cw_req_i     (cw_req),
-        .cw_full_o    (cw_full[p]),
-        .issue_valid_o(issue_valid[p]),
-        .issue_hdr_o  (issue_hdr[p]),
-        .issue_write_o(issue_write[p]),
-        .issue_wdata_o(issue_wdata[p]),
-        .issue_slot_o (issue_slot[p]),
-        .issue_grant_i(issue_grant[p]),
-        .alloc_valid_o(alloc_valid[p]),
-        .alloc_slot_o (alloc_slot[p]),
-        .alloc_txn_o  (alloc_txn[p]),
-        .sent_i       (sent[p]),
-        .sent_slot_i  (sent_slot),
-        .cpl_valid_i  (cpl_valid_i[p]),
-        .cpl_ready_o  (cpl_ready_o[p]),
-        .cpl_i        (cpl_i[p]),
-        .slot_done_o  (slot_done[p]),
-        .slot_result_o(slot_result[p]),
-        .free_i       (slot_free[p]),
-        .free_slot_i  (slot_free_idx),
-        .ram_re_i     (ram_re[p]),
-        .ram_raddr_i  (ram_raddr),
-        .ram_rdata_o  (ram_rdata[p]),
-        .wdone_valid_o(wdone_valid[p]),
-        .wdone_txn_o  (wdone_txn[p]),
-        .wdone_resp_o (wdone_resp[p]),
-        .wdone_ack_i  (wdone_ack[p]),
-        .err_valid_o  (err_valid[p]),
-        .err_o        (err_req[p]),
-        .err_ack_i    (err_ack[p])
+        .clk_i         (clk_i),
+        .rst_ni        (rst_ni),
+        .normal_i      (port_normal[p]),
+        .pri_bus_i     (cfg_i.port[p].pri_bus),
+        .tick_count_i  (tick_count_q),
+        .timeout_i     (cfg_i.cpl_timeout),
+        .epoch_flip_i  (epoch_flip),
+        .epoch_bank_i  (epoch_bank_q),
+        .rd_push_i     (rd_push[p]),
+        .rd_push_id_i  (rd_push_id),
+        .rd_req_i      (rd_req),
+        .rd_room_o     (rd_room[p]),
+        .rd_alloc_txn_o(rd_alloc_txn[p]),
+        .rd_has_pred_i (rd_has_pred[p*PortTxns+:PortTxns]),
+        .offer_valid_o (offer_valid[p]),
+        .offer_o       (offer[p]),
+        .offer_id_o    (offer_id[p]),
+        .offer_take_i  (offer_take[p]),
+        .r_done_i      (r_done[p]),
+        .ram_re_i      (ram_re[p]),
+        .ram_raddr_i   (ram_raddr),
+        .ram_rdata_o   (ram_rdata[p]),
+        .cw_push_i     (cw_push[p]),
+        .cw_req_i      (cw_req),
+        .cw_full_o     (cw_full[p]),
+        .cw_pop_o      (cw_pop[p]),
+        .wdone_valid_o (wdone_valid[p]),
+        .wdone_txn_o   (wdone_txn[p]),
+        .wdone_resp_o  (wdone_resp[p]),
+        .wdone_ack_i   (wdone_ack[p]),
+        .issue_valid_o (issue_valid[p]),
+        .issue_hdr_o   (issue_hdr[p]),
+        .issue_write_o (issue_write[p]),
+        .issue_wdata_o (issue_wdata[p]),
+        .issue_slot_o  (issue_slot[p]),
+        .issue_grant_i (issue_grant[p]),
+        .sent_i        (sent[p]),
+        .sent_slot_i   (sent_slot),
+        .cpl_valid_i   (cpl_valid_i[p]),
+        .cpl_ready_o   (cpl_ready_o[p]),
+        .cpl_i         (cpl_i[p]),
+        .err_o         (err_o[p]),
+        .busy_o        (busy_o[p])
     );
   end
 
@@ -191,6 +194,7 @@ module cal_outb
   cal_outb_rd #(
       .NumPorts  (NumPorts),
       .NumSlots  (NumSlots),
+      .PortTxns  (PortTxns),
       .CpuIdWidth(CpuIdWidth)
   ) u_rd (
       .clk_i          (clk_i),
@@ -209,19 +213,17 @@ module cal_outb
       .cfg_req_o      (rd_cfg_req),
       .cfg_grant_i    (rd_cfg_grant),
       .cfgbus_rsp_i   (cfgbus_rsp_i),
-      .rq_push_o      (rq_push),
-      .rq_req_o       (rq_req),
-      .rq_full_i      (rq_full),
-      .rq_pop_i       (rq_pop),
-      .rq_pop_txn_i   (rq_pop_txn),
-      .txn_err_o      (rd_txn_err),
-      .alloc_valid_i  (alloc_valid),
-      .alloc_slot_i   (alloc_slot),
-      .alloc_txn_i    (alloc_txn),
-      .slot_done_i    (slot_done),
-      .slot_result_i  (slot_result),
-      .free_o         (slot_free),
-      .free_slot_o    (slot_free_idx),
+      .rd_push_o      (rd_push),
+      .rd_push_id_o   (rd_push_id),
+      .rd_req_o       (rd_req),
+      .rd_room_i      (rd_room),
+      .rd_alloc_txn_i (rd_alloc_txn),
+      .has_pred_o     (rd_has_pred),
+      .offer_valid_i  (offer_valid),
+      .offer_i        (offer),
+      .offer_id_i     (offer_id),
+      .offer_take_o   (offer_take),
+      .r_done_o       (r_done),
       .ram_re_o       (ram_re),
       .ram_raddr_o    (ram_raddr),
       .ram_rdata_i    (ram_rdata)
@@ -240,7 +242,8 @@ module cal_outb
 
   cal_outb_wr #(
       .NumPorts  (NumPorts),
-      .CpuIdWidth(CpuIdWidth)
+      .CpuIdWidth(CpuIdWidth),
+      .PortWrites(port_cfg_writes(Build))
   ) u_wr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -263,6 +266,7 @@ module cal_outb
       .cw_push_o      (cw_push),
       .cw_req_o       (cw_req),
       .cw_full_i      (cw_full),
+      .cw_pop_i       (cw_pop),
       .wdone_valid_i  (wdone_sel_valid),
       .wdone_txn_i    (wdone_sel_txn),
       .wdone_resp_i   (wdone_sel_resp),
@@ -396,41 +400,6 @@ module cal_outb
     sent[psel(out_port_q)] = out_valid_q && push_ready_i && out_tagged_q;
   end
   assign sent_slot = out_slot_q;
-
-  // ERROR REPORTS
-  err_report_t err_q;
-  logic [PortSelWidth-1:0] err_rr_q;
-
-  always_comb begin
-    logic found;
-    found   = 1'b0;
-    err_ack = '0;
-    for (int unsigned k = 1; k <= NumPorts; k++) begin
-      logic [PortSelWidth-1:0] p;
-      p = PortSelWidth'((32'(err_rr_q) + k) % NumPorts);
-      if (!found && err_valid[p]) begin
-        found = 1'b1;
-        err_ack[p] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q <= '0;
-      err_rr_q <= '0;
-    end else begin
-      err_q <= '0;
-      for (int unsigned p = 0; p < NumPorts; p++) begin
-        if (err_ack[p]) begin
-          err_q <= err_req[p];
-          err_rr_q <= PortSelWidth'(p);
-        end
-      end
-    end
-  end
-
-  assign err_o = err_q;
 
   // ASSERTIONS
   `CAL_ASSERT_HANDSHAKE(outb_push_handshake, push_valid_o, push_ready_i, push_o)

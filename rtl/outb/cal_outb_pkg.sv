@@ -3,17 +3,37 @@ package cal_outb_pkg;
   import cal_pkg::*;
 
   // SIZES
-  localparam int unsigned RdTxns = 16;
-  localparam int unsigned WrTxns = 16;
-  localparam int unsigned TxnIdxWidth = 4;
-  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueDepth = 4;  // AXI reads of a port waiting for tags
   localparam int unsigned CfgWrDepth = 2;
+  localparam int unsigned ImmTxns = 16;  // reads answered without a TLP
+  localparam int unsigned WrOther = 32;  // writes that hold no tag
+  localparam int unsigned TxnIdxWidth = 9;
+  localparam int unsigned LocalIdxWidth = 6;
+  localparam int unsigned SlotFieldWidth = 5;
   localparam int unsigned TickWidth = TimeoutWidth + 1;
   localparam int unsigned ChunkShift = 7;
   localparam int unsigned ChunkRows = 4;
   localparam int unsigned RingRows = 16;
   localparam int unsigned RingPtrWidth = 5;
-  localparam int unsigned PendingWidth = 3;
+  localparam int unsigned BeatCountWidth = 9;
+
+  // Reads of one port that may be accepted and not yet answered
+  function automatic int unsigned port_rd_txns(build_e build);
+    return build_tags(build) + QueueDepth;
+  endfunction
+
+  function automatic int unsigned rd_txns(build_e build);
+    return build_ports(build) * port_rd_txns(build) + ImmTxns;
+  endfunction
+
+  // Configuration writes of one port that may be accepted and not yet answered
+  function automatic int unsigned port_cfg_writes(build_e build);
+    return build_tags(build) + CfgWrDepth;
+  endfunction
+
+  function automatic int unsigned wr_txns(build_e build);
+    return build_ports(build) * port_cfg_writes(build) + WrOther;
+  endfunction
 
   // ADDRESS DECODE
   typedef enum logic [2:0] {
@@ -49,6 +69,42 @@ package cal_outb_pkg;
     axi_resp_e resp;
     logic      ones;  // data replaced by all ones
   } result_t;
+
+  // An AXI read handed to a port
+  typedef struct packed {
+    logic                      cfg;
+    logic                      cfg_type1;
+    pcie_id_t                  target;
+    logic [9:0]                reg_num;
+    logic [AddrWidth-1:0]      addr;
+    logic [AddrWidth-1:0]      last;       // last byte of the burst
+    logic [2:0]                size;
+    logic [BeatCountWidth-1:0] beats;
+  } cpu_rd_t;
+
+  // A read ready to return its next chunk on R
+  typedef struct packed {
+    logic [TxnIdxWidth-1:0]    txn;
+    logic [LocalIdxWidth-1:0]  local_idx;
+    logic                      cfg;
+    logic [11:0]               addr;
+    logic [2:0]                size;
+    logic [BeatCountWidth-1:0] beats;
+    logic                      from_slot;
+    logic [SlotFieldWidth-1:0] slot;
+    result_t                   result;
+  } r_offer_t;
+
+  // Progress of the chunk returned on R
+  typedef struct packed {
+    logic                      valid;
+    logic [LocalIdxWidth-1:0]  local_idx;
+    logic                      last;       // the read is answered
+    logic                      from_slot;
+    logic [SlotFieldWidth-1:0] slot;
+    logic [11:0]               addr;
+    logic [BeatCountWidth-1:0] beats;
+  } r_done_t;
 
   // Header dword 0 of a request
   function automatic logic [31:0] req_dw0(tlp_fmt_type_e fmt_type, logic [LengthWidth-1:0] length);

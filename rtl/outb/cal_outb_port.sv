@@ -1,4 +1,4 @@
-// One root port's tagged CPU requests: request queues, slots and tag values, completion reassembly.
+// One root port's tagged CPU requests: queues, slots and tag values, timeouts and error reports.
 `include "cal_assert.svh"
 
 module cal_outb_port
@@ -7,6 +7,9 @@ module cal_outb_port
 #(
     parameter int unsigned PortIndex = 0,
     parameter int unsigned NumSlots = 32,
+    parameter int unsigned NumTxns = 36,
+    parameter int unsigned TxnBase = 0,
+    parameter int unsigned CpuIdWidth = 8,
     localparam int unsigned SlotWidth = $clog2(NumSlots),
     localparam int unsigned GenWidth = 8 - SlotWidth,
     localparam int unsigned NumGens = 1 << GenWidth,
@@ -16,21 +19,35 @@ module cal_outb_port
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           normal_i,
+    input  logic        [             7:0] pri_bus_i,
     input  logic        [   TickWidth-1:0] tick_count_i,
     input  logic        [TimeoutWidth-1:0] timeout_i,
     input  logic                           epoch_flip_i,
     input  logic                           epoch_bank_i,
-    // READ CHUNKS
-    input  logic                           rq_push_i,
-    input  treq_t                          rq_req_i,
-    output logic                           rq_full_o,
-    output logic                           rq_pop_o,
-    output logic        [ TxnIdxWidth-1:0] rq_pop_txn_o,
-    input  logic        [      RdTxns-1:0] rd_txn_err_i,
+    // READS
+    input  logic                           rd_push_i,
+    input  logic        [  CpuIdWidth-1:0] rd_push_id_i,
+    input  cpu_rd_t                        rd_req_i,
+    output logic                           rd_room_o,
+    output logic        [ TxnIdxWidth-1:0] rd_alloc_txn_o,
+    input  logic        [     NumTxns-1:0] rd_has_pred_i,
+    output logic                           offer_valid_o,
+    output r_offer_t                       offer_o,
+    output logic        [  CpuIdWidth-1:0] offer_id_o,
+    input  logic                           offer_take_i,
+    input  r_done_t                        r_done_i,
+    input  logic                           ram_re_i,
+    input  logic        [RamAddrWidth-1:0] ram_raddr_i,
+    output logic        [   DataWidth-1:0] ram_rdata_o,
     // CONFIGURATION WRITES
     input  logic                           cw_push_i,
     input  treq_t                          cw_req_i,
     output logic                           cw_full_o,
+    output logic                           cw_pop_o,
+    output logic                           wdone_valid_o,
+    output logic        [ TxnIdxWidth-1:0] wdone_txn_o,
+    output axi_resp_e                      wdone_resp_o,
+    input  logic                           wdone_ack_i,
     // ISSUE
     output logic                           issue_valid_o,
     output tlp_hdr_t                       issue_hdr_o,
@@ -38,32 +55,15 @@ module cal_outb_port
     output logic        [            31:0] issue_wdata_o,
     output logic        [   SlotWidth-1:0] issue_slot_o,
     input  logic                           issue_grant_i,
-    output logic                           alloc_valid_o,
-    output logic        [   SlotWidth-1:0] alloc_slot_o,
-    output logic        [ TxnIdxWidth-1:0] alloc_txn_o,
     input  logic                           sent_i,
     input  logic        [   SlotWidth-1:0] sent_slot_i,
     // COMPLETIONS
     input  logic                           cpl_valid_i,
     output logic                           cpl_ready_o,
     input  egr_beat_t                      cpl_i,
-    // READ SLOTS
-    output logic        [    NumSlots-1:0] slot_done_o,
-    output result_t     [    NumSlots-1:0] slot_result_o,
-    input  logic                           free_i,
-    input  logic        [   SlotWidth-1:0] free_slot_i,
-    input  logic                           ram_re_i,
-    input  logic        [RamAddrWidth-1:0] ram_raddr_i,
-    output logic        [   DataWidth-1:0] ram_rdata_o,
-    // CONFIGURATION WRITE ANSWERS
-    output logic                           wdone_valid_o,
-    output logic        [ TxnIdxWidth-1:0] wdone_txn_o,
-    output axi_resp_e                      wdone_resp_o,
-    input  logic                           wdone_ack_i,
-    // ERRORS
-    output logic                           err_valid_o,
+    // STATUS
     output err_report_t                    err_o,
-    input  logic                           err_ack_i
+    output logic                           busy_o
 );
 
   typedef enum logic [1:0] {
@@ -71,13 +71,6 @@ module cal_outb_port
     SlotWait = 2'd1,
     SlotDone = 2'd2
   } slot_state_e;
-
-  typedef enum logic [1:0] {
-    CplIdle = 2'd0,
-    CplData = 2'd1,
-    CplDrop = 2'd2,
-    CplTail = 2'd3
-  } cpl_state_e;
 
   // SLOT TABLE
   slot_state_e [NumSlots-1:0] state_q, state_d;
@@ -94,39 +87,60 @@ module cal_outb_port
   logic [1:0][NumSlots-1:0][NumGens-1:0] quarantine_q, quarantine_d;
   logic [NumSlots-1:0] timeout_pending_q, timeout_pending_d;
 
-  // REQUEST QUEUES
-  treq_t rq_head;
+  // READ TRANSACTIONS
+  logic rd_valid;
+  treq_t rd_head;
+  logic rd_grant;
+  logic [NumSlots-1:0] slot_done;
+  logic read_free;
+  logic [SlotWidth-1:0] read_free_slot;
+  logic rd_idle;
+  logic [SlotWidth-1:0] alloc_idx;
+
+  cal_outb_rdtxn #(
+      .PortIndex (PortIndex),
+      .NumSlots  (NumSlots),
+      .NumTxns   (NumTxns),
+      .TxnBase   (TxnBase),
+      .CpuIdWidth(CpuIdWidth)
+  ) u_rdtxn (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .normal_i     (normal_i),
+      .pri_bus_i    (pri_bus_i),
+      .push_i       (rd_push_i),
+      .push_id_i    (rd_push_id_i),
+      .push_req_i   (rd_req_i),
+      .room_o       (rd_room_o),
+      .alloc_txn_o  (rd_alloc_txn_o),
+      .has_pred_i   (rd_has_pred_i),
+      .chunk_valid_o(rd_valid),
+      .chunk_o      (rd_head),
+      .chunk_grant_i(rd_grant),
+      .chunk_slot_i (alloc_idx),
+      .slot_done_i  (slot_done),
+      .slot_result_i(result_q),
+      .offer_valid_o(offer_valid_o),
+      .offer_o      (offer_o),
+      .offer_id_o   (offer_id_o),
+      .offer_take_i (offer_take_i),
+      .done_i       (r_done_i),
+      .free_o       (read_free),
+      .free_slot_o  (read_free_slot),
+      .idle_o       (rd_idle)
+  );
+
+  // CONFIGURATION WRITE QUEUE
   treq_t cw_head;
-  logic rq_empty;
   logic cw_empty;
-  logic rq_pop;
   logic cw_pop;
-  logic rq_drop;
   logic cw_abort;
   logic cw_sel;
   treq_t head;
   logic head_valid;
-  // Occupancy is not needed, only full and empty
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(QueueDepth+1)-1:0] rq_count;
-  logic [$clog2(CfgWrDepth+1)-1:0] cw_count;
+  logic [$clog2(CfgWrDepth+1)-1:0] cw_count;  // occupancy is not needed
   /* verilator lint_on UNUSEDSIGNAL */
-
-  cal_fifo #(
-      .Width($bits(treq_t)),
-      .Depth(QueueDepth)
-  ) u_read_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .push_i     (rq_push_i),
-      .push_data_i(rq_req_i),
-      .full_o     (rq_full_o),
-      .pop_i      (rq_pop),
-      .pop_data_o (rq_head),
-      .empty_o    (rq_empty),
-      .count_o    (rq_count)
-  );
 
   cal_fifo #(
       .Width($bits(treq_t)),
@@ -145,13 +159,13 @@ module cal_outb_port
   );
 
   // SLOT CHOICE
+  // A slot whose timeout is still to be reported keeps its request header until it is.
   logic [NumSlots-1:0] slot_free;
   logic slot_avail;
-  logic [SlotWidth-1:0] alloc_idx;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      slot_free[s] = (state_q[s] == SlotFree) &&
+      slot_free[s] = (state_q[s] == SlotFree) && !timeout_pending_q[s] &&
           !quarantine_q[0][s][gen_q[s]] && !quarantine_q[1][s][gen_q[s]];
     end
     slot_avail = |slot_free;
@@ -165,11 +179,10 @@ module cal_outb_port
 
   // ISSUE
   // Configuration writes go first, because they are few and each holds a write response.
-  assign rq_drop = !rq_empty && (!normal_i || rd_txn_err_i[rq_head.txn]);
   assign cw_abort = !cw_empty && !normal_i;
   assign cw_sel = !cw_empty;
-  assign head = cw_sel ? cw_head : rq_head;
-  assign head_valid = normal_i && (cw_sel || (!rq_empty && !rd_txn_err_i[rq_head.txn]));
+  assign head = cw_sel ? cw_head : rd_head;
+  assign head_valid = normal_i && (cw_sel || rd_valid);
 
   always_comb begin
     issue_hdr_o = head.hdr;
@@ -179,14 +192,7 @@ module cal_outb_port
   assign issue_write_o = head.write;
   assign issue_wdata_o = head.wdata;
   assign issue_slot_o = alloc_idx;
-
-  assign alloc_valid_o = issue_grant_i && !cw_sel;
-  assign alloc_slot_o = alloc_idx;
-  assign alloc_txn_o = rq_head.txn;
-
-  assign rq_pop = rq_drop || (issue_grant_i && !cw_sel);
-  assign rq_pop_o = rq_pop;
-  assign rq_pop_txn_o = rq_head.txn;
+  assign rd_grant = issue_grant_i && !cw_sel;
 
   // CONFIGURATION WRITE ANSWERS
   logic [NumSlots-1:0] write_done;
@@ -210,250 +216,64 @@ module cal_outb_port
   assign wdone_txn_o = write_done_any ? txn_q[write_done_idx] : cw_head.txn;
   assign wdone_resp_o = write_done_any ? result_q[write_done_idx].resp : AxiRespSlvErr;
   assign cw_pop = (issue_grant_i && cw_sel) || (wdone_ack_i && !write_done_any && cw_abort);
+  assign cw_pop_o = cw_pop;
 
-  // COMPLETION HEADER
-  cpl_state_e cpl_state_q;
-  logic [SlotWidth-1:0] cpl_slot_q;
-  logic [1:0] cpl_row_q;
-  logic [2:0] cpl_lane_q;
-  logic cpl_extra_q;
-  logic cpl_final_q;
-  logic [DataWidth-1:0] carry_q;
-
-  // Only the fields that match a completion to its slot are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  tlp_dw0_t c_dw0;
-  tlp_cpl_dw1_t c_dw1;
-  tlp_cpl_dw2_t c_dw2;
-  /* verilator lint_on UNUSEDSIGNAL */
-  tlp_fmt_type_e c_type;
-  logic [SlotWidth-1:0] c_slot;
-  logic [GenWidth-1:0] c_gen;
-  logic c_has_data;
-  logic [4:0] c_lower_dw;
-  logic [2:0] c_lane;
-  logic [10:0] c_span_end;
-  logic c_sc;
-  logic c_slot_ok;
-  logic c_data_ok;
-  logic c_match;
-  logic c_completes;
-  logic c_extra;
-  logic c_write_data;
-  result_t c_result;
-  logic sop_cycle;
-  logic unexpected;
-  logic unexp_valid_q;
-  tlp_hdr_t unexp_hdr_q;
-
-  assign c_dw0 = tlp_dw0_t'(cpl_i.hdr[0]);
-  assign c_dw1 = tlp_cpl_dw1_t'(cpl_i.hdr[1]);
-  assign c_dw2 = tlp_cpl_dw2_t'(cpl_i.hdr[2]);
-  assign c_type = hdr_fmt_type(cpl_i.hdr);
-  assign c_slot = c_dw2.tag[SlotWidth-1:0];
-  assign c_gen = c_dw2.tag[7:SlotWidth];
-  assign c_has_data = (c_type == TlpCplD);
-  assign c_lower_dw = c_dw2.lower_addr[6:2];
-  assign c_lane = c_dw2.lower_addr[4:2];
-  assign c_span_end = 11'(c_lower_dw) + 11'(c_dw0.length);
-  assign c_sc = (c_dw1.status == CplSc);
-  assign c_slot_ok = ((c_type == TlpCpl) || (c_type == TlpCplD)) && !c_dw0.tag9 && !c_dw0.tag8 &&
-      (state_q[c_slot] == SlotWait) && (gen_q[c_slot] == c_gen);
-
-  always_comb begin
-    c_data_ok = 1'b1;
-    if (c_sc) begin
-      if (cfg_q[c_slot]) begin
-        c_data_ok = write_q[c_slot] ? !c_has_data : (c_has_data && (c_dw0.length == 10'd1));
-      end else begin
-        c_data_ok = c_has_data && (c_dw0.length != '0) && (c_lower_dw == next_dw_q[c_slot]) &&
-            (c_span_end <= 11'(end_dw_q[c_slot])) &&
-            ((c_span_end == 11'(end_dw_q[c_slot])) || (c_span_end[2:0] == 3'd0));
-      end
-    end
-  end
-
-  // Every completion but a memory read's partial one closes the slot.
-  assign c_completes = !c_sc || cfg_q[c_slot] || (c_span_end == 11'(end_dw_q[c_slot]));
-  assign c_match = c_slot_ok && c_data_ok;
-  assign c_write_data = c_sc && c_has_data;
-  assign c_extra = !cfg_q[c_slot] &&
-      (((11'(c_lane) + 11'(c_dw0.length) + 11'd7) >> 3) != ((11'(c_dw0.length) + 11'd7) >> 3));
-
-  always_comb begin
-    c_result.resp = AxiRespOkay;
-    c_result.ones = 1'b0;
-    if (!c_sc) begin
-      c_result.ones = 1'b1;
-      if (!(cfg_q[c_slot] && ((c_dw1.status == CplUr) || (c_dw1.status == CplCrs)))) begin
-        c_result.resp = AxiRespSlvErr;
-      end
-    end
-  end
-
-  assign sop_cycle  = cpl_valid_i && (cpl_state_q == CplIdle) && normal_i && cpl_i.sop;
-  assign unexpected = sop_cycle && !c_match;
-
-  always_comb begin
-    cpl_ready_o = 1'b1;
-    if (normal_i) begin
-      if (cpl_state_q == CplTail) begin
-        cpl_ready_o = 1'b0;
-      end else if (unexpected && unexp_valid_q) begin
-        cpl_ready_o = 1'b0;
-      end
-    end
-  end
-
-  // REASSEMBLY WRITE
-  logic [2:0] write_lane;
-  logic [DataWidth-1:0] rotated;
-  logic ram_we;
-  logic [RamAddrWidth-1:0] ram_waddr;
-  logic [DataWidth-1:0] ram_wdata;
-  logic cpl_take;
+  // COMPLETIONS
+  logic [NumSlots-1:0] slot_wait;
+  logic progress;
+  logic [SlotWidth-1:0] progress_slot;
+  logic [4:0] progress_dw;
   logic finalize;
   logic [SlotWidth-1:0] final_slot;
   result_t final_result;
-
-  assign cpl_take   = cpl_valid_i && cpl_ready_o;
-  assign write_lane = (cpl_state_q == CplIdle) ? c_lane : cpl_lane_q;
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < BeatDwords; lane++) begin
-      rotated[32*lane+:32] = cpl_i.data[32*((lane+BeatDwords-32'(write_lane))%BeatDwords)+:32];
-    end
-  end
-
-  always_comb begin
-    ram_we = 1'b0;
-    ram_waddr = {cpl_slot_q, cpl_row_q};
-    ram_wdata = rotated;
-    finalize = 1'b0;
-    final_slot = cpl_slot_q;
-    final_result = '{resp: AxiRespOkay, ones: 1'b0};
-    if (normal_i) begin
-      unique case (cpl_state_q)
-        CplIdle: begin
-          final_slot   = c_slot;
-          final_result = c_result;
-          if (cpl_take && cpl_i.sop && c_match) begin
-            if (c_write_data) begin
-              ram_we = 1'b1;
-              ram_waddr = {c_slot, (cfg_q[c_slot] ? 2'd0 : c_dw2.lower_addr[6:5])};
-              if (cfg_q[c_slot]) begin
-                ram_wdata = {BeatDwords{cpl_i.data[31:0]}};
-              end
-              finalize = cpl_i.eop && !c_extra && c_completes;
-            end else begin
-              finalize = 1'b1;
-            end
-          end
-        end
-        CplData: begin
-          if (cpl_take) begin
-            ram_we = 1'b1;
-            for (int unsigned lane = 0; lane < BeatDwords; lane++) begin
-              if (lane < 32'(cpl_lane_q)) begin
-                ram_wdata[32*lane+:32] = carry_q[32*lane+:32];
-              end
-            end
-            finalize = cpl_i.eop && !cpl_extra_q && cpl_final_q;
-          end
-        end
-        CplTail: begin
-          ram_we = 1'b1;
-          ram_wdata = carry_q;
-          finalize = cpl_final_q;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_state_q <= CplIdle;
-      cpl_slot_q  <= '0;
-      cpl_row_q   <= '0;
-      cpl_lane_q  <= '0;
-      cpl_extra_q <= 1'b0;
-      cpl_final_q <= 1'b0;
-    end else if (!normal_i) begin
-      // Drop the rest of a TLP cut by the flush
-      if (cpl_take) begin
-        cpl_state_q <= cpl_i.eop ? CplIdle : CplDrop;
-      end else if ((cpl_state_q == CplData) || (cpl_state_q == CplDrop)) begin
-        cpl_state_q <= CplDrop;
-      end else begin
-        cpl_state_q <= CplIdle;
-      end
-    end else begin
-      unique case (cpl_state_q)
-        CplIdle: begin
-          if (cpl_take) begin
-            cpl_slot_q  <= c_slot;
-            cpl_row_q   <= c_dw2.lower_addr[6:5] + 2'd1;
-            cpl_lane_q  <= c_lane;
-            cpl_extra_q <= c_extra;
-            cpl_final_q <= c_completes;
-            if (!cpl_i.sop || !c_match || !c_write_data) begin
-              cpl_state_q <= cpl_i.eop ? CplIdle : CplDrop;
-            end else if (!cpl_i.eop) begin
-              cpl_state_q <= CplData;
-            end else if (c_extra) begin
-              cpl_state_q <= CplTail;
-            end
-          end
-        end
-        CplData: begin
-          if (cpl_take) begin
-            cpl_row_q <= cpl_row_q + 2'd1;
-            if (cpl_i.eop) begin
-              cpl_state_q <= cpl_extra_q ? CplTail : CplIdle;
-            end
-          end
-        end
-        CplTail: cpl_state_q <= CplIdle;
-        CplDrop: begin
-          if (cpl_take && cpl_i.eop) begin
-            cpl_state_q <= CplIdle;
-          end
-        end
-        default: cpl_state_q <= CplIdle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cpl_take) begin
-      carry_q <= rotated;
-    end
-  end
-
-  cal_ram_1r1w #(
-      .Width(DataWidth),
-      .Depth(RamDepth)
-  ) u_reassembly (
-      .clk_i  (clk_i),
-      .we_i   (ram_we),
-      .waddr_i(ram_waddr),
-      .wdata_i(ram_wdata),
-      .re_i   (ram_re_i),
-      .raddr_i(ram_raddr_i),
-      .rdata_o(ram_rdata_o)
-  );
-
-  // Timeouts of the slot a completion is being written to wait for its end.
   logic busy_valid;
   logic [SlotWidth-1:0] busy_slot;
+  logic cpl_err_valid;
+  err_type_e cpl_err_type;
+  tlp_hdr_t cpl_err_hdr;
 
-  assign busy_valid = (normal_i && ((cpl_state_q == CplData) || (cpl_state_q == CplTail))) ||
-      (sop_cycle && c_match);
-  assign busy_slot = (cpl_state_q == CplIdle) ? c_slot : cpl_slot_q;
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      slot_wait[s] = (state_q[s] == SlotWait);
+    end
+  end
+
+  cal_outb_cpl #(
+      .NumSlots(NumSlots)
+  ) u_cpl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .normal_i       (normal_i),
+      .slot_wait_i    (slot_wait),
+      .slot_gen_i     (gen_q),
+      .slot_cfg_i     (cfg_q),
+      .slot_write_i   (write_q),
+      .slot_next_dw_i (next_dw_q),
+      .slot_end_dw_i  (end_dw_q),
+      .cpl_valid_i    (cpl_valid_i),
+      .cpl_ready_o    (cpl_ready_o),
+      .cpl_i          (cpl_i),
+      .progress_o     (progress),
+      .progress_slot_o(progress_slot),
+      .progress_dw_o  (progress_dw),
+      .finalize_o     (finalize),
+      .final_slot_o   (final_slot),
+      .final_result_o (final_result),
+      .busy_valid_o   (busy_valid),
+      .busy_slot_o    (busy_slot),
+      .ram_re_i       (ram_re_i),
+      .ram_raddr_i    (ram_raddr_i),
+      .ram_rdata_o    (ram_rdata_o),
+      .err_valid_o    (cpl_err_valid),
+      .err_type_o     (cpl_err_type),
+      .err_hdr_o      (cpl_err_hdr)
+  );
 
   // SLOT UPDATE
   logic [TickWidth-1:0] new_deadline;
+  logic report_taken;
+  logic [SlotWidth-1:0] report_slot_q;
+
   assign new_deadline = tick_count_i + TickWidth'(timeout_i) + TickWidth'(1);
 
   always_comb begin
@@ -504,8 +324,8 @@ module cal_outb_port
     end
 
     // Completion accepted
-    if (sop_cycle && c_match && cpl_ready_o && !cfg_q[c_slot]) begin
-      next_dw_d[c_slot] = c_span_end[4:0];
+    if (progress) begin
+      next_dw_d[progress_slot] = progress_dw;
     end
     if (finalize) begin
       state_d[final_slot]  = SlotDone;
@@ -513,18 +333,14 @@ module cal_outb_port
     end
 
     // Answered
-    if (free_i) begin
-      state_d[free_slot_i] = SlotFree;
+    if (read_free) begin
+      state_d[read_free_slot] = SlotFree;
     end
     if (wdone_ack_i && write_done_any) begin
       state_d[write_done_idx] = SlotFree;
     end
-    if (err_ack_i && !unexp_valid_q) begin
-      for (int s = NumSlots - 1; s >= 0; s--) begin
-        if (timeout_pending_q[s] && (timeout_pending_q & ((NumSlots'(1) << s) - 1'b1)) == '0) begin
-          timeout_pending_d[s] = 1'b0;
-        end
-      end
+    if (report_taken) begin
+      timeout_pending_d[report_slot_q] = 1'b0;
     end
 
     // Issued
@@ -574,51 +390,106 @@ module cal_outb_port
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      slot_done_o[s] = (state_q[s] == SlotDone);
+      slot_done[s] = (state_q[s] == SlotDone);
     end
   end
-  assign slot_result_o = result_q;
+
+  // REQUEST HEADERS
+  // Kept per slot for the timeout report.
+  logic report_read;
+  logic [SlotWidth-1:0] report_pick;
+  logic report_busy_q;
+  logic report_loaded_q;
+  tlp_hdr_t report_hdr_q;
+  tlp_hdr_t header_rdata;
+
+  always_comb begin
+    report_pick = '0;
+    for (int s = NumSlots - 1; s >= 0; s--) begin
+      if (timeout_pending_q[s]) begin
+        report_pick = SlotWidth'(s);
+      end
+    end
+  end
+
+  assign report_read = !report_busy_q && (timeout_pending_q != '0);
+
+  cal_ram_1r1w #(
+      .Width($bits(tlp_hdr_t)),
+      .Depth(NumSlots)
+  ) u_headers (
+      .clk_i  (clk_i),
+      .we_i   (issue_grant_i),
+      .waddr_i(alloc_idx),
+      .wdata_i(issue_hdr_o),
+      .re_i   (report_read),
+      .raddr_i(report_pick),
+      .rdata_o(header_rdata)
+  );
 
   // ERROR REPORTS
+  // A completion error goes out at once. A timeout report waits for a cycle without one.
+  err_report_t err_q;
+
+  assign report_taken = report_loaded_q && !cpl_err_valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unexp_valid_q <= 1'b0;
-      unexp_hdr_q   <= '0;
+      report_busy_q <= 1'b0;
+      report_loaded_q <= 1'b0;
+      report_slot_q <= '0;
+      report_hdr_q <= '0;
+      err_q <= '0;
     end else begin
-      if (err_ack_i && unexp_valid_q) begin
-        unexp_valid_q <= 1'b0;
+      if (report_read) begin
+        report_busy_q <= 1'b1;
+        report_slot_q <= report_pick;
       end
-      if (unexpected && cpl_take) begin
-        unexp_valid_q <= 1'b1;
-        unexp_hdr_q   <= cpl_i.hdr;
+      if (report_busy_q && !report_loaded_q) begin
+        report_loaded_q <= 1'b1;
+        report_hdr_q <= header_rdata;
+      end
+      if (report_taken) begin
+        report_busy_q   <= 1'b0;
+        report_loaded_q <= 1'b0;
+      end
+
+      err_q <= '0;
+      err_q.port <= PortIdxWidth'(PortIndex);
+      if (cpl_err_valid) begin
+        err_q.valid <= 1'b1;
+        err_q.err <= cpl_err_type;
+        err_q.has_hdr <= 1'b1;
+        err_q.hdr <= cpl_err_hdr;
+      end else if (report_loaded_q) begin
+        err_q.valid <= 1'b1;
+        err_q.err <= ErrCplTimeout;
+        err_q.has_hdr <= 1'b1;
+        err_q.hdr <= report_hdr_q;
       end
     end
   end
 
-  assign err_valid_o = unexp_valid_q || (timeout_pending_q != '0);
+  assign err_o = err_q;
+
+  // DRAINED TRACKING
   always_comb begin
-    err_o = '0;
-    err_o.valid = err_valid_o;
-    err_o.port = PortIdxWidth'(PortIndex);
-    if (unexp_valid_q) begin
-      err_o.err = ErrUnexpCpl;
-      err_o.has_hdr = 1'b1;
-      err_o.hdr = unexp_hdr_q;
-    end else begin
-      err_o.err = ErrCplTimeout;
+    busy_o = !cw_empty || !rd_idle;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (state_q[s] != SlotFree) begin
+        busy_o = 1'b1;
+      end
     end
   end
 
   // ASSERTIONS
-  `CAL_ASSERT(port_rq_no_overflow, !(rq_push_i && rq_full_o))
   `CAL_ASSERT(port_cw_no_overflow, !(cw_push_i && cw_full_o))
   `CAL_ASSERT(port_grant_only_valid, issue_grant_i |-> issue_valid_o)
   `CAL_ASSERT(port_free_only_done,
-              free_i |-> (state_q[free_slot_i] == SlotDone) && !write_q[free_slot_i])
+              read_free |-> (state_q[read_free_slot] == SlotDone) && !write_q[read_free_slot])
   `CAL_ASSERT(port_alloc_only_free, issue_grant_i |-> state_q[alloc_idx] == SlotFree)
-  `CAL_ASSERT(port_unexp_no_loss, (unexpected && cpl_take) |-> !unexp_valid_q || err_ack_i)
-  `CAL_ASSERT_HANDSHAKE(port_cpl_handshake, cpl_valid_i, cpl_ready_o, cpl_i)
+  `CAL_ASSERT(port_report_pending, report_busy_q |-> timeout_pending_q[report_slot_q])
   `CAL_COVER(port_cover_timeout, timeout_pending_d != timeout_pending_q)
-  `CAL_COVER(port_cover_tail, cpl_state_q == CplTail)
+  `CAL_COVER(port_cover_report_wait, report_loaded_q && cpl_err_valid)
 
 endmodule

@@ -1,4 +1,4 @@
-// CPU read path: AR decode, read transaction table, chunk splitter and the in-order R return.
+// CPU read path: AR decode and dispatch, immediate answers, same-ID order and the R return.
 `include "cal_assert.svh"
 
 module cal_outb_rd
@@ -7,8 +7,9 @@ module cal_outb_rd
 #(
     parameter int unsigned NumPorts = 8,
     parameter int unsigned NumSlots = 32,
+    parameter int unsigned PortTxns = 36,
     parameter int unsigned CpuIdWidth = 8,
-    localparam int unsigned SlotWidth = $clog2(NumSlots),
+    localparam int unsigned NumTxns = NumPorts * PortTxns + ImmTxns,
     localparam int unsigned RamAddrWidth = $clog2(NumSlots * ChunkRows)
 ) (
     input  logic                                            clk_i,
@@ -30,25 +31,32 @@ module cal_outb_rd
     input  logic                                            cfg_grant_i,
     input  cfgbus_rsp_t                                     cfgbus_rsp_i,
     // PORTS
-    output logic        [    NumPorts-1:0]                  rq_push_o,
-    output treq_t                                           rq_req_o,
-    input  logic        [    NumPorts-1:0]                  rq_full_i,
-    input  logic        [    NumPorts-1:0]                  rq_pop_i,
-    input  logic        [    NumPorts-1:0][TxnIdxWidth-1:0] rq_pop_txn_i,
-    output logic        [      RdTxns-1:0]                  txn_err_o,
-    input  logic        [    NumPorts-1:0]                  alloc_valid_i,
-    input  logic        [    NumPorts-1:0][  SlotWidth-1:0] alloc_slot_i,
-    input  logic        [    NumPorts-1:0][TxnIdxWidth-1:0] alloc_txn_i,
-    input  logic        [    NumPorts-1:0][   NumSlots-1:0] slot_done_i,
-    input  result_t     [    NumPorts-1:0][   NumSlots-1:0] slot_result_i,
-    output logic        [    NumPorts-1:0]                  free_o,
-    output logic        [   SlotWidth-1:0]                  free_slot_o,
+    output logic        [    NumPorts-1:0]                  rd_push_o,
+    output logic        [  CpuIdWidth-1:0]                  rd_push_id_o,
+    output cpu_rd_t                                         rd_req_o,
+    input  logic        [    NumPorts-1:0]                  rd_room_i,
+    input  logic        [    NumPorts-1:0][TxnIdxWidth-1:0] rd_alloc_txn_i,
+    output logic        [     NumTxns-1:0]                  has_pred_o,
+    input  logic        [    NumPorts-1:0]                  offer_valid_i,
+    input  r_offer_t    [    NumPorts-1:0]                  offer_i,
+    input  logic        [    NumPorts-1:0][ CpuIdWidth-1:0] offer_id_i,
+    output logic        [    NumPorts-1:0]                  offer_take_o,
+    output r_done_t     [    NumPorts-1:0]                  r_done_o,
     output logic        [    NumPorts-1:0]                  ram_re_o,
     output logic        [RamAddrWidth-1:0]                  ram_raddr_o,
     input  logic        [    NumPorts-1:0][  DataWidth-1:0] ram_rdata_i
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+  localparam int unsigned ImmWidth = $clog2(ImmTxns);
+  localparam int unsigned ImmBase = NumPorts * PortTxns;
+  localparam int unsigned NumSources = NumPorts + 1;
+  localparam int unsigned SourceWidth = $clog2(NumSources);
+  localparam int unsigned ImmSource = NumPorts;
+  localparam int unsigned SlotWidth = $clog2(NumSlots);
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutWidth = CpuIdWidth + $bits(axi_r_t);
+  localparam int unsigned CountWidth = 32;
 
   // The small build reads only the low bits of a port number
   /* verilator lint_off UNUSEDSIGNAL */
@@ -56,11 +64,6 @@ module cal_outb_rd
     return PortSelWidth'(port);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  localparam int unsigned BeatCountWidth = 9;
-  localparam int unsigned OutDepth = 4;
-  localparam int unsigned OutWidth = CpuIdWidth + $bits(axi_r_t);
-  localparam int unsigned CountWidth = 32;
 
   typedef enum logic [1:0] {
     SrcSlot = 2'd0,
@@ -123,120 +126,42 @@ module cal_outb_rd
     ar_end  = aligned + ((AddrWidth'(ar_q.len) + AddrWidth'(1)) << ar_q.size) - AddrWidth'(1);
   end
 
-  // TRANSACTION TABLE
-  logic [RdTxns-1:0] valid_q, valid_d;
-  logic [RdTxns-1:0][CpuIdWidth-1:0] id_q, id_d;
-  logic [RdTxns-1:0][PortIdxWidth-1:0] port_q, port_d;
-  logic [RdTxns-1:0] imm_q, imm_d;
-  logic [RdTxns-1:0] imm_ready_q, imm_ready_d;
-  logic [RdTxns-1:0][31:0] imm_data_q, imm_data_d;
-  result_t [RdTxns-1:0] imm_result_q, imm_result_d;
-  logic [RdTxns-1:0] err_q, err_d;
-  logic [RdTxns-1:0] cfg_q, cfg_d;
-  logic [RdTxns-1:0][11:0] addr_q, addr_d;
-  logic [RdTxns-1:0][2:0] size_q, size_d;
-  logic [RdTxns-1:0][BeatCountWidth-1:0] beats_q, beats_d;
-  logic [RdTxns-1:0] has_pred_q, has_pred_d;
-  logic [RdTxns-1:0][TxnIdxWidth-1:0] pred_q, pred_d;
-  logic [RdTxns-1:0] is_tail_q, is_tail_d;
-  logic [RdTxns-1:0] next_valid_q, next_valid_d;
-  logic [RdTxns-1:0][SlotWidth-1:0] next_slot_q, next_slot_d;
-  logic [RdTxns-1:0][SlotWidth-1:0] tail_slot_q, tail_slot_d;
-  logic [RdTxns-1:0][PendingWidth-1:0] pending_q, pending_d;
-  logic [NumPorts-1:0][NumSlots-1:0][SlotWidth-1:0] link_q, link_d;
-  logic [NumPorts-1:0][NumSlots-1:0] has_link_q, has_link_d;
-
-  // Free entry and same-ID predecessor
-  logic free_any;
-  logic [TxnIdxWidth-1:0] free_idx;
-  logic pred_found;
-  logic [TxnIdxWidth-1:0] pred_idx;
+  // IMMEDIATE ANSWERS
+  logic [ImmTxns-1:0] imm_valid_q;
+  logic [ImmTxns-1:0][CpuIdWidth-1:0] imm_id_q;
+  logic [ImmTxns-1:0] imm_ready_q;
+  logic [ImmTxns-1:0][31:0] imm_data_q;
+  result_t [ImmTxns-1:0] imm_result_q;
+  logic [ImmTxns-1:0][11:0] imm_addr_q;
+  logic [ImmTxns-1:0][2:0] imm_size_q;
+  logic [ImmTxns-1:0][BeatCountWidth-1:0] imm_beats_q;
+  logic imm_free_any;
+  logic [ImmWidth-1:0] imm_free_idx;
 
   always_comb begin
-    free_any   = 1'b0;
-    free_idx   = '0;
-    pred_found = 1'b0;
-    pred_idx   = '0;
-    for (int t = RdTxns - 1; t >= 0; t--) begin
-      if (!valid_q[t]) begin
-        free_any = 1'b1;
-        free_idx = TxnIdxWidth'(t);
-      end
-      if (valid_q[t] && is_tail_q[t] && (id_q[t] == ar_id_q)) begin
-        pred_found = 1'b1;
-        pred_idx   = TxnIdxWidth'(t);
+    imm_free_any = 1'b0;
+    imm_free_idx = '0;
+    for (int t = ImmTxns - 1; t >= 0; t--) begin
+      if (!imm_valid_q[t]) begin
+        imm_free_any = 1'b1;
+        imm_free_idx = ImmWidth'(t);
       end
     end
-  end
-
-  // SPLITTER
-  logic split_active_q;
-  logic [TxnIdxWidth-1:0] split_txn_q;
-  logic [PortIdxWidth-1:0] split_port_q;
-  logic split_cfg_q;
-  logic split_type1_q;
-  pcie_id_t split_target_q;
-  logic [9:0] split_reg_q;
-  logic [AddrWidth-1:0] split_cur_q;
-  logic [AddrWidth-1:0] split_end_q;
-  logic split_push;
-  logic split_last;
-  logic split_abandon;
-  logic split_idle;
-
-  always_comb begin
-    logic [AddrWidth-1:0] chunk_hi;
-    logic [6:0] hi;
-    logic [5:0] length;
-    logic [3:0] first_be;
-    logic [3:0] last_be;
-    pcie_id_t requester;
-
-    chunk_hi = {split_cur_q[AddrWidth-1:ChunkShift], {ChunkShift{1'b1}}};
-    split_last = (split_end_q <= chunk_hi);
-    hi = split_last ? split_end_q[6:0] : chunk_hi[6:0];
-    length = 6'(hi[6:2]) - 6'(split_cur_q[6:2]) + 6'd1;
-    first_be = 4'b1111 << split_cur_q[1:0];
-    last_be = 4'b1111 >> (2'd3 - hi[1:0]);
-    if (length == 6'd1) begin
-      first_be = first_be & last_be;
-      last_be  = 4'b0000;
-    end
-    requester = port_id(cfg_i.port[split_port_q].pri_bus, split_port_q);
-
-    rq_req_o = '0;
-    rq_req_o.write = 1'b0;
-    rq_req_o.cfg = split_cfg_q;
-    rq_req_o.txn = split_txn_q;
-    if (split_cfg_q) begin
-      rq_req_o.hdr = cfg_hdr(1'b0, split_type1_q, requester, split_target_q, split_reg_q, first_be);
-      rq_req_o.start_dw = 5'd0;
-      rq_req_o.end_dw = 6'd1;
-    end else begin
-      rq_req_o.hdr = mem_hdr(1'b0, requester, split_cur_q, LengthWidth'(length), first_be, last_be);
-      rq_req_o.start_dw = split_cur_q[6:2];
-      rq_req_o.end_dw = 6'(hi[6:2]) + 6'd1;
-    end
-  end
-
-  assign split_abandon = split_active_q && (!port_normal_i[psel(
-      split_port_q
-  )] || err_q[split_txn_q]);
-  assign split_push = split_active_q && !split_abandon && !rq_full_i[psel(split_port_q)];
-  assign split_idle = !split_active_q;
-
-  always_comb begin
-    rq_push_o = '0;
-    rq_push_o[psel(split_port_q)] = split_push;
   end
 
   // DISPATCH
+  logic to_port;
+  logic [PortSelWidth-1:0] dec_port;
   logic cfg_pipe1_q;
   logic cfg_pipe2_q;
-  logic [TxnIdxWidth-1:0] cfg_txn1_q;
-  logic [TxnIdxWidth-1:0] cfg_txn2_q;
+  logic [ImmWidth-1:0] cfg_idx1_q;
+  logic [ImmWidth-1:0] cfg_idx2_q;
+  logic [TxnIdxWidth-1:0] new_txn;
 
-  assign cfg_req_valid_o = ar_valid_q && free_any && (dec.kind == DecCfgLocal);
+  assign to_port = (dec.kind == DecMmio) || (dec.kind == DecCfgTlp);
+  assign dec_port = psel(dec.port);
+
+  assign cfg_req_valid_o = ar_valid_q && imm_free_any && (dec.kind == DecCfgLocal);
   always_comb begin
     cfg_req_o = '0;
     cfg_req_o.valid = 1'b1;
@@ -246,60 +171,42 @@ module cal_outb_rd
     cfg_req_o.be = 4'b1111;
   end
 
+  // A read waits only for room at its own port, or for an immediate entry.
   always_comb begin
     dispatch = 1'b0;
-    if (ar_valid_q && free_any) begin
+    if (ar_valid_q) begin
       unique case (dec.kind)
-        DecMmio, DecCfgTlp: dispatch = split_idle;
-        DecCfgLocal: dispatch = cfg_grant_i;
-        default: dispatch = 1'b1;
+        DecMmio, DecCfgTlp: dispatch = rd_room_i[dec_port];
+        DecCfgLocal: dispatch = imm_free_any && cfg_grant_i;
+        default: dispatch = imm_free_any;
       endcase
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      split_active_q <= 1'b0;
-      split_txn_q <= '0;
-      split_port_q <= '0;
-      split_cfg_q <= 1'b0;
-      split_type1_q <= 1'b0;
-      split_target_q <= '0;
-      split_reg_q <= '0;
-      split_cur_q <= '0;
-      split_end_q <= '0;
-      cfg_pipe1_q <= 1'b0;
-      cfg_pipe2_q <= 1'b0;
-      cfg_txn1_q <= '0;
-      cfg_txn2_q <= '0;
-    end else begin
-      if (split_abandon || (split_push && split_last)) begin
-        split_active_q <= 1'b0;
-      end else if (split_push) begin
-        split_cur_q <= {split_cur_q[AddrWidth-1:ChunkShift] + 1'b1, {ChunkShift{1'b0}}};
-      end
-      if (dispatch && ((dec.kind == DecMmio) || (dec.kind == DecCfgTlp))) begin
-        split_active_q <= 1'b1;
-        split_txn_q <= free_idx;
-        split_port_q <= dec.port;
-        split_cfg_q <= (dec.kind == DecCfgTlp);
-        split_type1_q <= dec.cfg_type1;
-        split_target_q <= dec.target;
-        split_reg_q <= dec.reg_num;
-        split_cur_q <= ar_q.addr;
-        split_end_q <= ar_end;
-      end
-      cfg_pipe1_q <= dispatch && (dec.kind == DecCfgLocal);
-      cfg_txn1_q  <= free_idx;
-      cfg_pipe2_q <= cfg_pipe1_q;
-      cfg_txn2_q  <= cfg_txn1_q;
-    end
+  always_comb begin
+    rd_req_o = '0;
+    rd_req_o.cfg = (dec.kind == DecCfgTlp);
+    rd_req_o.cfg_type1 = dec.cfg_type1;
+    rd_req_o.target = dec.target;
+    rd_req_o.reg_num = dec.reg_num;
+    rd_req_o.addr = ar_q.addr;
+    rd_req_o.last = ar_end;
+    rd_req_o.size = ar_q.size;
+    rd_req_o.beats = BeatCountWidth'(ar_q.len) + 1'b1;
+    rd_push_o = '0;
+    rd_push_o[dec_port] = dispatch && to_port;
   end
+
+  assign rd_push_id_o = ar_id_q;
+  assign new_txn = to_port ? rd_alloc_txn_i[dec_port] :
+      TxnIdxWidth'(ImmBase) + TxnIdxWidth'(imm_free_idx);
 
   // R ENGINE
   logic r_busy_q;
   logic [TxnIdxWidth-1:0] r_txn_q;
-  logic [PortIdxWidth-1:0] r_port_q;
+  logic [LocalIdxWidth-1:0] r_local_q;
+  logic [PortSelWidth-1:0] r_port_q;
+  logic [ImmWidth-1:0] r_imm_q;
   src_e r_src_q;
   logic [SlotWidth-1:0] r_slot_q;
   result_t r_result_q;
@@ -310,52 +217,65 @@ module cal_outb_rd
   logic [BeatCountWidth-1:0] r_beats_q;
   logic [CpuIdWidth-1:0] r_id_q;
 
-  logic [RdTxns-1:0] src_ready;
-  logic [RdTxns-1:0] ready;
+  logic [ImmTxns-1:0] imm_ready;
+  logic imm_pick_valid;
+  logic [ImmWidth-1:0] imm_pick;
+  logic [ImmWidth-1:0] imm_rr_q;
+  logic [NumSources-1:0] source_valid;
   logic pick_valid;
-  logic [TxnIdxWidth-1:0] pick_idx;
-  logic [TxnIdxWidth-1:0] rr_q;
+  logic [SourceWidth-1:0] pick_source;
+  logic [SourceWidth-1:0] source_rr_q;
+  logic take;
   logic credit;
   logic beat_issue;
   logic beat_last;
   logic chunk_end;
   logic [11:0] next_addr;
   logic retire;
-  logic chunk_retire;
 
   always_comb begin
-    for (int unsigned t = 0; t < RdTxns; t++) begin
-      logic splitting;
-      splitting = split_active_q && (split_txn_q == TxnIdxWidth'(t));
-      if (imm_q[t]) begin
-        src_ready[t] = imm_ready_q[t];
-      end else if (next_valid_q[t]) begin
-        src_ready[t] = slot_done_i[psel(port_q[t])][next_slot_q[t]];
-      end else begin
-        src_ready[t] = err_q[t] && (pending_q[t] == '0) && !splitting;
+    for (int unsigned t = 0; t < ImmTxns; t++) begin
+      imm_ready[t] = imm_valid_q[t] && imm_ready_q[t] && !has_pred_o[ImmBase+t];
+    end
+    imm_pick_valid = 1'b0;
+    imm_pick = '0;
+    for (int unsigned k = 1; k <= ImmTxns; k++) begin
+      logic [ImmWidth-1:0] t;
+      t = ImmWidth'(32'(imm_rr_q) + k);
+      if (!imm_pick_valid && imm_ready[t]) begin
+        imm_pick_valid = 1'b1;
+        imm_pick = t;
       end
-      ready[t] = valid_q[t] && !has_pred_q[t] && src_ready[t];
     end
   end
 
-  // Round robin from the entry after the last pick
+  // Round robin over the ports and the immediate answers
   always_comb begin
-    pick_valid = 1'b0;
-    pick_idx   = '0;
-    for (int unsigned k = 0; k < RdTxns; k++) begin
-      logic [TxnIdxWidth-1:0] t;
-      t = rr_q + TxnIdxWidth'(k) + 1'b1;
-      if (!pick_valid && ready[t]) begin
-        pick_valid = 1'b1;
-        pick_idx   = t;
+    source_valid = {imm_pick_valid, offer_valid_i};
+    pick_valid   = 1'b0;
+    pick_source  = '0;
+    for (int unsigned k = 1; k <= NumSources; k++) begin
+      logic [SourceWidth-1:0] src;
+      src = SourceWidth'((32'(source_rr_q) + k) % NumSources);
+      if (!pick_valid && source_valid[src]) begin
+        pick_valid  = 1'b1;
+        pick_source = src;
       end
+    end
+  end
+
+  assign take = !r_busy_q && pick_valid;
+  always_comb begin
+    offer_take_o = '0;
+    if (take && (pick_source != SourceWidth'(ImmSource))) begin
+      offer_take_o[PortSelWidth'(pick_source)] = 1'b1;
     end
   end
 
   // Output pipeline
   logic b_valid_q;
   logic [CpuIdWidth-1:0] b_id_q;
-  logic [PortIdxWidth-1:0] b_port_q;
+  logic [PortSelWidth-1:0] b_port_q;
   src_e b_src_q;
   result_t b_result_q;
   logic [31:0] b_imm_data_q;
@@ -377,22 +297,30 @@ module cal_outb_rd
     end
   end
   assign retire = beat_issue && beat_last;
-  assign chunk_retire = beat_issue && chunk_end && (r_src_q == SrcSlot);
 
   always_comb begin
     ram_re_o = '0;
-    ram_re_o[psel(r_port_q)] = beat_issue && (r_src_q == SrcSlot);
+    ram_re_o[r_port_q] = beat_issue && (r_src_q == SrcSlot);
     ram_raddr_o = {r_slot_q, (r_cfg_q ? 2'd0 : r_addr_q[6:5])};
-    free_o = '0;
-    free_o[psel(r_port_q)] = chunk_retire;
-    free_slot_o = r_slot_q;
+    r_done_o = '0;
+    if (r_src_q != SrcImm) begin
+      r_done_o[r_port_q].valid = beat_issue && chunk_end;
+    end
+    r_done_o[r_port_q].local_idx = r_local_q;
+    r_done_o[r_port_q].last = beat_last;
+    r_done_o[r_port_q].from_slot = (r_src_q == SrcSlot);
+    r_done_o[r_port_q].slot = SlotFieldWidth'(r_slot_q);
+    r_done_o[r_port_q].addr = next_addr;
+    r_done_o[r_port_q].beats = r_beats_q - 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_busy_q <= 1'b0;
       r_txn_q <= '0;
+      r_local_q <= '0;
       r_port_q <= '0;
+      r_imm_q <= '0;
       r_src_q <= SrcOnes;
       r_slot_q <= '0;
       r_result_q <= '0;
@@ -402,7 +330,8 @@ module cal_outb_rd
       r_size_q <= '0;
       r_beats_q <= '0;
       r_id_q <= '0;
-      rr_q <= '0;
+      imm_rr_q <= '0;
+      source_rr_q <= '0;
       b_valid_q <= 1'b0;
       b_id_q <= '0;
       b_port_q <= '0;
@@ -425,27 +354,33 @@ module cal_outb_rd
           r_busy_q <= 1'b0;
         end
       end
-      if (!r_busy_q && pick_valid) begin
+      if (take) begin
         r_busy_q <= 1'b1;
-        rr_q <= pick_idx;
-        r_txn_q <= pick_idx;
-        r_port_q <= port_q[pick_idx];
-        r_slot_q <= next_slot_q[pick_idx];
-        r_imm_data_q <= imm_data_q[pick_idx];
-        r_cfg_q <= cfg_q[pick_idx];
-        r_addr_q <= addr_q[pick_idx];
-        r_size_q <= size_q[pick_idx];
-        r_beats_q <= beats_q[pick_idx];
-        r_id_q <= id_q[pick_idx];
-        if (imm_q[pick_idx]) begin
+        source_rr_q <= pick_source;
+        if (pick_source == SourceWidth'(ImmSource)) begin
+          imm_rr_q <= imm_pick;
+          r_txn_q <= TxnIdxWidth'(ImmBase) + TxnIdxWidth'(imm_pick);
+          r_imm_q <= imm_pick;
           r_src_q <= SrcImm;
-          r_result_q <= imm_result_q[pick_idx];
-        end else if (next_valid_q[pick_idx]) begin
-          r_src_q <= SrcSlot;
-          r_result_q <= slot_result_i[psel(port_q[pick_idx])][next_slot_q[pick_idx]];
+          r_result_q <= imm_result_q[imm_pick];
+          r_imm_data_q <= imm_data_q[imm_pick];
+          r_cfg_q <= 1'b0;
+          r_addr_q <= imm_addr_q[imm_pick];
+          r_size_q <= imm_size_q[imm_pick];
+          r_beats_q <= imm_beats_q[imm_pick];
+          r_id_q <= imm_id_q[imm_pick];
         end else begin
-          r_src_q <= SrcOnes;
-          r_result_q <= '{resp: AxiRespSlvErr, ones: 1'b1};
+          r_txn_q <= offer_i[pick_source].txn;
+          r_local_q <= offer_i[pick_source].local_idx;
+          r_port_q <= PortSelWidth'(pick_source);
+          r_src_q <= offer_i[pick_source].from_slot ? SrcSlot : SrcOnes;
+          r_slot_q <= SlotWidth'(offer_i[pick_source].slot);
+          r_result_q <= offer_i[pick_source].result;
+          r_cfg_q <= offer_i[pick_source].cfg;
+          r_addr_q <= offer_i[pick_source].addr;
+          r_size_q <= offer_i[pick_source].size;
+          r_beats_q <= offer_i[pick_source].beats;
+          r_id_q <= offer_id_i[pick_source];
         end
       end
     end
@@ -459,7 +394,7 @@ module cal_outb_rd
     end else if (b_src_q == SrcImm) begin
       b_beat.data = {BeatDwords{b_imm_data_q}};
     end else begin
-      b_beat.data = ram_rdata_i[psel(b_port_q)];
+      b_beat.data = ram_rdata_i[b_port_q];
     end
   end
 
@@ -482,207 +417,103 @@ module cal_outb_rd
   assign cpu_rvalid_o = !out_empty;
   assign {cpu_rid_o, cpu_r_o} = out_head;
 
-  // TABLE UPDATE
-  always_comb begin
-    valid_d = valid_q;
-    id_d = id_q;
-    port_d = port_q;
-    imm_d = imm_q;
-    imm_ready_d = imm_ready_q;
-    imm_data_d = imm_data_q;
-    imm_result_d = imm_result_q;
-    err_d = err_q;
-    cfg_d = cfg_q;
-    addr_d = addr_q;
-    size_d = size_q;
-    beats_d = beats_q;
-    has_pred_d = has_pred_q;
-    pred_d = pred_q;
-    is_tail_d = is_tail_q;
-    next_valid_d = next_valid_q;
-    next_slot_d = next_slot_q;
-    tail_slot_d = tail_slot_q;
-    pending_d = pending_q;
-    link_d = link_q;
-    has_link_d = has_link_q;
-
-    // Root port header read data
-    if (cfg_pipe2_q) begin
-      imm_data_d[cfg_txn2_q]  = cfgbus_rsp_i.rdata;
-      imm_ready_d[cfg_txn2_q] = 1'b1;
-    end
-
-    for (int unsigned t = 0; t < RdTxns; t++) begin
-      logic nv;
-      logic [SlotWidth-1:0] ns;
-      logic [PortSelWidth-1:0] p;
-      p = psel(port_q[t]);
-
-      // A port that leaves normal answers the rest of its reads at once
-      if (valid_q[t] && !imm_q[t] && !port_normal_i[p]) begin
-        err_d[t] = 1'b1;
-      end
-
-      nv = next_valid_q[t];
-      ns = next_slot_q[t];
-      if (chunk_retire && (r_txn_q == TxnIdxWidth'(t))) begin
-        if (has_link_q[p][ns]) begin
-          ns = link_q[p][ns];
-        end else begin
-          nv = 1'b0;
-        end
-      end
-      if (valid_q[t] && alloc_valid_i[p] && (alloc_txn_i[p] == TxnIdxWidth'(t))) begin
-        has_link_d[p][alloc_slot_i[p]] = 1'b0;
-        if (nv) begin
-          link_d[p][tail_slot_q[t]] = alloc_slot_i[p];
-          has_link_d[p][tail_slot_q[t]] = 1'b1;
-        end else begin
-          ns = alloc_slot_i[p];
-          nv = 1'b1;
-        end
-        tail_slot_d[t] = alloc_slot_i[p];
-      end
-      next_valid_d[t] = nv;
-      next_slot_d[t] = ns;
-
-      pending_d[t] = pending_q[t] +
-          PendingWidth'(split_push && (split_txn_q == TxnIdxWidth'(t))) -
-          PendingWidth'(rq_pop_i[p] && (rq_pop_txn_i[p] == TxnIdxWidth'(t)));
-
-      if (retire && has_pred_q[t] && (pred_q[t] == r_txn_q)) begin
-        has_pred_d[t] = 1'b0;
-      end
-    end
-
-    // Progress of the chunk being returned
-    if (beat_issue && chunk_end && !beat_last) begin
-      addr_d[r_txn_q]  = next_addr;
-      beats_d[r_txn_q] = r_beats_q - 1'b1;
-    end
-    if (retire) begin
-      valid_d[r_txn_q]   = 1'b0;
-      is_tail_d[r_txn_q] = 1'b0;
-    end
-
-    // New entry
-    if (dispatch) begin
-      valid_d[free_idx] = 1'b1;
-      id_d[free_idx] = ar_id_q;
-      port_d[free_idx] = dec.port;
-      imm_d[free_idx] = !((dec.kind == DecMmio) || (dec.kind == DecCfgTlp));
-      imm_ready_d[free_idx] = (dec.kind != DecCfgLocal);
-      imm_data_d[free_idx] = '0;
-      unique case (dec.kind)
-        DecDecErr: imm_result_d[free_idx] = '{resp: AxiRespDecErr, ones: 1'b1};
-        DecSlvErr: imm_result_d[free_idx] = '{resp: AxiRespSlvErr, ones: 1'b1};
-        DecMasterAbort: imm_result_d[free_idx] = '{resp: AxiRespOkay, ones: 1'b1};
-        default: imm_result_d[free_idx] = '{resp: AxiRespOkay, ones: 1'b0};
-      endcase
-      err_d[free_idx] = 1'b0;
-      cfg_d[free_idx] = (dec.kind == DecCfgTlp);
-      addr_d[free_idx] = ar_q.addr[11:0];
-      size_d[free_idx] = ar_q.size;
-      beats_d[free_idx] = BeatCountWidth'(ar_q.len) + 1'b1;
-      has_pred_d[free_idx] = pred_found && !(retire && (r_txn_q == pred_idx));
-      pred_d[free_idx] = pred_idx;
-      is_tail_d[free_idx] = 1'b1;
-      if (pred_found) begin
-        is_tail_d[pred_idx] = 1'b0;
-      end
-      next_valid_d[free_idx] = 1'b0;
-      pending_d[free_idx] = '0;
-    end
-  end
-
+  // IMMEDIATE TABLE UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      id_q <= '0;
-      port_q <= '0;
-      imm_q <= '0;
+      imm_valid_q <= '0;
+      imm_id_q <= '0;
       imm_ready_q <= '0;
       imm_data_q <= '0;
       imm_result_q <= '0;
-      err_q <= '0;
-      cfg_q <= '0;
-      addr_q <= '0;
-      size_q <= '0;
-      beats_q <= '0;
-      has_pred_q <= '0;
-      pred_q <= '0;
-      is_tail_q <= '0;
-      next_valid_q <= '0;
-      next_slot_q <= '0;
-      tail_slot_q <= '0;
-      pending_q <= '0;
-      link_q <= '0;
-      has_link_q <= '0;
+      imm_addr_q <= '0;
+      imm_size_q <= '0;
+      imm_beats_q <= '0;
+      cfg_pipe1_q <= 1'b0;
+      cfg_pipe2_q <= 1'b0;
+      cfg_idx1_q <= '0;
+      cfg_idx2_q <= '0;
     end else begin
-      valid_q <= valid_d;
-      id_q <= id_d;
-      port_q <= port_d;
-      imm_q <= imm_d;
-      imm_ready_q <= imm_ready_d;
-      imm_data_q <= imm_data_d;
-      imm_result_q <= imm_result_d;
-      err_q <= err_d;
-      cfg_q <= cfg_d;
-      addr_q <= addr_d;
-      size_q <= size_d;
-      beats_q <= beats_d;
-      has_pred_q <= has_pred_d;
-      pred_q <= pred_d;
-      is_tail_q <= is_tail_d;
-      next_valid_q <= next_valid_d;
-      next_slot_q <= next_slot_d;
-      tail_slot_q <= tail_slot_d;
-      pending_q <= pending_d;
-      link_q <= link_d;
-      has_link_q <= has_link_d;
+      // Root port header read data
+      cfg_pipe1_q <= dispatch && (dec.kind == DecCfgLocal);
+      cfg_idx1_q  <= imm_free_idx;
+      cfg_pipe2_q <= cfg_pipe1_q;
+      cfg_idx2_q  <= cfg_idx1_q;
+      if (cfg_pipe2_q) begin
+        imm_data_q[cfg_idx2_q]  <= cfgbus_rsp_i.rdata;
+        imm_ready_q[cfg_idx2_q] <= 1'b1;
+      end
+
+      if (retire && (r_src_q == SrcImm)) begin
+        imm_valid_q[r_imm_q] <= 1'b0;
+      end
+
+      if (dispatch && !to_port) begin
+        imm_valid_q[imm_free_idx] <= 1'b1;
+        imm_id_q[imm_free_idx] <= ar_id_q;
+        imm_ready_q[imm_free_idx] <= (dec.kind != DecCfgLocal);
+        imm_data_q[imm_free_idx] <= '0;
+        unique case (dec.kind)
+          DecDecErr: imm_result_q[imm_free_idx] <= '{resp: AxiRespDecErr, ones: 1'b1};
+          DecSlvErr: imm_result_q[imm_free_idx] <= '{resp: AxiRespSlvErr, ones: 1'b1};
+          DecMasterAbort: imm_result_q[imm_free_idx] <= '{resp: AxiRespOkay, ones: 1'b1};
+          default: imm_result_q[imm_free_idx] <= '{resp: AxiRespOkay, ones: 1'b0};
+        endcase
+        imm_addr_q[imm_free_idx]  <= ar_q.addr[11:0];
+        imm_size_q[imm_free_idx]  <= ar_q.size;
+        imm_beats_q[imm_free_idx] <= BeatCountWidth'(ar_q.len) + 1'b1;
+      end
     end
   end
 
-  assign txn_err_o = err_q;
+  // SAME-ID ORDER
+  cal_outb_idorder #(
+      .NumTxns (NumTxns),
+      .IdWidth (CpuIdWidth),
+      .IdxWidth(TxnIdxWidth)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (dispatch),
+      .alloc_id_i  (ar_id_q),
+      .alloc_idx_i (new_txn),
+      .retire_i    (retire),
+      .retire_id_i (r_id_q),
+      .retire_idx_i(r_txn_q),
+      .has_pred_o  (has_pred_o)
+  );
 
   // RESPONSE ACCOUNTING
-  // Every accepted AR is in the register, in the table or in the output pipeline
+  // Every accepted AR is in the register, in a table or in the output pipeline
   // as its last beat, and leaves with exactly one last R beat.
   logic [CountWidth-1:0] accepted_q;
   logic [CountWidth-1:0] answered_q;
   logic [CountWidth-1:0] lasts_in_flight_q;
-  logic [CountWidth-1:0] table_count;
-
-  always_comb begin
-    table_count = '0;
-    for (int unsigned t = 0; t < RdTxns; t++) begin
-      table_count = table_count + CountWidth'(valid_q[t]);
-    end
-  end
+  logic [CountWidth-1:0] live_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accepted_q <= '0;
       answered_q <= '0;
       lasts_in_flight_q <= '0;
+      live_q <= '0;
     end else begin
       accepted_q <= accepted_q + CountWidth'(ar_take);
       answered_q <= answered_q + CountWidth'(cpu_rvalid_o && cpu_rready_i && cpu_r_o.last);
       lasts_in_flight_q <= lasts_in_flight_q + CountWidth'(retire) -
           CountWidth'(cpu_rvalid_o && cpu_rready_i && cpu_r_o.last);
+      live_q <= live_q + CountWidth'(dispatch) - CountWidth'(retire);
     end
   end
 
   // ASSERTIONS
   `CAL_ASSERT_HANDSHAKE(rd_ar_handshake, cpu_arvalid_i, cpu_arready_o, {cpu_arid_i, cpu_ar_i})
   `CAL_ASSERT_HANDSHAKE(rd_r_handshake, cpu_rvalid_o, cpu_rready_i, {cpu_rid_o, cpu_r_o})
-  `CAL_ASSERT(
-      rd_no_lost_response,
-      (accepted_q - answered_q) == (table_count + CountWidth'(ar_valid_q) + lasts_in_flight_q))
-  `CAL_ASSERT(rd_retire_valid, retire |-> valid_q[r_txn_q])
+  `CAL_ASSERT(rd_no_lost_response,
+              (accepted_q - answered_q) == (live_q + CountWidth'(ar_valid_q) + lasts_in_flight_q))
+  `CAL_ASSERT(rd_imm_retire_valid, (retire && (r_src_q == SrcImm)) |-> imm_valid_q[r_imm_q])
   `CAL_ASSERT(rd_out_no_overflow, !(b_valid_q && out_full))
-  `CAL_ASSERT(rd_split_push_space, split_push |-> !rq_full_i[psel(split_port_q)])
-  `CAL_ASSERT(rd_pending_no_wrap, !(pending_q[split_txn_q] == '1 && split_push))
+  `CAL_ASSERT(rd_live_bound, live_q <= CountWidth'(NumTxns))
   `CAL_COVER(rd_cover_err_chunk, beat_issue && (r_src_q == SrcOnes))
+  `CAL_COVER(rd_cover_imm_full, ar_valid_q && !imm_free_any)
 
 endmodule

@@ -5,8 +5,10 @@ module cal_outb_wr
   import cal_pkg::*;
   import cal_outb_pkg::*;
 #(
-    parameter int unsigned NumPorts   = 8,
-    parameter int unsigned CpuIdWidth = 8
+    parameter int unsigned NumPorts = 8,
+    parameter int unsigned CpuIdWidth = 8,
+    parameter int unsigned PortWrites = 34,
+    localparam int unsigned WrTxns = NumPorts * PortWrites + WrOther
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -32,6 +34,7 @@ module cal_outb_wr
     output logic        [   NumPorts-1:0] cw_push_o,
     output treq_t                         cw_req_o,
     input  logic        [   NumPorts-1:0] cw_full_i,
+    input  logic        [   NumPorts-1:0] cw_pop_i,
     input  logic                          wdone_valid_i,
     input  logic        [TxnIdxWidth-1:0] wdone_txn_i,
     input  axi_resp_e                     wdone_resp_i,
@@ -47,6 +50,15 @@ module cal_outb_wr
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [PortSelWidth-1:0] psel(logic [PortIdxWidth-1:0] port);
     return PortSelWidth'(port);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  localparam int unsigned TxnSelWidth = $clog2(WrTxns);
+
+  // The small build reads only the low bits of a transaction index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TxnSelWidth-1:0] tsel(logic [TxnIdxWidth-1:0] txn);
+    return TxnSelWidth'(txn);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -109,37 +121,49 @@ module cal_outb_wr
   end
 
   // TRANSACTION TABLE
+  localparam int unsigned LiveWidth = $clog2(PortWrites + 1);
+  localparam int unsigned OtherWidth = $clog2(WrOther + 1);
+  localparam int unsigned ReserveWidth = $clog2(CfgWrDepth + 1);
+
   logic [WrTxns-1:0] valid_q, valid_d;
   logic [WrTxns-1:0][CpuIdWidth-1:0] id_q, id_d;
   logic [WrTxns-1:0] done_q, done_d;
   axi_resp_e [WrTxns-1:0] resp_q, resp_d;
-  logic [WrTxns-1:0] has_pred_q, has_pred_d;
-  logic [WrTxns-1:0][TxnIdxWidth-1:0] pred_q, pred_d;
-  logic [WrTxns-1:0] is_tail_q, is_tail_d;
+  logic [WrTxns-1:0] tagged_q, tagged_d;
+  logic [WrTxns-1:0][PortIdxWidth-1:0] port_q, port_d;
+  logic [WrTxns-1:0] has_pred;
 
   logic free_any;
   logic [TxnIdxWidth-1:0] free_idx;
-  logic pred_found;
-  logic [TxnIdxWidth-1:0] pred_idx;
 
   always_comb begin
-    free_any   = 1'b0;
-    free_idx   = '0;
-    pred_found = 1'b0;
-    pred_idx   = '0;
+    free_any = 1'b0;
+    free_idx = '0;
     for (int t = WrTxns - 1; t >= 0; t--) begin
       if (!valid_q[t]) begin
         free_any = 1'b1;
         free_idx = TxnIdxWidth'(t);
       end
-      if (valid_q[t] && is_tail_q[t] && (id_q[t] == aw_id_q)) begin
-        pred_found = 1'b1;
-        pred_idx   = TxnIdxWidth'(t);
-      end
     end
   end
 
-  assign dispatch = aw_valid_q && free_any && !cmd_full;
+  // Configuration writes to a port count against that port only: room in its queue is
+  // reserved at AW, so W never waits for it.
+  logic [NumPorts-1:0][LiveWidth-1:0] port_live_q;
+  logic [NumPorts-1:0][ReserveWidth-1:0] reserved_q;
+  logic [OtherWidth-1:0] other_live_q;
+  logic new_tagged;
+  logic [PortSelWidth-1:0] new_port;
+  logic room;
+
+  assign new_tagged = (dec.kind == DecCfgTlp);
+  assign new_port = psel(dec.port);
+  assign room = new_tagged ?
+      ((port_live_q[new_port] != LiveWidth'(PortWrites)) &&
+       (reserved_q[new_port] != ReserveWidth'(CfgWrDepth))) :
+      (other_live_q != OtherWidth'(WrOther));
+
+  assign dispatch = aw_valid_q && free_any && room && !cmd_full;
 
   // WRITE COMMANDS
   wcmd_t cmd_new;
@@ -207,14 +231,12 @@ module cal_outb_wr
   assign cfg_wdata = cpu_w_i.data[32*cfg_lane+:32];
   assign cfg_be = cpu_w_i.strb[4*cfg_lane+:4];
 
-  // A configuration write leaves the W channel once its port queue or the header bus takes it.
+  // A configuration write to a root port header leaves the W channel once the header bus takes it.
   always_comb begin
     resource_ok = 1'b1;
     if (cpu_w_i.last) begin
       if (cmd.dec.kind == DecCfgLocal) begin
         resource_ok = cfg_grant_i;
-      end else if ((cmd.dec.kind == DecCfgTlp) && port_normal_i[psel(cmd.dec.port)]) begin
-        resource_ok = !cw_full_i[psel(cmd.dec.port)];
       end
     end
   end
@@ -316,17 +338,20 @@ module cal_outb_wr
   logic [TxnIdxWidth-1:0] pick_idx;
   logic [TxnIdxWidth-1:0] rr_q;
   logic b_load;
+  logic [CpuIdWidth-1:0] pick_id;
+
+  assign pick_id = id_q[tsel(pick_idx)];
 
   always_comb begin
     for (int unsigned t = 0; t < WrTxns; t++) begin
-      ready[t] = valid_q[t] && done_q[t] && !has_pred_q[t];
+      ready[t] = valid_q[t] && done_q[t] && !has_pred[t];
     end
     pick_valid = 1'b0;
     pick_idx   = '0;
     for (int unsigned k = 0; k < WrTxns; k++) begin
       logic [TxnIdxWidth-1:0] t;
-      t = rr_q + TxnIdxWidth'(k) + 1'b1;
-      if (!pick_valid && ready[t]) begin
+      t = TxnIdxWidth'((32'(rr_q) + k + 1) % WrTxns);
+      if (!pick_valid && ready[tsel(t)]) begin
         pick_valid = 1'b1;
         pick_idx   = t;
       end
@@ -347,8 +372,8 @@ module cal_outb_wr
       end
       if (b_load) begin
         bvalid_q <= 1'b1;
-        bid_q <= id_q[pick_idx];
-        bresp_q <= resp_q[pick_idx];
+        bid_q <= pick_id;
+        bresp_q <= resp_q[tsel(pick_idx)];
         rr_q <= pick_idx;
       end
     end
@@ -364,44 +389,33 @@ module cal_outb_wr
     id_d = id_q;
     done_d = done_q;
     resp_d = resp_q;
-    has_pred_d = has_pred_q;
-    pred_d = pred_q;
-    is_tail_d = is_tail_q;
+    tagged_d = tagged_q;
+    port_d = port_q;
 
     if (wcon_done) begin
-      done_d[cmd.txn] = 1'b1;
-      resp_d[cmd.txn] = wcon_resp;
+      done_d[tsel(cmd.txn)] = 1'b1;
+      resp_d[tsel(cmd.txn)] = wcon_resp;
     end
     if (seg_done_valid) begin
-      done_d[seg_done_txn] = 1'b1;
-      resp_d[seg_done_txn] = seg_done_resp;
+      done_d[tsel(seg_done_txn)] = 1'b1;
+      resp_d[tsel(seg_done_txn)] = seg_done_resp;
     end
     if (wdone_valid_i) begin
-      done_d[wdone_txn_i] = 1'b1;
-      resp_d[wdone_txn_i] = wdone_resp_i;
+      done_d[tsel(wdone_txn_i)] = 1'b1;
+      resp_d[tsel(wdone_txn_i)] = wdone_resp_i;
     end
 
     if (b_load) begin
-      valid_d[pick_idx]   = 1'b0;
-      is_tail_d[pick_idx] = 1'b0;
-      for (int unsigned t = 0; t < WrTxns; t++) begin
-        if (has_pred_q[t] && (pred_q[t] == pick_idx)) begin
-          has_pred_d[t] = 1'b0;
-        end
-      end
+      valid_d[tsel(pick_idx)] = 1'b0;
     end
 
     if (dispatch) begin
-      valid_d[free_idx] = 1'b1;
-      id_d[free_idx] = aw_id_q;
-      done_d[free_idx] = 1'b0;
-      resp_d[free_idx] = AxiRespOkay;
-      has_pred_d[free_idx] = pred_found && !(b_load && (pick_idx == pred_idx));
-      pred_d[free_idx] = pred_idx;
-      is_tail_d[free_idx] = 1'b1;
-      if (pred_found) begin
-        is_tail_d[pred_idx] = 1'b0;
-      end
+      valid_d[tsel(free_idx)] = 1'b1;
+      id_d[tsel(free_idx)] = aw_id_q;
+      done_d[tsel(free_idx)] = 1'b0;
+      resp_d[tsel(free_idx)] = AxiRespOkay;
+      tagged_d[tsel(free_idx)] = new_tagged;
+      port_d[tsel(free_idx)] = dec.port;
     end
   end
 
@@ -411,19 +425,62 @@ module cal_outb_wr
       id_q <= '0;
       done_q <= '0;
       resp_q <= '{default: AxiRespOkay};
-      has_pred_q <= '0;
-      pred_q <= '0;
-      is_tail_q <= '0;
+      tagged_q <= '0;
+      port_q <= '0;
     end else begin
       valid_q <= valid_d;
       id_q <= id_d;
       done_q <= done_d;
       resp_q <= resp_d;
-      has_pred_q <= has_pred_d;
-      pred_q <= pred_d;
-      is_tail_q <= is_tail_d;
+      tagged_q <= tagged_d;
+      port_q <= port_d;
     end
   end
+
+  // Budgets
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_live_q  <= '0;
+      reserved_q   <= '0;
+      other_live_q <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        logic add;
+        logic remove;
+        add = dispatch && new_tagged && (new_port == PortSelWidth'(p));
+        remove = b_load && tagged_q[tsel(pick_idx)] &&
+            (psel(port_q[tsel(pick_idx)]) == PortSelWidth'(p));
+        port_live_q[p] <= port_live_q[p] + LiveWidth'(add) - LiveWidth'(remove);
+        reserved_q[p] <= reserved_q[p] + ReserveWidth'(add) - ReserveWidth'(cw_pop_i[p] ||
+            (cmd_pop && (cmd.dec.kind == DecCfgTlp) && !port_normal_i[psel(
+            cmd.dec.port
+        )] && (psel(
+            cmd.dec.port
+        ) == PortSelWidth'(p))));
+      end
+      other_live_q <= other_live_q + OtherWidth'(dispatch && !new_tagged) -
+          OtherWidth'(b_load && !tagged_q[tsel(
+          pick_idx
+      )]);
+    end
+  end
+
+  // SAME-ID ORDER
+  cal_outb_idorder #(
+      .NumTxns (WrTxns),
+      .IdWidth (CpuIdWidth),
+      .IdxWidth(TxnIdxWidth)
+  ) u_order (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .alloc_i     (dispatch),
+      .alloc_id_i  (aw_id_q),
+      .alloc_idx_i (free_idx),
+      .retire_i    (b_load),
+      .retire_id_i (pick_id),
+      .retire_idx_i(pick_idx),
+      .has_pred_o  (has_pred)
+  );
 
   // RESPONSE ACCOUNTING
   logic [CountWidth-1:0] accepted_q;
@@ -454,8 +511,12 @@ module cal_outb_wr
   `CAL_ASSERT(
       wr_no_lost_response,
       (accepted_q - answered_q) == (table_count + CountWidth'(aw_valid_q) + CountWidth'(bvalid_q)))
-  `CAL_ASSERT(wr_done_once_con, wcon_done |-> valid_q[cmd.txn] && !done_q[cmd.txn])
-  `CAL_ASSERT(wr_done_once_seg, seg_done_valid |-> valid_q[seg_done_txn] && !done_q[seg_done_txn])
-  `CAL_ASSERT(wr_done_once_port, wdone_valid_i |-> valid_q[wdone_txn_i] && !done_q[wdone_txn_i])
+  `CAL_ASSERT(wr_done_once_con, wcon_done |-> valid_q[tsel(cmd.txn)] && !done_q[tsel(cmd.txn)])
+  `CAL_ASSERT(wr_done_once_seg, seg_done_valid |-> valid_q[tsel(seg_done_txn)] && !done_q[tsel(
+                                seg_done_txn)])
+  `CAL_ASSERT(wr_done_once_port, wdone_valid_i |-> valid_q[tsel(wdone_txn_i)] && !done_q[tsel(
+                                 wdone_txn_i)])
+  `CAL_ASSERT(wr_table_never_full, (aw_valid_q && room) |-> free_any)
+  `CAL_ASSERT(wr_cw_reserved, (cw_push_o != '0) |-> !cw_full_i[psel(cmd.dec.port)])
 
 endmodule

@@ -74,7 +74,7 @@ module tb_err
   err_report_t [NumPorts-1:0] order_err;
   err_report_t dwr_err;
   err_report_t drd_err;
-  err_report_t outb_err;
+  err_report_t [NumPorts-1:0] outb_err;
   logic [NumPorts-1:0] rx_syn_valid;
   logic [NumPorts-1:0] rx_syn_ready;
   syn_cpl_t [NumPorts-1:0] rx_syn;
@@ -201,7 +201,7 @@ module tb_err
       1: order_err[port] = make_report(port, err, 1'b1, hdr);
       2: dwr_err = make_report(port, err, 1'b1, hdr);
       3: drd_err = make_report(port, err, 1'b1, hdr);
-      default: outb_err = make_report(port, err, 1'b0, hdr);
+      default: outb_err[port] = make_report(port, err, 1'b0, hdr);
     endcase
     @(negedge clk);
     rx_err = '0;
@@ -513,7 +513,7 @@ module tb_err
     end
     dwr_err  = make_report(CountPort, ErrUnsupported, 1'b0, '0);
     drd_err  = make_report(CountPort, ErrUnsupported, 1'b0, '0);
-    outb_err = make_report(CountPort, ErrUnsupported, 1'b0, '0);
+    outb_err[CountPort] = make_report(CountPort, ErrUnsupported, 1'b0, '0);
     @(negedge clk);
     order_err = '0;
     dwr_err   = '0;
@@ -528,7 +528,7 @@ module tb_err
     end
     dwr_err  = make_report(CountPort, ErrUnsupported, 1'b0, '0);
     drd_err  = make_report(CountPort, ErrUnsupported, 1'b0, '0);
-    outb_err = make_report(CountPort, ErrUnsupported, 1'b0, '0);
+    outb_err[CountPort] = make_report(CountPort, ErrUnsupported, 1'b0, '0);
     repeat (65536 / (NumPorts + 3) + 10) @(negedge clk);
     order_err = '0;
     dwr_err   = '0;

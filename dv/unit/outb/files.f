@@ -6,6 +6,9 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/outb/cal_outb_pkg.sv
 rtl/outb/cal_outb_decode.sv
+rtl/outb/cal_outb_idorder.sv
+rtl/outb/cal_outb_cpl.sv
+rtl/outb/cal_outb_rdtxn.sv
 rtl/outb/cal_outb_port.sv
 rtl/outb/cal_outb_rd.sv
 rtl/outb/cal_outb_wseg.sv

@@ -9,7 +9,10 @@ module tb_outb;
   localparam int unsigned IdWidth = 8;
   localparam int unsigned NumIds = 1 << IdWidth;
   localparam int unsigned TickPeriod = 90;
-  localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned FastTickPeriod = 2;
+  localparam int unsigned WatchdogCycles = 3000000;
+  localparam int unsigned MaxTimeout = 256000;
+  localparam int unsigned LateTicks = 4;  // 1 us
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned AnswerCycles = 360;
   localparam int unsigned ShortTimeout = 200;
@@ -17,6 +20,7 @@ module tb_outb;
   localparam logic [19:0] EcamBase = 20'h000C0;
   localparam logic [47:0] UnclaimedAddr = 48'h0000_4000_0000;
   localparam logic [23:0] PatternOffset = 24'h10_0000;
+  localparam logic [23:0] RaceEarlyOffset = 24'hC8_0000;
   localparam logic [23:0] RaceSameOffset = 24'hD0_0000;
   localparam logic [23:0] RaceLateOffset = 24'hD8_0000;
   localparam logic [23:0] UrOffset = 24'hE0_0000;
@@ -103,7 +107,8 @@ module tb_outb;
   egr_beat_t [NumPorts-1:0] cpl;
   cfgbus_req_t cfgbus_req;
   cfgbus_rsp_t cfgbus_rsp;
-  err_report_t err;
+  err_report_t [NumPorts-1:0] err;
+  logic [NumPorts-1:0] busy;
 
   cal_outb #(
     .Build     (Build),
@@ -141,13 +146,15 @@ module tb_outb;
     .cpl_i        (cpl),
     .cfgbus_req_o (cfgbus_req),
     .cfgbus_rsp_i (cfgbus_rsp),
-    .err_o        (err)
+    .err_o        (err),
+    .busy_o       (busy)
   );
 
   // TICKS
   // The testbench keeps its own copy of the unit's tick count.
   int unsigned tick_div;
   int unsigned ticks;
+  int unsigned tick_period;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -155,8 +162,8 @@ module tb_outb;
       tick <= 1'b0;
       ticks <= 0;
     end else begin
-      tick <= (tick_div == TickPeriod - 1);
-      tick_div <= (tick_div == TickPeriod - 1) ? 0 : tick_div + 1;
+      tick <= (tick_div >= tick_period - 1);
+      tick_div <= (tick_div >= tick_period - 1) ? 0 : tick_div + 1;
       if (tick) begin
         ticks <= ticks + 1;
       end
@@ -282,8 +289,13 @@ module tb_outb;
   err_report_t err_log[$];
 
   always @(posedge clk) begin
-    if (rst_n && err.valid) begin
-      err_log.push_back(err);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (rst_n && err[p].valid) begin
+        if (int'(err[p].port) != p) begin
+          fail($sformatf("error report of port %0d names port %0d", p, err[p].port));
+        end
+        err_log.push_back(err[p]);
+      end
     end
   end
 
@@ -301,7 +313,7 @@ module tb_outb;
   // DEVICE MODELS
   typedef struct {
     int unsigned ready_cycle;
-    int race;                      // 1: first cycle of the expiry, 2: the cycle after
+    int race;  // 1: first cycle of the expiry, 2: the cycle after, 3: the cycle before
     int unsigned race_deadline;
     tlp_hdr_t hdr;
     int ndw;
@@ -328,6 +340,9 @@ module tb_outb;
   int unsigned memwr_count[NumPorts];
   int unsigned memrd_seen[NumPorts];
   int unsigned last_silent_push_cycle;
+  int unsigned last_silent_push_tick;
+  tlp_hdr_t last_silent_hdr;
+  bit hold_cpl;
   int unsigned push_stall_pct;
 
   function automatic tlp_hdr_t cpl_hdr(bit has_data, cpl_status_e status, pcie_id_t completer,
@@ -523,12 +538,16 @@ module tb_outb;
           silent_reqs[p].push_back(s);
           tag_take(p, int'(dw1.tag), 1);
           last_silent_push_cycle = cycle;
+          last_silent_push_tick = ticks;
+          last_silent_hdr = hdr;
         end else begin
           tag_take(p, int'(dw1.tag), 0);
           if (addr[23:0] >= RaceLateOffset && addr[23:0] < UrOffset) begin
             answer_memrd(p, hdr, 2);
           end else if (addr[23:0] >= RaceSameOffset && addr[23:0] < UrOffset) begin
             answer_memrd(p, hdr, 1);
+          end else if (addr[23:0] >= RaceEarlyOffset && addr[23:0] < UrOffset) begin
+            answer_memrd(p, hdr, 3);
           end else begin
             answer_memrd(p, hdr, 0);
           end
@@ -678,7 +697,10 @@ module tb_outb;
     if (item.race == 2) begin
       return (ticks == item.race_deadline) && (ticks_next == item.race_deadline);
     end
-    return item.ready_cycle <= cycle;
+    if (item.race == 3) begin
+      return (ticks_next == item.race_deadline - 1) && (tick_div >= tick_period - 1);
+    end
+    return !hold_cpl && item.ready_cycle <= cycle;
   endfunction
 
   always @(posedge clk) begin
@@ -1026,6 +1048,8 @@ module tb_outb;
 
   // Type 0 and Type 1 configuration TLPs
   task automatic phase_ecam_tlp();
+    int ur_before;
+    int ca_before;
     int keys[$];
     logic [31:0] values[$];
     logic [3:0] enables[$];
@@ -1093,6 +1117,8 @@ module tb_outb;
     cfg_cpl_zero = 0;
 
     // Completion status
+    ur_before = count_errors(ErrCplUr);
+    ca_before = count_errors(ErrCplAbort);
     cfg_status = CplUr;
     cpu_read(8, 1, ecam_addr(sec_bus(1), 0, 0, 1), 0, 2, KindOnes, AxiRespOkay, '0);
     cpu_cfg_write(8, ecam_addr(sec_bus(1), 0, 0, 1), 32'h0, 4'hF, AxiRespOkay);
@@ -1105,9 +1131,19 @@ module tb_outb;
     cpu_cfg_write(8, ecam_addr(sec_bus(2), 0, 0, 1), 32'h0, 4'hF, AxiRespSlvErr);
     wait_idle(20000, "configuration CA");
     cfg_status = CplSc;
+    wait_cycles(5);
+    if (count_errors(ErrCplUr) != ur_before + 2 || count_errors(ErrCplAbort) != ca_before + 2) begin
+      fail($sformatf("configuration UR and CA logged %0d and %0d times, expected 2 and 2",
+                     count_errors(ErrCplUr) - ur_before, count_errors(ErrCplAbort) - ca_before));
+    end
+    if (hdr_fmt_type(last_error(ErrCplAbort).hdr) != TlpCpl ||
+        int'(last_error(ErrCplAbort).port) != 2) begin
+      fail("completer abort logged without its completion header");
+    end
   endtask
 
   task automatic phase_decerr();
+    int ur_before;
     cpu_read(9, 0, UnclaimedAddr, 3, 5, KindOnes, AxiRespDecErr, '0);
     cpu_write(9, 0, UnclaimedAddr + 64, 1, 5, AxiRespDecErr, 0, 0);
     cfg.port[7].mem_space_en <= 1'b0;
@@ -1116,8 +1152,14 @@ module tb_outb;
     cpu_write(10, 7, pref_window(7), 0, 5, AxiRespDecErr, 0, 0);
     wait_idle(5000, "unclaimed addresses");
     cfg.port[7].mem_space_en <= 1'b1;
+    ur_before = count_errors(ErrCplUr);
     cpu_read(11, 2, mem_window(2) + 48'(UrOffset), 1, 5, KindOnes, AxiRespSlvErr, '0);
     wait_idle(5000, "UR completion");
+    wait_cycles(5);
+    if (count_errors(ErrCplUr) != ur_before + 1 || !last_error(ErrCplUr).has_hdr ||
+        int'(last_error(ErrCplUr).port) != 2) begin
+      fail("UR completion of an MMIO read not logged with its header");
+    end
   endtask
 
   // Random MMIO to every port's windows, several IDs and sizes
@@ -1198,40 +1240,78 @@ module tb_outb;
     check_written();
   endtask
 
-  // A read that is never answered, timed against the programmed timeout
-  task automatic phase_timeout(int unsigned timeout);
+  function automatic err_report_t last_error(err_type_e kind);
+    for (int i = err_log.size() - 1; i >= 0; i--) begin
+      if (err_log[i].err == kind) begin
+        return err_log[i];
+      end
+    end
+    return '0;
+  endfunction
+
+  // A read that is never answered, timed against the programmed timeout. The tick runs
+  // every period cycles, so the 64 ms end can be run with a shortened tick.
+  task automatic phase_timeout(int unsigned timeout, int unsigned period);
     int count_before;
     int unsigned elapsed;
+    int unsigned elapsed_ticks;
+    int unsigned r_tick;
+    err_report_t report;
     int p;
     p = 4;
+    tick_period = period;
     cfg.cpl_timeout <= TimeoutWidth'(timeout);
     wait_cycles(2);
     count_before = count_errors(ErrCplTimeout);
     cpu_read(40, p, mem_window(p) + 48'(SilentOffset) + 48'h40, 0, 5, KindOnes, AxiRespSlvErr,
              '0);
-    wait_idle(timeout * TickPeriod + 5000, "timeout");
+    while (reads_out != 0 && cycle - last_silent_push_cycle < (timeout + 10) * period + 5000)
+      @(posedge clk);
+    r_tick = ticks;
     wait_cycles(5);
     elapsed = last_r_cycle - last_silent_push_cycle;
-    $display("timeout of %0d ticks (%0d cycles): R after %0d cycles", timeout,
-             timeout * TickPeriod, elapsed);
-    if (elapsed < timeout * TickPeriod || elapsed > timeout * TickPeriod + AnswerCycles / 2) begin
-      fail($sformatf("timeout of %0d ticks answered after %0d cycles", timeout, elapsed));
+    elapsed_ticks = r_tick - last_silent_push_tick;
+    $display("timeout of %0d ticks, tick every %0d cycles: R after %0d cycles (%0d ticks)",
+             timeout, period, elapsed, elapsed_ticks);
+    if (reads_out != 0) begin
+      fail($sformatf("timeout of %0d ticks: read not answered", timeout));
+    end
+    if (elapsed < timeout * period || elapsed_ticks > timeout + LateTicks) begin
+      fail($sformatf("timeout of %0d ticks answered after %0d cycles, %0d ticks", timeout,
+                     elapsed, elapsed_ticks));
     end
     if (count_errors(ErrCplTimeout) != count_before + 1) begin
-      fail("timeout not reported");
+      fail($sformatf("%0d timeouts reported, expected 1", count_errors(ErrCplTimeout) -
+                                                           count_before));
     end
+    report = last_error(ErrCplTimeout);
+    if (!report.has_hdr || report.hdr != last_silent_hdr || int'(report.port) != p) begin
+      fail($sformatf("timeout reported with header %h, port %0d; request header %h", report.hdr,
+                     report.port, last_silent_hdr));
+    end
+    tick_period = TickPeriod;
     cfg.cpl_timeout <= TimeoutWidth'(ShortTimeout);
     wait_cycles(2);
   endtask
 
-  // A completion in the first cycle of the expiry wins; one a cycle later is unexpected
+  // A completion in the last cycle before the expiry or in its first cycle wins; one a cycle
+  // later is unexpected. Each read gets exactly one answer.
   task automatic phase_race();
     int unexp_before;
     int timeout_before;
+    err_report_t report;
     int p;
     p = 6;
     unexp_before = count_errors(ErrUnexpCpl);
     timeout_before = count_errors(ErrCplTimeout);
+    cpu_read(49, p, mem_window(p) + 48'(RaceEarlyOffset) + 48'h80, 0, 5, KindMem, AxiRespOkay,
+             '0);
+    wait_idle(ShortTimeout * TickPeriod + 5000, "completion in the cycle before the expiry");
+    wait_cycles(5);
+    if (count_errors(ErrUnexpCpl) != unexp_before || count_errors(ErrCplTimeout) != timeout_before)
+        begin
+      fail("completion in the cycle before the expiry lost to the timeout");
+    end
     cpu_read(50, p, mem_window(p) + 48'(RaceSameOffset) + 48'h80, 0, 5, KindMem, AxiRespOkay,
              '0);
     wait_idle(ShortTimeout * TickPeriod + 5000, "completion in the expiry cycle");
@@ -1248,6 +1328,116 @@ module tb_outb;
         count_errors(ErrCplTimeout) != timeout_before + 1) begin
       fail("completion after the expiry not treated as unexpected");
     end
+    report = last_error(ErrCplTimeout);
+    if (hdr_fmt_type(report.hdr) != TlpMemRd32 || report.hdr[2] != 32'(mem_window(p) +
+        48'(RaceLateOffset) + 48'h80) || !report.has_hdr) begin
+      fail($sformatf("timeout of the late read logged with header %h", report.hdr));
+    end
+  endtask
+
+  // Every port holds all its tags with single-dword reads at once
+  task automatic phase_all_tags();
+    int unsigned seen_before[NumPorts];
+    int unsigned start;
+    bit full;
+    hold_cpl = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      seen_before[p] = memrd_seen[p];
+    end
+    for (int i = 0; i < NumTags; i++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        cpu_read(70 + p, p, mem_window(p) + 48'(PatternOffset) + 48'(64 * i + 4 * p), 0, 2,
+                 KindMem, AxiRespOkay, '0);
+      end
+    end
+    start = cycle;
+    full = 0;
+    while (!full && cycle - start < 20000) begin
+      @(posedge clk);
+      full = 1;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (memrd_seen[p] - seen_before[p] < NumTags) begin
+          full = 0;
+        end
+      end
+    end
+    $display("all tags: %0d single-dword reads in flight on %0d ports after %0d cycles",
+             NumTags * NumPorts, NumPorts, cycle - start);
+    if (!full) begin
+      fail("not every port reached all its tags in flight at once");
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!busy[p]) begin
+        fail($sformatf("port %0d not busy with its tags in flight", p));
+      end
+    end
+    hold_cpl = 0;
+    wait_idle(50000, "reads on every tag of every port");
+    wait_cycles(5);
+    if (busy != '0) begin
+      fail($sformatf("ports still busy after every request was answered: %b", busy));
+    end
+  endtask
+
+  // A silent port with its tags and queue full does not delay other ports
+  task automatic phase_no_blocking();
+    int unsigned seen_before;
+    int unsigned start;
+    int unsigned worst;
+    int held;
+    int timeouts_before;
+    int p;
+    p = 2;
+    timeouts_before = count_errors(ErrCplTimeout);
+    silent_port[p] = 1;
+    seen_before = memrd_seen[p];
+    for (int i = 0; i < NumTags + 4; i++) begin
+      cpu_read(90 + (i % 4), p, mem_window(p) + 48'(PatternOffset) + 48'(64 * i), 0, 2,
+               KindOnes, AxiRespSlvErr, '0);
+    end
+    held = NumTags + 4;
+    start = cycle;
+    while ((memrd_seen[p] - seen_before < NumTags || ar_q.size() != 0 || cpu_arvalid) &&
+           cycle - start < 20000) begin
+      @(posedge clk);
+    end
+    if (memrd_seen[p] - seen_before != NumTags || ar_q.size() != 0 || cpu_arvalid) begin
+      fail("the silent port did not take all its tags and queue entries");
+    end
+    worst = 0;
+    for (int i = 0; i < 40; i++) begin
+      int q;
+      int unsigned t0;
+      q = (p + 1 + urand(NumPorts - 1)) % NumPorts;
+      t0 = cycle;
+      if (i % 3 == 2) begin
+        cpu_write(100 + (i % 4), q, window(q, 0) + 48'h40_0000 + 48'(64 * i), 1, 5, AxiRespOkay,
+                  0, 1);
+        while (writes_out != 0 && cycle - t0 < 5000) @(posedge clk);
+      end else begin
+        cpu_read(100 + (i % 4), q, mem_window(q) + 48'(PatternOffset) + 48'(64 * i), 0, 2,
+                 KindMem, AxiRespOkay, '0);
+        while (reads_out != held && cycle - t0 < 5000) @(posedge clk);
+      end
+      if (cycle - t0 > worst) begin
+        worst = cycle - t0;
+      end
+    end
+    $display("silent port %0d full: worst latency to other ports %0d cycles", p, worst);
+    if (worst > 2 * cpl_delay_max + 100) begin
+      fail($sformatf("requests to other ports took %0d cycles while port %0d was full", worst, p));
+    end
+    if (reads_out != held || writes_out != 0) begin
+      fail("requests to other ports not answered while a port was full");
+    end
+    wait_idle(3 * ShortTimeout * TickPeriod + 10000, "reads of a full silent port");
+    wait_cycles(200);
+    if (count_errors(ErrCplTimeout) != timeouts_before + NumTags + 4) begin
+      fail($sformatf("%0d timeouts reported for %0d silent reads",
+                     count_errors(ErrCplTimeout) - timeouts_before, NumTags + 4));
+    end
+    silent_port[p] = 0;
+    check_written();
   endtask
 
   // A completion for no outstanding tag is dropped and reported with its header
@@ -1379,6 +1569,8 @@ module tb_outb;
     cpl_delay_max = 60;
     cfg_status = CplSc;
     cfg_cpl_zero = 0;
+    hold_cpl = 0;
+    tick_period = TickPeriod;
     reads_out = 0;
     writes_out = 0;
     tlp_count = 0;
@@ -1405,8 +1597,11 @@ module tb_outb;
     phase_decerr();
     phase_mmio_random(300);
     phase_posted_passes_reads();
-    phase_timeout(ShortTimeout);
-    phase_timeout(LongTimeout);
+    phase_all_tags();
+    phase_no_blocking();
+    phase_timeout(ShortTimeout, TickPeriod);
+    phase_timeout(LongTimeout, TickPeriod);
+    phase_timeout(MaxTimeout, FastTickPeriod);
     phase_race();
     phase_unexpected();
     phase_down_exhausted();
