@@ -12,19 +12,25 @@ split into these modules:
    * - Module
      - Contents
    * - ``cal_outb``
-     - Tick count and quarantine epochs, egress push arbiter, header bus,
-       error reports
+     - Tick count and quarantine epochs, egress push arbiter, header bus
    * - ``cal_outb_decode``
      - Address decode, one instance each for AR and AW
    * - ``cal_outb_rd``
-     - AR register, read transaction table, chunk splitter, R return
+     - AR register and dispatch, immediate answers, R engine and output FIFO
    * - ``cal_outb_wr``
-     - AW register, write transaction table, W routing, B return
+     - AW register, write transaction table and budgets, W routing, B return
+   * - ``cal_outb_idorder``
+     - Same-ID chains, one instance each for reads and writes
    * - ``cal_outb_wseg``
      - Cuts W beats into MemWr TLPs through a 16-row ring
    * - ``cal_outb_port``
-     - One per root port: request queues, slots and tag values, timeouts,
-       completion reassembly RAM
+     - One per root port: configuration write queue, slots and tag values,
+       timeouts, request headers, error reports
+   * - ``cal_outb_rdtxn``
+     - One per root port: the port's read transactions, its read queue, the
+       128-byte splitter and the R offer
+   * - ``cal_outb_cpl``
+     - One per root port: completion match and checks, reassembly RAM
 
 Address decode
 --------------
@@ -131,40 +137,97 @@ the last of a request ends on a 64-byte boundary, so each row is written by a
 single completion and no byte mask is needed. A completion that starts inside
 a row needs one extra cycle at its end, during which ``cpl_ready_o`` is low.
 
+Read transactions
+-----------------
+
+Every read that reaches a port is kept in that port's own transaction table
+of 36 entries (20 in the small build), which is the port's tags plus its
+read queue. The read queue holds the reads whose last 128-byte piece has not
+yet taken a tag, and the splitter cuts the head of the queue into pieces as
+slots free up. A read that has issued its last piece still holds that
+piece's slot until its last R beat, so a full table always means a full
+queue, and a full queue means that every tag of the port is in use or
+quarantined. AR is held for a read to port p only in that case. A read
+answered without a TLP takes one of 16 immediate entries in ``cal_outb_rd``
+instead.
+
+Each transaction keeps the chain of slots of its pieces (first slot, last
+slot, and a link per slot), so the R engine always returns the pieces in
+address order. Each port offers one ready transaction a cycle, picked by
+round robin, and the R engine picks among the ports and the immediate
+entries by round robin at chunk boundaries.
+
+Configuration writes are bounded per port as well. At AW a configuration
+write to port p reserves a place in the two-entry queue of p and counts
+against the budget of p of 34 (18) unanswered configuration writes, so W
+never waits for the queue. Writes that hold no tag (posted, header and
+error answers) share 32 places. The write table has room for all of these
+at once, so it is never the reason for a held AW.
+
 Ordering and independence
 -------------------------
 
-R and B are in order per AXI ID and independent across IDs. Each transaction
-table entry records its same-ID predecessor, and only an entry without one may
-answer. R beats of different IDs can interleave at 128-byte chunk boundaries,
-which AXI4 allows. A read waiting on a silent device therefore delays only
-reads with its ID.
+R and B are in order per AXI ID and independent across IDs.
+``cal_outb_idorder`` keeps the tail transaction of each ID and, per
+transaction, a successor and a has-predecessor bit. A new transaction links
+behind the tail of its ID, and a transaction that answers its last beat
+clears the bit of its successor. Only a transaction without a predecessor
+may answer, so no table is searched. R beats of different IDs can
+interleave at 128-byte chunk boundaries, which AXI4 allows.
 
-Posted writes never wait for tags. Each port keeps its tagged reads in a
-four-entry queue and its configuration writes in a separate two-entry queue.
-A port with no free slot holds only these queues.
-
-The shared AR channel is held while:
-
-* the read table is full (16 outstanding AXI reads over all ports),
-* the splitter is still feeding the previous read into a full port queue,
-* or a root port header read waits for the header bus.
-
-The shared AW and W channels are held while the write table is full (16
-outstanding writes), while the write ring is full, or while a configuration
-write waits for room in its port's queue. One device that does not answer can
-therefore delay CPU traffic to other ports by up to one timeout period.
+A read waiting on a silent device therefore delays only reads with its ID
+and later reads to its own port once that port is full. Posted writes never
+wait for tags.
 
 Timeouts
 --------
 
 A slot's deadline is the tick count when its TLP is accepted on ``push_o``
-plus ``cpl_timeout`` plus one. Every slot compares its deadline with the tick
-count in parallel. The extra tick makes the timeout fire no earlier than
-programmed and at most one tick (250 ns) after, plus a few cycles to reach R.
-A completion that starts in the cycle of the expiry wins, and a partial
-completion in progress delays the expiry until its last beat. Timeouts are
-reported as ``ErrCplTimeout`` without a header.
+plus ``cpl_timeout`` plus one. Every slot compares its deadline with the
+tick count in parallel. The extra tick makes the timeout fire no earlier
+than programmed and at most one tick (250 ns) after, plus a few cycles to
+reach R. The expiry cycle is the first cycle in which the tick count equals
+the deadline.
+
+A completion whose first beat is taken in the expiry cycle, or in any
+earlier cycle, wins: it completes the request normally and no timeout is
+reported. One whose first beat comes a cycle after the expiry finds the
+slot already answered with SLVERR and its tag value quarantined, so it is
+dropped as unexpected. A multi-beat completion in progress delays the
+expiry until its last beat.
+
+Error reports
+-------------
+
+Each port has its own report input at ``cal_err``, so reports of different
+ports never wait for each other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Type
+     - Header
+   * - Completion for no waiting slot, or failing the checks above
+     - ``ErrUnexpCpl``
+     - the completion's
+   * - Matched completion with status UR
+     - ``ErrCplUr``
+     - the completion's
+   * - Matched completion with status CA
+     - ``ErrCplAbort``
+     - the completion's
+   * - Timeout
+     - ``ErrCplTimeout``
+     - the request's, as sent (tag included)
+
+The request header of every slot is written to a small RAM when the request
+is issued. A timed-out slot is marked for report and is not reused until
+its report has been sent, so its header cannot be overwritten first. A
+completion error is reported in the cycle after its first beat. A timeout
+report waits for a cycle without a completion error and takes two cycles per
+slot, so when many requests time out together their reports can come after
+their R answers.
 
 Containment
 -----------

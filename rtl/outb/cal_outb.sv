@@ -111,6 +111,8 @@ module cal_outb
   r_offer_t [NumPorts-1:0] offer;
   logic [NumPorts-1:0][CpuIdWidth-1:0] offer_id;
   logic [NumPorts-1:0] offer_take;
+  logic [NumPorts-1:0] inflight;
+  logic [LocalIdxWidth-1:0] inflight_idx;
   r_done_t [NumPorts-1:0] r_done;
   logic [NumPorts-1:0] cw_push;
   treq_t cw_req;
@@ -158,6 +160,8 @@ module cal_outb
         .offer_o       (offer[p]),
         .offer_id_o    (offer_id[p]),
         .offer_take_i  (offer_take[p]),
+        .inflight_i    (inflight[p]),
+        .inflight_idx_i(inflight_idx),
         .r_done_i      (r_done[p]),
         .ram_re_i      (ram_re[p]),
         .ram_raddr_i   (ram_raddr),
@@ -223,6 +227,8 @@ module cal_outb
       .offer_i        (offer),
       .offer_id_i     (offer_id),
       .offer_take_o   (offer_take),
+      .inflight_o     (inflight),
+      .inflight_idx_o (inflight_idx),
       .r_done_o       (r_done),
       .ram_re_o       (ram_re),
       .ram_raddr_o    (ram_raddr),
@@ -239,6 +245,7 @@ module cal_outb
   logic posted_valid;
   egr_beat_t posted_beat;
   logic posted_grant;
+  logic posted_sent;
 
   cal_outb_wr #(
       .NumPorts  (NumPorts),
@@ -272,7 +279,8 @@ module cal_outb
       .wdone_resp_i   (wdone_sel_resp),
       .push_valid_o   (posted_valid),
       .push_o         (posted_beat),
-      .push_ready_i   (posted_grant)
+      .push_ready_i   (posted_grant),
+      .posted_sent_i  (posted_sent)
   );
 
   // CONFIGURATION WRITE ANSWERS
@@ -399,7 +407,8 @@ module cal_outb
     sent = '0;
     sent[psel(out_port_q)] = out_valid_q && push_ready_i && out_tagged_q;
   end
-  assign sent_slot = out_slot_q;
+  assign sent_slot   = out_slot_q;
+  assign posted_sent = out_valid_q && push_ready_i && !out_tagged_q && out_q.eop;
 
   // ASSERTIONS
   `CAL_ASSERT_HANDSHAKE(outb_push_handshake, push_valid_o, push_ready_i, push_o)

@@ -16,54 +16,56 @@ module cal_outb_port
     localparam int unsigned RamDepth = NumSlots * ChunkRows,
     localparam int unsigned RamAddrWidth = $clog2(RamDepth)
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  logic                           normal_i,
-    input  logic        [             7:0] pri_bus_i,
-    input  logic        [   TickWidth-1:0] tick_count_i,
-    input  logic        [TimeoutWidth-1:0] timeout_i,
-    input  logic                           epoch_flip_i,
-    input  logic                           epoch_bank_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            normal_i,
+    input  logic        [              7:0] pri_bus_i,
+    input  logic        [    TickWidth-1:0] tick_count_i,
+    input  logic        [ TimeoutWidth-1:0] timeout_i,
+    input  logic                            epoch_flip_i,
+    input  logic                            epoch_bank_i,
     // READS
-    input  logic                           rd_push_i,
-    input  logic        [  CpuIdWidth-1:0] rd_push_id_i,
-    input  cpu_rd_t                        rd_req_i,
-    output logic                           rd_room_o,
-    output logic        [ TxnIdxWidth-1:0] rd_alloc_txn_o,
-    input  logic        [     NumTxns-1:0] rd_has_pred_i,
-    output logic                           offer_valid_o,
-    output r_offer_t                       offer_o,
-    output logic        [  CpuIdWidth-1:0] offer_id_o,
-    input  logic                           offer_take_i,
-    input  r_done_t                        r_done_i,
-    input  logic                           ram_re_i,
-    input  logic        [RamAddrWidth-1:0] ram_raddr_i,
-    output logic        [   DataWidth-1:0] ram_rdata_o,
+    input  logic                            rd_push_i,
+    input  logic        [   CpuIdWidth-1:0] rd_push_id_i,
+    input  cpu_rd_t                         rd_req_i,
+    output logic                            rd_room_o,
+    output logic        [  TxnIdxWidth-1:0] rd_alloc_txn_o,
+    input  logic        [      NumTxns-1:0] rd_has_pred_i,
+    output logic                            offer_valid_o,
+    output r_offer_t                        offer_o,
+    output logic        [   CpuIdWidth-1:0] offer_id_o,
+    input  logic                            offer_take_i,
+    input  logic                            inflight_i,
+    input  logic        [LocalIdxWidth-1:0] inflight_idx_i,
+    input  r_done_t                         r_done_i,
+    input  logic                            ram_re_i,
+    input  logic        [ RamAddrWidth-1:0] ram_raddr_i,
+    output logic        [    DataWidth-1:0] ram_rdata_o,
     // CONFIGURATION WRITES
-    input  logic                           cw_push_i,
-    input  treq_t                          cw_req_i,
-    output logic                           cw_full_o,
-    output logic                           cw_pop_o,
-    output logic                           wdone_valid_o,
-    output logic        [ TxnIdxWidth-1:0] wdone_txn_o,
-    output axi_resp_e                      wdone_resp_o,
-    input  logic                           wdone_ack_i,
+    input  logic                            cw_push_i,
+    input  treq_t                           cw_req_i,
+    output logic                            cw_full_o,
+    output logic                            cw_pop_o,
+    output logic                            wdone_valid_o,
+    output logic        [  TxnIdxWidth-1:0] wdone_txn_o,
+    output axi_resp_e                       wdone_resp_o,
+    input  logic                            wdone_ack_i,
     // ISSUE
-    output logic                           issue_valid_o,
-    output tlp_hdr_t                       issue_hdr_o,
-    output logic                           issue_write_o,
-    output logic        [            31:0] issue_wdata_o,
-    output logic        [   SlotWidth-1:0] issue_slot_o,
-    input  logic                           issue_grant_i,
-    input  logic                           sent_i,
-    input  logic        [   SlotWidth-1:0] sent_slot_i,
+    output logic                            issue_valid_o,
+    output tlp_hdr_t                        issue_hdr_o,
+    output logic                            issue_write_o,
+    output logic        [             31:0] issue_wdata_o,
+    output logic        [    SlotWidth-1:0] issue_slot_o,
+    input  logic                            issue_grant_i,
+    input  logic                            sent_i,
+    input  logic        [    SlotWidth-1:0] sent_slot_i,
     // COMPLETIONS
-    input  logic                           cpl_valid_i,
-    output logic                           cpl_ready_o,
-    input  egr_beat_t                      cpl_i,
+    input  logic                            cpl_valid_i,
+    output logic                            cpl_ready_o,
+    input  egr_beat_t                       cpl_i,
     // STATUS
-    output err_report_t                    err_o,
-    output logic                           busy_o
+    output err_report_t                     err_o,
+    output logic                            busy_o
 );
 
   typedef enum logic [1:0] {
@@ -94,7 +96,7 @@ module cal_outb_port
   logic [NumSlots-1:0] slot_done;
   logic read_free;
   logic [SlotWidth-1:0] read_free_slot;
-  logic rd_idle;
+  logic rd_queued;
   logic [SlotWidth-1:0] alloc_idx;
 
   cal_outb_rdtxn #(
@@ -104,30 +106,32 @@ module cal_outb_port
       .TxnBase   (TxnBase),
       .CpuIdWidth(CpuIdWidth)
   ) u_rdtxn (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .normal_i     (normal_i),
-      .pri_bus_i    (pri_bus_i),
-      .push_i       (rd_push_i),
-      .push_id_i    (rd_push_id_i),
-      .push_req_i   (rd_req_i),
-      .room_o       (rd_room_o),
-      .alloc_txn_o  (rd_alloc_txn_o),
-      .has_pred_i   (rd_has_pred_i),
-      .chunk_valid_o(rd_valid),
-      .chunk_o      (rd_head),
-      .chunk_grant_i(rd_grant),
-      .chunk_slot_i (alloc_idx),
-      .slot_done_i  (slot_done),
-      .slot_result_i(result_q),
-      .offer_valid_o(offer_valid_o),
-      .offer_o      (offer_o),
-      .offer_id_o   (offer_id_o),
-      .offer_take_i (offer_take_i),
-      .done_i       (r_done_i),
-      .free_o       (read_free),
-      .free_slot_o  (read_free_slot),
-      .idle_o       (rd_idle)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .normal_i      (normal_i),
+      .pri_bus_i     (pri_bus_i),
+      .push_i        (rd_push_i),
+      .push_id_i     (rd_push_id_i),
+      .push_req_i    (rd_req_i),
+      .room_o        (rd_room_o),
+      .alloc_txn_o   (rd_alloc_txn_o),
+      .has_pred_i    (rd_has_pred_i),
+      .chunk_valid_o (rd_valid),
+      .chunk_o       (rd_head),
+      .chunk_grant_i (rd_grant),
+      .chunk_slot_i  (alloc_idx),
+      .slot_done_i   (slot_done),
+      .slot_result_i (result_q),
+      .offer_valid_o (offer_valid_o),
+      .offer_o       (offer_o),
+      .offer_id_o    (offer_id_o),
+      .offer_take_i  (offer_take_i),
+      .inflight_i    (inflight_i),
+      .inflight_idx_i(inflight_idx_i),
+      .done_i        (r_done_i),
+      .free_o        (read_free),
+      .free_slot_o   (read_free_slot),
+      .queued_o      (rd_queued)
   );
 
   // CONFIGURATION WRITE QUEUE
@@ -470,17 +474,11 @@ module cal_outb_port
     end
   end
 
-  assign err_o = err_q;
+  assign err_o  = err_q;
 
-  // DRAINED TRACKING
-  always_comb begin
-    busy_o = !cw_empty || !rd_idle;
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      if (state_q[s] != SlotFree) begin
-        busy_o = 1'b1;
-      end
-    end
-  end
+  // OPEN REQUESTS
+  // A request is open while it is queued or its tag waits for a completion.
+  assign busy_o = !cw_empty || rd_queued || (slot_wait != '0);
 
   // ASSERTIONS
   `CAL_ASSERT(port_cw_no_overflow, !(cw_push_i && cw_full_o))

@@ -12,39 +12,41 @@ module cal_outb_rd
     localparam int unsigned NumTxns = NumPorts * PortTxns + ImmTxns,
     localparam int unsigned RamAddrWidth = $clog2(NumSlots * ChunkRows)
 ) (
-    input  logic                                            clk_i,
-    input  logic                                            rst_ni,
-    input  cal_cfg_t                                        cfg_i,
-    input  logic        [    NumPorts-1:0]                  port_normal_i,
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  cal_cfg_t                                         cfg_i,
+    input  logic        [     NumPorts-1:0]                  port_normal_i,
     // AR AND R
-    input  logic                                            cpu_arvalid_i,
-    output logic                                            cpu_arready_o,
-    input  logic        [  CpuIdWidth-1:0]                  cpu_arid_i,
-    input  axi_ax_t                                         cpu_ar_i,
-    output logic                                            cpu_rvalid_o,
-    input  logic                                            cpu_rready_i,
-    output logic        [  CpuIdWidth-1:0]                  cpu_rid_o,
-    output axi_r_t                                          cpu_r_o,
+    input  logic                                             cpu_arvalid_i,
+    output logic                                             cpu_arready_o,
+    input  logic        [   CpuIdWidth-1:0]                  cpu_arid_i,
+    input  axi_ax_t                                          cpu_ar_i,
+    output logic                                             cpu_rvalid_o,
+    input  logic                                             cpu_rready_i,
+    output logic        [   CpuIdWidth-1:0]                  cpu_rid_o,
+    output axi_r_t                                           cpu_r_o,
     // ROOT PORT HEADERS
-    output logic                                            cfg_req_valid_o,
-    output cfgbus_req_t                                     cfg_req_o,
-    input  logic                                            cfg_grant_i,
-    input  cfgbus_rsp_t                                     cfgbus_rsp_i,
+    output logic                                             cfg_req_valid_o,
+    output cfgbus_req_t                                      cfg_req_o,
+    input  logic                                             cfg_grant_i,
+    input  cfgbus_rsp_t                                      cfgbus_rsp_i,
     // PORTS
-    output logic        [    NumPorts-1:0]                  rd_push_o,
-    output logic        [  CpuIdWidth-1:0]                  rd_push_id_o,
-    output cpu_rd_t                                         rd_req_o,
-    input  logic        [    NumPorts-1:0]                  rd_room_i,
-    input  logic        [    NumPorts-1:0][TxnIdxWidth-1:0] rd_alloc_txn_i,
-    output logic        [     NumTxns-1:0]                  has_pred_o,
-    input  logic        [    NumPorts-1:0]                  offer_valid_i,
-    input  r_offer_t    [    NumPorts-1:0]                  offer_i,
-    input  logic        [    NumPorts-1:0][ CpuIdWidth-1:0] offer_id_i,
-    output logic        [    NumPorts-1:0]                  offer_take_o,
-    output r_done_t     [    NumPorts-1:0]                  r_done_o,
-    output logic        [    NumPorts-1:0]                  ram_re_o,
-    output logic        [RamAddrWidth-1:0]                  ram_raddr_o,
-    input  logic        [    NumPorts-1:0][  DataWidth-1:0] ram_rdata_i
+    output logic        [     NumPorts-1:0]                  rd_push_o,
+    output logic        [   CpuIdWidth-1:0]                  rd_push_id_o,
+    output cpu_rd_t                                          rd_req_o,
+    input  logic        [     NumPorts-1:0]                  rd_room_i,
+    input  logic        [     NumPorts-1:0][TxnIdxWidth-1:0] rd_alloc_txn_i,
+    output logic        [      NumTxns-1:0]                  has_pred_o,
+    input  logic        [     NumPorts-1:0]                  offer_valid_i,
+    input  r_offer_t    [     NumPorts-1:0]                  offer_i,
+    input  logic        [     NumPorts-1:0][ CpuIdWidth-1:0] offer_id_i,
+    output logic        [     NumPorts-1:0]                  offer_take_o,
+    output logic        [     NumPorts-1:0]                  inflight_o,
+    output logic        [LocalIdxWidth-1:0]                  inflight_idx_o,
+    output r_done_t     [     NumPorts-1:0]                  r_done_o,
+    output logic        [     NumPorts-1:0]                  ram_re_o,
+    output logic        [ RamAddrWidth-1:0]                  ram_raddr_o,
+    input  logic        [     NumPorts-1:0][  DataWidth-1:0] ram_rdata_i
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
@@ -271,6 +273,12 @@ module cal_outb_rd
       offer_take_o[PortSelWidth'(pick_source)] = 1'b1;
     end
   end
+
+  always_comb begin
+    inflight_o = '0;
+    inflight_o[r_port_q] = r_busy_q && (r_src_q != SrcImm);
+  end
+  assign inflight_idx_o = r_local_q;
 
   // Output pipeline
   logic b_valid_q;

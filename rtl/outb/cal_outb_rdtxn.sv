@@ -13,33 +13,35 @@ module cal_outb_rdtxn
     localparam int unsigned SlotWidth = $clog2(NumSlots),
     localparam int unsigned LocalWidth = $clog2(NumTxns)
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       normal_i,
-    input  logic     [            7:0] pri_bus_i,
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  logic                         normal_i,
+    input  logic     [              7:0] pri_bus_i,
     // NEW READS
-    input  logic                       push_i,
-    input  logic     [ CpuIdWidth-1:0] push_id_i,
-    input  cpu_rd_t                    push_req_i,
-    output logic                       room_o,
-    output logic     [TxnIdxWidth-1:0] alloc_txn_o,
-    input  logic     [    NumTxns-1:0] has_pred_i,
+    input  logic                         push_i,
+    input  logic     [   CpuIdWidth-1:0] push_id_i,
+    input  cpu_rd_t                      push_req_i,
+    output logic                         room_o,
+    output logic     [  TxnIdxWidth-1:0] alloc_txn_o,
+    input  logic     [      NumTxns-1:0] has_pred_i,
     // CHUNKS TO THE SLOTS
-    output logic                       chunk_valid_o,
-    output treq_t                      chunk_o,
-    input  logic                       chunk_grant_i,
-    input  logic     [  SlotWidth-1:0] chunk_slot_i,
-    input  logic     [   NumSlots-1:0] slot_done_i,
-    input  result_t  [   NumSlots-1:0] slot_result_i,
+    output logic                         chunk_valid_o,
+    output treq_t                        chunk_o,
+    input  logic                         chunk_grant_i,
+    input  logic     [    SlotWidth-1:0] chunk_slot_i,
+    input  logic     [     NumSlots-1:0] slot_done_i,
+    input  result_t  [     NumSlots-1:0] slot_result_i,
     // R
-    output logic                       offer_valid_o,
-    output r_offer_t                   offer_o,
-    output logic     [ CpuIdWidth-1:0] offer_id_o,
-    input  logic                       offer_take_i,
-    input  r_done_t                    done_i,
-    output logic                       free_o,
-    output logic     [  SlotWidth-1:0] free_slot_o,
-    output logic                       idle_o
+    output logic                         offer_valid_o,
+    output r_offer_t                     offer_o,
+    output logic     [   CpuIdWidth-1:0] offer_id_o,
+    input  logic                         offer_take_i,
+    input  logic                         inflight_i,
+    input  logic     [LocalIdxWidth-1:0] inflight_idx_i,
+    input  r_done_t                      done_i,
+    output logic                         free_o,
+    output logic     [    SlotWidth-1:0] free_slot_o,
+    output logic                         queued_o
 );
 
   typedef struct packed {
@@ -169,20 +171,30 @@ module cal_outb_rdtxn
   end
 
   // R OFFER
+  // The offer is registered. The transaction in the offer register and the one the R engine
+  // is returning are left out of the pick, so an offer never holds stale fields.
   logic [NumTxns-1:0] ready;
   logic pick_valid;
   logic [LocalWidth-1:0] pick_idx;
   logic [LocalWidth-1:0] rr_q;
+  logic offer_valid_q;
+  logic [LocalWidth-1:0] offer_idx_q;
+  r_offer_t offer_q;
+  logic [CpuIdWidth-1:0] offer_id_q;
+  logic offer_load;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTxns; t++) begin
       logic src_ready;
+      logic held;
       if (next_valid_q[t]) begin
         src_ready = slot_done_i[next_slot_q[t]];
       end else begin
         src_ready = err_q[t] && !queued_q[t];
       end
-      ready[t] = valid_q[t] && !has_pred_i[t] && src_ready;
+      held = (offer_valid_q && (offer_idx_q == LocalWidth'(t))) ||
+          (inflight_i && (inflight_idx_i == LocalIdxWidth'(t)));
+      ready[t] = valid_q[t] && !has_pred_i[t] && src_ready && !held;
     end
   end
 
@@ -200,25 +212,41 @@ module cal_outb_rdtxn
     end
   end
 
-  assign offer_valid_o = pick_valid;
-  assign offer_id_o = id_q[pick_idx];
+  assign offer_load = !offer_valid_q || offer_take_i;
 
-  always_comb begin
-    offer_o = '0;
-    offer_o.txn = TxnIdxWidth'(TxnBase) + TxnIdxWidth'(pick_idx);
-    offer_o.local_idx = LocalIdxWidth'(pick_idx);
-    offer_o.cfg = cfg_q[pick_idx];
-    offer_o.addr = addr_q[pick_idx];
-    offer_o.size = size_q[pick_idx];
-    offer_o.beats = beats_q[pick_idx];
-    offer_o.from_slot = next_valid_q[pick_idx];
-    offer_o.slot = SlotFieldWidth'(next_slot_q[pick_idx]);
-    if (next_valid_q[pick_idx]) begin
-      offer_o.result = slot_result_i[next_slot_q[pick_idx]];
-    end else begin
-      offer_o.result = '{resp: AxiRespSlvErr, ones: 1'b1};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= 1'b0;
+      offer_idx_q <= '0;
+      offer_q <= '0;
+      offer_id_q <= '0;
+      rr_q <= '0;
+    end else if (offer_load) begin
+      offer_valid_q <= pick_valid;
+      offer_idx_q <= pick_idx;
+      offer_id_q <= id_q[pick_idx];
+      offer_q.txn <= TxnIdxWidth'(TxnBase) + TxnIdxWidth'(pick_idx);
+      offer_q.local_idx <= LocalIdxWidth'(pick_idx);
+      offer_q.cfg <= cfg_q[pick_idx];
+      offer_q.addr <= addr_q[pick_idx];
+      offer_q.size <= size_q[pick_idx];
+      offer_q.beats <= beats_q[pick_idx];
+      offer_q.from_slot <= next_valid_q[pick_idx];
+      offer_q.slot <= SlotFieldWidth'(next_slot_q[pick_idx]);
+      if (next_valid_q[pick_idx]) begin
+        offer_q.result <= slot_result_i[next_slot_q[pick_idx]];
+      end else begin
+        offer_q.result <= '{resp: AxiRespSlvErr, ones: 1'b1};
+      end
+      if (pick_valid) begin
+        rr_q <= pick_idx;
+      end
     end
   end
+
+  assign offer_valid_o = offer_valid_q;
+  assign offer_o = offer_q;
+  assign offer_id_o = offer_id_q;
 
   assign free_o = done_i.valid && done_i.from_slot;
   assign free_slot_o = SlotWidth'(done_i.slot);
@@ -245,11 +273,7 @@ module cal_outb_rdtxn
       tail_slot_q <= '0;
       has_link_q <= '0;
       link_q <= '0;
-      rr_q <= '0;
     end else begin
-      if (offer_take_i) begin
-        rr_q <= pick_idx;
-      end
 
       // A port that leaves normal answers the rest of its reads at once
       if (!normal_i) begin
@@ -307,7 +331,7 @@ module cal_outb_rdtxn
     end
   end
 
-  assign idle_o = (valid_q == '0);
+  assign queued_o = !queue_empty;
 
   // ASSERTIONS
   `CAL_ASSERT(rdtxn_push_room, push_i |-> room_o)
@@ -316,5 +340,8 @@ module cal_outb_rdtxn
   `CAL_ASSERT(rdtxn_grant_not_done,
               (chunk_grant_i && done_i.valid) |-> !done_i.last || (done_idx != grant_idx))
   `CAL_ASSERT(rdtxn_queue_no_overflow, !(push_i && queue_full))
+  `CAL_ASSERT(rdtxn_take_offered, offer_take_i |-> offer_valid_q)
+  `CAL_ASSERT(rdtxn_offer_stays_ready,
+              offer_valid_q |-> valid_q[offer_idx_q] && !has_pred_i[offer_idx_q])
 
 endmodule

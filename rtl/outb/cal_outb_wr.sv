@@ -41,7 +41,8 @@ module cal_outb_wr
     // POSTED TLPS
     output logic                          push_valid_o,
     output egr_beat_t                     push_o,
-    input  logic                          push_ready_i
+    input  logic                          push_ready_i,
+    input  logic                          posted_sent_i
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
@@ -329,6 +330,31 @@ module cal_outb_wr
       .done_resp_o  (seg_done_resp)
   );
 
+  // A write whose last TLP entered the push register is done once that TLP leaves it.
+  logic seg_beat_done;
+  logic held_valid_q;
+  logic [TxnIdxWidth-1:0] held_txn_q;
+  axi_resp_e held_resp_q;
+
+  assign seg_beat_done = seg_done_valid && push_valid_o && push_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_txn_q   <= '0;
+      held_resp_q  <= AxiRespOkay;
+    end else begin
+      if (posted_sent_i) begin
+        held_valid_q <= 1'b0;
+      end
+      if (seg_beat_done) begin
+        held_valid_q <= 1'b1;
+        held_txn_q   <= seg_done_txn;
+        held_resp_q  <= seg_done_resp;
+      end
+    end
+  end
+
   // B RETURN
   logic bvalid_q;
   logic [CpuIdWidth-1:0] bid_q;
@@ -396,9 +422,13 @@ module cal_outb_wr
       done_d[tsel(cmd.txn)] = 1'b1;
       resp_d[tsel(cmd.txn)] = wcon_resp;
     end
-    if (seg_done_valid) begin
+    if (seg_done_valid && !seg_beat_done) begin
       done_d[tsel(seg_done_txn)] = 1'b1;
       resp_d[tsel(seg_done_txn)] = seg_done_resp;
+    end
+    if (held_valid_q && posted_sent_i) begin
+      done_d[tsel(held_txn_q)] = 1'b1;
+      resp_d[tsel(held_txn_q)] = held_resp_q;
     end
     if (wdone_valid_i) begin
       done_d[tsel(wdone_txn_i)] = 1'b1;
@@ -516,6 +546,7 @@ module cal_outb_wr
                                 seg_done_txn)])
   `CAL_ASSERT(wr_done_once_port, wdone_valid_i |-> valid_q[tsel(wdone_txn_i)] && !done_q[tsel(
                                  wdone_txn_i)])
+  `CAL_ASSERT(wr_held_one, seg_beat_done |-> !held_valid_q || posted_sent_i)
   `CAL_ASSERT(wr_table_never_full, (aw_valid_q && room) |-> free_any)
   `CAL_ASSERT(wr_cw_reserved, (cw_push_o != '0) |-> !cw_full_i[psel(cmd.dec.port)])
 

@@ -1508,6 +1508,16 @@ module tb_outb;
         tag_free_tick[p][t] = ticks + LongTimeout;
       end
     end
+    if (!busy[p]) begin
+      fail("port not busy with its tags exhausted");
+    end
+    while (busy[p] && cycle - down_cycle < 4 * AnswerCycles) begin
+      @(posedge clk);
+    end
+    $display("link down: port idle after %0d cycles", cycle - down_cycle);
+    if (busy[p]) begin
+      fail("port still busy 1440 cycles after link down");
+    end
     while (reads_out != 0 && cycle - down_cycle < 4 * AnswerCycles) begin
       @(posedge clk);
     end
