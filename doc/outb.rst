@@ -238,6 +238,21 @@ without a tag, and new requests to it get SLVERR at decode. Completions
 arriving from it are dropped. A MemWr already in the ring for that port is
 dropped at its first beat and its write answered with SLVERR.
 
+Timing
+------
+
+Synthesis has not been run on this structure. These paths are the ones
+expected to be long at 360 MHz:
+
+* the B pick, a round robin over the 304 write table entries followed by
+  the ID and response mux, and the free entry search over the same table,
+* the R pick, a round robin over nine registered offers into the R engine
+  registers,
+* the tail table of each ``cal_outb_idorder``, a 256-way mux by AXI ID at
+  dispatch compared with the retiring index,
+* the slot choice of a port, a 32-way priority search that reads both
+  quarantine banks.
+
 Verification
 ------------
 
@@ -246,7 +261,14 @@ random valid and ready, against an egress queue model with random stalls, a
 device model per port (memory, configuration space, completions split at
 64 bytes with random delay, silent addresses and ports) and a model of the
 header bus. It checks every R beat against the device memory and every B,
-per ID, and every TLP against the formation rules above.
+per ID, every TLP against the formation rules above, and every error report
+against its port.
+
+The 64 ms timeout is run with the tick input pulsed every 2 cycles instead
+of every 90, so that it takes 512,000 cycles. The timeout logic counts ticks
+only, so this shortens the run but not the count. The result is given in
+ticks, and 1 us is 4 ticks. At 2 cycles a tick the few cycles from the
+expiry to the R beat count as 2 to 3 ticks of the result.
 
 .. list-table::
    :header-rows: 1
@@ -261,27 +283,43 @@ per ID, and every TLP against the formation rules above.
      - passes
    * - Configuration completion from completer 0:0.0
      - passes
-   * - Configuration UR and CRS (all ones, OKAY), CA (SLVERR)
-     - passes
-   * - DECERR for unclaimed addresses and a closed window
-     - passes
+   * - Configuration UR and CRS (all ones, OKAY), CA (SLVERR), and their
+       error reports
+     - passes, two ``ErrCplUr`` and two ``ErrCplAbort`` with the completion
+       header, none for CRS
+   * - DECERR for unclaimed addresses and a closed window, MMIO UR
+     - passes, UR logged with its header
    * - 300 random MMIO reads and writes on all ports, 8 IDs, narrow and
        full bursts, strobe holes
      - passes
    * - Posted write passes reads waiting for tags
      - passes
+   * - 32 single-dword reads on each of the 8 ports, completions held back
+     - all 256 MemRd issued 366 to 373 cycles after the first AR, every
+       port busy, all answered with the right data
+   * - Port 2 silent with its 32 tags and 4 queue entries in use, then 40
+       reads and writes to other ports one at a time
+     - longest answer 75 to 76 cycles (device delay up to 60 cycles),
+       36 timeouts reported
    * - Timeout at 200 ticks (50 us)
-     - R after 18,035 to 18,077 cycles against 18,000 to 18,180
+     - R 18,055 to 18,057 cycles after the MemRd was taken (18,000 to
+       18,360 allowed)
    * - Timeout at 1,000 ticks (250 us)
-     - R after 90,073 to 90,076 cycles against 90,000 to 90,180
-   * - Completion in the first cycle of the expiry, and one cycle later
-     - the first completes normally, the second is unexpected
+     - R 90,073 to 90,076 cycles after (90,000 to 90,360 allowed)
+   * - Timeout at 256,000 ticks (64 ms), tick every 2 cycles
+     - R 512,006 to 512,008 cycles after, which is 256,003 to 256,004 ticks
+       (256,000 to 256,004 allowed)
+   * - Completion in the last cycle before the expiry, in the expiry cycle,
+       and one cycle after it
+     - the first two complete normally with no report, the third gets one
+       SLVERR, one ``ErrCplTimeout`` with the request header and one
+       ``ErrUnexpCpl``
    * - Tags exhausted, then link down
-     - every read answered once, the last 225 to 235 cycles after link down
-       (limit 360)
+     - port no longer busy one cycle after link down, every read answered
+       once, the last 233 cycles after link down (limit 360)
    * - Late completions for flushed tags, unexpected completion
      - reported with their headers, port keeps working
 
-These were run in the simulator and in Verilator, large build only. The small
-build is linted but has no unit test run yet. Reset in mid-traffic, the 64 ms
-end of the timeout range and completions split at 128 bytes are not tested.
+These were run in Verilator, large build only (``make test``, seeds 1
+and 2). The small build is linted but has no unit test run. Reset in
+mid-traffic and completions split at 128 bytes are not tested.
