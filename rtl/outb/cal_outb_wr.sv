@@ -356,6 +356,7 @@ module cal_outb_wr
   end
 
   // B RETURN
+  // The next answer is picked a cycle ahead into a candidate register, which the pick skips.
   logic bvalid_q;
   logic [CpuIdWidth-1:0] bid_q;
   axi_resp_e bresp_q;
@@ -363,14 +364,17 @@ module cal_outb_wr
   logic pick_valid;
   logic [TxnIdxWidth-1:0] pick_idx;
   logic [TxnIdxWidth-1:0] rr_q;
+  logic cand_valid_q;
+  logic [TxnIdxWidth-1:0] cand_idx_q;
+  logic [CpuIdWidth-1:0] cand_id_q;
+  axi_resp_e cand_resp_q;
+  logic cand_load;
   logic b_load;
-  logic [CpuIdWidth-1:0] pick_id;
-
-  assign pick_id = id_q[tsel(pick_idx)];
 
   always_comb begin
     for (int unsigned t = 0; t < WrTxns; t++) begin
-      ready[t] = valid_q[t] && done_q[t] && !has_pred[t];
+      ready[t] = valid_q[t] && done_q[t] && !has_pred[t] &&
+          !(cand_valid_q && (tsel(cand_idx_q) == TxnSelWidth'(t)));
     end
     pick_valid = 1'b0;
     pick_idx   = '0;
@@ -384,7 +388,8 @@ module cal_outb_wr
     end
   end
 
-  assign b_load = pick_valid && (!bvalid_q || cpu_bready_i);
+  assign b_load = cand_valid_q && (!bvalid_q || cpu_bready_i);
+  assign cand_load = !cand_valid_q || b_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -392,15 +397,27 @@ module cal_outb_wr
       bid_q <= '0;
       bresp_q <= AxiRespOkay;
       rr_q <= '0;
+      cand_valid_q <= 1'b0;
+      cand_idx_q <= '0;
+      cand_id_q <= '0;
+      cand_resp_q <= AxiRespOkay;
     end else begin
       if (cpu_bready_i) begin
         bvalid_q <= 1'b0;
       end
       if (b_load) begin
         bvalid_q <= 1'b1;
-        bid_q <= pick_id;
-        bresp_q <= resp_q[tsel(pick_idx)];
-        rr_q <= pick_idx;
+        bid_q <= cand_id_q;
+        bresp_q <= cand_resp_q;
+      end
+      if (cand_load) begin
+        cand_valid_q <= pick_valid;
+        cand_idx_q <= pick_idx;
+        cand_id_q <= id_q[tsel(pick_idx)];
+        cand_resp_q <= resp_q[tsel(pick_idx)];
+        if (pick_valid) begin
+          rr_q <= pick_idx;
+        end
       end
     end
   end
@@ -436,7 +453,7 @@ module cal_outb_wr
     end
 
     if (b_load) begin
-      valid_d[tsel(pick_idx)] = 1'b0;
+      valid_d[tsel(cand_idx_q)] = 1'b0;
     end
 
     if (dispatch) begin
@@ -468,6 +485,17 @@ module cal_outb_wr
   end
 
   // Budgets
+  // A configuration write whose port left normal before its W is answered without a TLP.
+  logic answer_tagged;
+  logic [PortSelWidth-1:0] answer_port;
+  logic [PortSelWidth-1:0] cmd_port;
+  logic cfg_dropped;
+
+  assign answer_tagged = tagged_q[tsel(cand_idx_q)];
+  assign answer_port = psel(port_q[tsel(cand_idx_q)]);
+  assign cmd_port = psel(cmd.dec.port);
+  assign cfg_dropped = cmd_pop && (cmd.dec.kind == DecCfgTlp) && !port_normal_i[cmd_port];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       port_live_q  <= '0;
@@ -477,21 +505,15 @@ module cal_outb_wr
       for (int unsigned p = 0; p < NumPorts; p++) begin
         logic add;
         logic remove;
+        logic release_place;
         add = dispatch && new_tagged && (new_port == PortSelWidth'(p));
-        remove = b_load && tagged_q[tsel(pick_idx)] &&
-            (psel(port_q[tsel(pick_idx)]) == PortSelWidth'(p));
+        remove = b_load && answer_tagged && (answer_port == PortSelWidth'(p));
+        release_place = cw_pop_i[p] || (cfg_dropped && (cmd_port == PortSelWidth'(p)));
         port_live_q[p] <= port_live_q[p] + LiveWidth'(add) - LiveWidth'(remove);
-        reserved_q[p] <= reserved_q[p] + ReserveWidth'(add) - ReserveWidth'(cw_pop_i[p] ||
-            (cmd_pop && (cmd.dec.kind == DecCfgTlp) && !port_normal_i[psel(
-            cmd.dec.port
-        )] && (psel(
-            cmd.dec.port
-        ) == PortSelWidth'(p))));
+        reserved_q[p]  <= reserved_q[p] + ReserveWidth'(add) - ReserveWidth'(release_place);
       end
       other_live_q <= other_live_q + OtherWidth'(dispatch && !new_tagged) -
-          OtherWidth'(b_load && !tagged_q[tsel(
-          pick_idx
-      )]);
+          OtherWidth'(b_load && !answer_tagged);
     end
   end
 
@@ -507,8 +529,8 @@ module cal_outb_wr
       .alloc_id_i  (aw_id_q),
       .alloc_idx_i (free_idx),
       .retire_i    (b_load),
-      .retire_id_i (pick_id),
-      .retire_idx_i(pick_idx),
+      .retire_id_i (cand_id_q),
+      .retire_idx_i(cand_idx_q),
       .has_pred_o  (has_pred)
   );
 
@@ -546,6 +568,8 @@ module cal_outb_wr
                                 seg_done_txn)])
   `CAL_ASSERT(wr_done_once_port, wdone_valid_i |-> valid_q[tsel(wdone_txn_i)] && !done_q[tsel(
                                  wdone_txn_i)])
+  `CAL_ASSERT(wr_cand_answerable, cand_valid_q |-> valid_q[tsel(cand_idx_q)] && done_q[tsel(
+                                  cand_idx_q)] && !has_pred[tsel(cand_idx_q)])
   `CAL_ASSERT(wr_held_one, seg_beat_done |-> !held_valid_q || posted_sent_i)
   `CAL_ASSERT(wr_table_never_full, (aw_valid_q && room) |-> free_any)
   `CAL_ASSERT(wr_cw_reserved, (cw_push_o != '0) |-> !cw_full_i[psel(cmd.dec.port)])
