@@ -244,10 +244,10 @@ Timing
 Synthesis has not been run on this structure. These paths are the ones
 expected to be long at 360 MHz:
 
-* the B pick, a round robin over the 304 write table entries followed by
-  the ID and response mux, and the free entry search over the same table,
+* the B pick, a round robin over the 304 write table entries into the
+  candidate register, and the free entry search over the same table,
 * the R pick, a round robin over nine registered offers into the R engine
-  registers,
+  registers, and each port's 36-entry pick into its offer register,
 * the tail table of each ``cal_outb_idorder``, a 256-way mux by AXI ID at
   dispatch compared with the retiring index,
 * the slot choice of a port, a 32-way priority search that reads both
