@@ -181,7 +181,7 @@ module cal_top
   logic                                                      outb_push_valid;
   logic                                                      outb_push_ready;
   egr_beat_t                                                 outb_push;
-  err_report_t                                               outb_err;
+  err_report_t   [NumPorts-1:0]                              outb_err;
 
   // ORDER, ERRORS AND EGRESS
   err_report_t   [NumPorts-1:0]                              order_err;
@@ -217,9 +217,6 @@ module cal_top
   always_comb begin
     port_down = '0;
     ingress_busy = order_ingress_busy | rx_busy;
-    // The CPU path has no per-port busy flag yet. It answers every request to a
-    // port that is not normal within a few cycles, so the flag is held low.
-    outb_busy = '0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       port_down[port] = (port_ctl[port].state != PortNormal);
       ingress_busy = ingress_busy | rx_busy_to[port][NumPorts-1:0];
@@ -520,7 +517,8 @@ module cal_top
       .cpl_i        (cpu_cpl),
       .cfgbus_req_o (cfgbus_req),
       .cfgbus_rsp_i (cfgbus_rsp),
-      .err_o        (outb_err)
+      .err_o        (outb_err),
+      .busy_o       (outb_busy)
   );
 
   // ERRORS AND CONTAINMENT
