@@ -51,8 +51,12 @@ class Runner:
         log = os.path.join(obj, "compile.log")
         if self.args.sim != "verilator":
             return obj, 0, log
+        # The top testbench is most of the C++ compile, so it is cut into more
+        # groups than compile jobs to keep every core busy until it links.
+        jobs = self.args.top_compile_jobs if top == "tb_top" else self.args.compile_jobs
+        groups = ["--output-groups", str(3 * jobs)] if top == "tb_top" else []
         cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-j", str(self.args.compile_jobs), "--output-split", "20000", "--output-split-cfuncs", "5000",
+               "-Wno-style", "-j", str(jobs)] + groups + ["--output-split", "20000", "--output-split-cfuncs", "5000",
                "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0", "--top-module", top,
                "-Mdir", obj, "-o", "sim"] + params + files
         return obj, run(cmd, log, self.args.compile_timeout), log
@@ -172,6 +176,7 @@ def parse():
     parser.add_argument("--tests", default="", help="run only labels that match this regex")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--compile-jobs", type=int, default=2)
+    parser.add_argument("--top-compile-jobs", type=int, default=4)
     parser.add_argument("--compile-timeout", type=int, default=1200)
     parser.add_argument("--run-timeout", type=int, default=900)
     return parser.parse_args()
