@@ -374,6 +374,23 @@ for q before it (a completion with RO set is exempt). The transmit unit
 sends the oldest eligible TLP that has credits, so a posted write passes
 an older read or completion only while that one lacks credits.
 
+Posted fan-in into a port therefore delays its reads and completions by a
+bounded amount. Take a host read completion (ready when the last R beat of
+its read has been accepted) or a CPU request to port q (ready at its AXI
+address handshake), while other ports send peer writes to q at any rate.
+If q's partner grants the credits the TLP needs, ``link_tx_ready_i[q]`` is
+high in at least half of the cycles and every ``WRR_WEIGHT`` is at its
+reset value, the TLP starts on ``link_tx_o[q]`` within 360 cycles (1 us)
+of being ready. Once it has joined q's egress queue it starts after at most
+72 further beats have been taken by the link on q, whatever the weights.
+
+Each egress port queues up to 16 posted, 8 non-posted and 16 completion
+TLPs, with 2 KB of posted, 1 KB of non-posted and 1 KB of completion
+payload. A host read is queued as one completion entry with all its data,
+however many completions it is split into on the link. A TLP that does
+not fit waits at its source, so it holds back that source's later TLPs to
+the same port.
+
 Order that is free: traffic of different ingress ports has no order with
 respect to each other, except that writes to one channel from different
 ports are ordered by the channel's arbiter in an unspecified way, and the
@@ -408,31 +425,75 @@ When port q is contained:
 
 * ``link_disable_o[q]`` is asserted within 4 cycles of the triggering TLP's
   last beat.
-* The triggering TLP and everything received after it are discarded. TLPs
-  queued before it drain normally. Nothing of the discarded traffic
-  reaches an AXI port or a peer.
+* The triggering TLP and everything received after it are discarded.
+  Nothing of the discarded traffic reaches an AXI port or a peer.
+* Posted TLPs that q committed before the trigger drain normally. Each
+  reaches its AXI port, the doorbell or its peer exactly once, in the order
+  and under the fences of the Ordering section. Requests and completions
+  that q committed before the trigger are discarded without a log entry,
+  because no completion can be returned to q and q's own outstanding
+  requests are answered as below.
 * Every request outstanding to q is answered within 1 us: CPU requests get
   error responses, peer reads of other ports that target q get UR
-  completions for their remaining bytes.
-* The port moves from normal to contained to drained. Software releases a
-  drained port, ``link_disable_o[q]`` drops, and the port returns to
-  normal at link up.
+  completions for their remaining bytes, and non-posted requests of other
+  ports that are queued for q get UR completions, also while they wait
+  behind fenced writes. Such a queued request is then skipped when it
+  reaches the head of its queue. The 1 us holds while the requester's link
+  grants completion credits.
+* The port moves from normal to contained to drained. It is drained once
+  every request to or from it is closed: every CPU request to q is
+  answered, every peer read that targets q or was opened by q is closed,
+  every queued request of another port for q is answered, q's posted TLPs
+  committed before the trigger have been issued, and q's egress queues are
+  empty. There is no fixed drain time.
+* Software releases a drained port and ``link_disable_o[q]`` drops in the
+  next cycle. If ``link_up_i[q]`` is high when the release is written, the
+  port is normal in that next cycle and a CPU request to q is accepted
+  from then on. Otherwise it returns to normal at link up. A release
+  written in any other state is ignored. The link layer is not expected to
+  keep the link up while ``link_disable_o[q]`` is asserted.
+
+While q is not normal, traffic of other ports to q is handled as follows.
+None of it is logged as an error.
+
+* TLPs already in q's egress queues at the trigger (peer requests, peer and
+  host read completions, CPU requests, synthesized completions) are
+  discarded, and so is every TLP that reaches q's egress queues later. A
+  peer write to q counts as completed for its port's fences when it is
+  discarded.
+* A non-posted request of another port p routed to q, whether queued before
+  the trigger or received later, gets a UR completion on p. Its byte count
+  is the request's byte count and its lower address follows the PCIe rules
+  for the request's address and first byte enables.
+* A peer read of p that is open to q is closed with one UR completion whose
+  byte count is the number of bytes not yet sent and whose lower address is
+  that of the first byte not yet sent.
+* The completer ID of every such UR completion is p's root port ID, as for
+  every completion the block sends to a device.
+* A CPU request to q is answered at once (SLVERR, with all-ones data for
+  reads).
 
 Egress stall is timed per class. The timer of a class restarts whenever
-that class sends a TLP or its queue is empty, so a partner that withholds
-non-posted credits while it still takes posted writes is found.
+the last beat of a TLP of that class is taken by the link, or the class has
+nothing queued, so a partner that withholds non-posted credits while it
+still takes posted writes is found. A class that has waited
+``EGRESS_STALL_LIMIT`` cycles is reported as a stall, and with the trigger
+enabled ``link_disable_o`` rises 2 to 4 cycles later.
 
-When a peer read is closed early (containment of its target or a timeout),
-any of its completions still queued at the requester's egress port are
-cancelled, and one completion (UR for containment, Completer Abort for a
-timeout) covers every byte not yet sent. After a timeout or flush, the
+When a peer read is closed early (containment or link down of its target,
+or a timeout), any of its completions still queued at the requester's
+egress port are cancelled, and one completion (UR for containment or link
+down, Completer Abort for a timeout) covers every byte not yet sent. The
+requester sees no data of that read after it. After a timeout or flush, the
 read's requester ID, tag and target are quarantined for one timeout
 period. A late completion that matches them is dropped as unexpected, and
 a new peer read that matches them is answered with a Completer Abort.
 
-Surprise link down runs the same flush without ``link_disable_o``, passes
-through drained, and returns to normal at the next link up. With the link
-down trigger enabled, the port is contained instead and waits for release.
+Surprise link down runs the same flush without ``link_disable_o``. The
+port enters down, moves to drained under the same rule as a contained
+port, and returns to normal when the link is up, without a release. With
+the link down trigger enabled, the port is contained instead and waits for
+release.
 
 Timeouts and timestamps
 -----------------------
@@ -470,26 +531,70 @@ Requests that meet
 CPU requests
 ------------
 
-Each root port keeps its CPU posted writes apart from its tagged requests,
-and configuration writes are buffered apart as well, so a posted MMIO write
-is never held behind a read that waits for a tag. A port with no free tag
-back-pressures only its own queue of tagged requests. While a port is not
-normal, every queued and new CPU request to it is answered at once without
-a tag (SLVERR, with all-ones data for reads). A timed-out CPU read returns
-SLVERR with all-ones data, and its tag value is quarantined for one more
-timeout period while its slot is reused with a fresh value.
+Each root port has its own CPU tags (32, or 16 in the small build), a queue
+of four AXI reads waiting for tags and a queue of two configuration writes
+waiting for tags. A read is cut at 128-byte boundaries and every piece takes
+its own tag, so a port holds 32 single-dword reads in flight, and every port
+can do so at once. Posted MMIO writes take no tag and are never held behind
+a read that waits for one.
 
-The shared channels of the CPU slave are held in these cases:
+The AR and AW channels are shared by all ports. A request to port p is held
+there only for the state of p itself:
 
-* AR waits while the read table is full (16 outstanding AXI reads across
-  all ports), while the previous read is still being fed into a full port
-  queue, or while a root port header read waits for its bus.
-* AW and W wait while the write table is full (16 outstanding AXI writes),
-  the write buffer is full, or a configuration write waits for room in its
-  port's queue.
+* AR holds a read to p while the read queue of p is full, which happens only
+  while every tag of p is in use, and while p has 36 reads (20 in the small
+  build) accepted and not yet answered.
+* AW holds a configuration write to p while two configuration writes to p
+  wait for tags, and while p has 34 configuration writes (18 in the small
+  build) accepted and not yet answered.
 
-A silent device can therefore hold AR for up to one timeout period once
-its reads fill the read table.
+A device that never answers therefore delays only requests to its own port
+and requests with the same AXI ID as one of its requests, for up to one
+timeout period. The channels are also held for reasons that involve no port:
+AR while 16 reads answered without a TLP (decode errors, master aborts, root
+port headers, requests to a port that is not normal) wait for R, or while a
+root port header read waits for its bus, and AW and W while 32 writes that
+hold no tag wait for B, or while the posted write buffer is full.
+
+R and B are returned in order per AXI ID and independent across IDs.
+
+While a port is not normal, every queued and new CPU request to it is
+answered at once without a tag (SLVERR, with all-ones data for reads). A
+timed-out CPU read returns SLVERR with all-ones data, and its tag value is
+quarantined for one more timeout period while its slot is reused with a
+fresh value. A completion that starts in the last cycle before the expiry,
+or in the cycle of the expiry, completes its request normally. One that
+starts a cycle later is unexpected.
+
+Completion errors of CPU requests are logged on the port of the request and
+counted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Error type
+     - Logged header
+     - AXI answer
+   * - Completion status UR to a memory read or configuration request
+     - ``ErrCplUr`` (17)
+     - the completion's
+     - SLVERR for MMIO, OKAY with all ones for configuration
+   * - Completion status CA
+     - ``ErrCplAbort`` (16)
+     - the completion's
+     - SLVERR, all ones for reads
+   * - Completion timeout
+     - ``ErrCplTimeout`` (8)
+     - the request's four header dwords as sent, tag included
+     - SLVERR, all ones for reads
+   * - Completion for no waiting request
+     - ``ErrUnexpCpl`` (7)
+     - the completion's
+     - none
+
+A configuration completion with status CRS is answered with all ones and
+OKAY and is not logged.
 
 An ECAM access of more than one beat or wider than 4 bytes is answered
 with SLVERR, and so is a FIXED or WRAP burst of more than one beat.

@@ -94,111 +94,134 @@ module cal_top
   );
 
   // CONFIGURATION AND PORT STATE
-  cal_cfg_t                                       cfg;
-  port_ctl_t     [NumPorts-1:0]                   port_ctl;
-  regbus_req_t                                    regbus_req;
-  regbus_rsp_t                                    cam_regbus_rsp;
-  regbus_rsp_t                                    err_regbus_rsp;
-  regbus_rsp_t                                    time_regbus_rsp;
-  cfgbus_req_t                                    cfgbus_req;
-  cfgbus_rsp_t                                    cfgbus_rsp;
-  logic                                           tick_250ns;
+  cal_cfg_t                                                  cfg;
+  port_ctl_t     [NumPorts-1:0]                              port_ctl;
+  regbus_req_t                                               regbus_req;
+  regbus_rsp_t                                               cam_regbus_rsp;
+  regbus_rsp_t                                               err_regbus_rsp;
+  regbus_rsp_t                                               time_regbus_rsp;
+  cfgbus_req_t                                               cfgbus_req;
+  cfgbus_rsp_t                                               cfgbus_rsp;
+  logic                                                      tick_250ns;
 
   // RECEIVE, ROUTE AND ISSUE
-  logic          [NumPorts-1:0]                   rx_route_valid;
-  logic          [NumPorts-1:0]                   rx_route_ready;
-  rx_route_req_t [NumPorts-1:0]                   rx_route_req;
-  logic          [NumPorts-1:0]                   route_wb_valid;
-  rx_route_wb_t  [NumPorts-1:0]                   route_wb;
-  logic          [NumPorts-1:0][             2:0] rx_head_valid;
-  rx_entry_t     [NumPorts-1:0][             2:0] rx_head;
-  logic          [NumPorts-1:0][             2:0] rx_pop;
-  logic          [NumPorts-1:0]                   rx_p_release;
-  rx_data_rd_t   [NumPorts-1:0]                   rx_p_rd;
-  logic          [NumPorts-1:0][   DataWidth-1:0] rx_p_data;
-  rx_data_rd_t   [NumPorts-1:0]                   rx_cpl_rd;
-  logic          [NumPorts-1:0][   DataWidth-1:0] rx_cpl_data;
-  logic          [NumPorts-1:0][             1:0] rx_cam_inuse;
-  err_report_t   [NumPorts-1:0]                   rx_err;
-  logic          [NumPorts-1:0]                   rx_syn_valid;
-  logic          [NumPorts-1:0]                   rx_syn_ready;
-  syn_cpl_t      [NumPorts-1:0]                   rx_syn;
+  logic          [NumPorts-1:0]                              rx_route_valid;
+  logic          [NumPorts-1:0]                              rx_route_ready;
+  rx_route_req_t [NumPorts-1:0]                              rx_route_req;
+  logic          [NumPorts-1:0]                              route_wb_valid;
+  rx_route_wb_t  [NumPorts-1:0]                              route_wb;
+  logic          [NumPorts-1:0][                        2:0] rx_head_valid;
+  rx_entry_t     [NumPorts-1:0][                        2:0] rx_head;
+  logic          [NumPorts-1:0][                        2:0] rx_pop;
+  logic          [NumPorts-1:0]                              rx_p_release;
+  rx_data_rd_t   [NumPorts-1:0]                              rx_p_rd;
+  logic          [NumPorts-1:0][              DataWidth-1:0] rx_p_data;
+  rx_data_rd_t   [NumPorts-1:0]                              rx_cpl_rd;
+  logic          [NumPorts-1:0][              DataWidth-1:0] rx_cpl_data;
+  logic          [NumPorts-1:0][                        1:0] rx_cam_inuse;
+  err_report_t   [NumPorts-1:0]                              rx_err;
+  logic          [NumPorts-1:0]                              rx_syn_valid;
+  logic          [NumPorts-1:0]                              rx_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                              rx_syn;
 
   // DIVIDERS
-  logic          [NumPorts-1:0]                   div_valid;
-  logic          [NumPorts-1:0][   PageWidth-1:0] div_page;
-  logic          [NumPorts-1:0]                   div_chan_valid;
-  logic          [NumPorts-1:0][             2:0] div_chan;
-  logic          [NumPorts-1:0]                   div_quot_valid;
-  logic          [NumPorts-1:0][   PageWidth-1:0] div_quot;
-  logic                                           ns_div_valid;
-  logic          [        63:0]                   ns_div_cycles;
-  logic                                           ns_div_out_valid;
-  logic          [        66:0]                   ns_div_ns;
+  logic          [NumPorts-1:0]                              div_valid;
+  logic          [NumPorts-1:0][              PageWidth-1:0] div_page;
+  logic          [NumPorts-1:0]                              div_chan_valid;
+  logic          [NumPorts-1:0][                        2:0] div_chan;
+  logic          [NumPorts-1:0]                              div_quot_valid;
+  logic          [NumPorts-1:0][              PageWidth-1:0] div_quot;
+  logic                                                      ns_div_valid;
+  logic          [        63:0]                              ns_div_cycles;
+  logic                                                      ns_div_out_valid;
+  logic          [        66:0]                              ns_div_ns;
 
   // PEER CAM
-  cam_req_t      [NumPorts-1:0]                   cam_req;
-  logic          [NumPorts-1:0]                   cam_gnt;
-  cam_rsp_t      [NumPorts-1:0]                   cam_rsp;
-  logic                                           cam_version;
+  cam_req_t      [NumPorts-1:0]                              cam_req;
+  logic          [NumPorts-1:0]                              cam_gnt;
+  cam_rsp_t      [NumPorts-1:0]                              cam_rsp;
+  logic                                                      cam_version;
 
   // HOST WRITES AND MSI
-  logic          [NumPorts-1:0]                   host_wr_valid;
-  logic          [NumPorts-1:0]                   host_wr_ready;
-  host_wr_t      [NumPorts-1:0]                   host_wr;
-  rx_data_rd_t   [NumPorts-1:0]                   dwr_data_rd;
-  logic          [NumPorts-1:0][   DataWidth-1:0] dwr_data;
-  logic          [NumPorts-1:0]                   msi_valid;
-  logic          [NumPorts-1:0]                   msi_ready;
-  msi_req_t      [NumPorts-1:0]                   msi;
-  logic          [NumPorts-1:0][NumWriteDest-1:0] wr_done;
-  err_report_t                                    dwr_err;
-  event_t                                         msi_event;
+  logic          [NumPorts-1:0]                              host_wr_valid;
+  logic          [NumPorts-1:0]                              host_wr_ready;
+  host_wr_t      [NumPorts-1:0]                              host_wr;
+  rx_data_rd_t   [NumPorts-1:0]                              dwr_data_rd;
+  logic          [NumPorts-1:0][              DataWidth-1:0] dwr_data;
+  logic          [NumPorts-1:0]                              msi_valid;
+  logic          [NumPorts-1:0]                              msi_ready;
+  msi_req_t      [NumPorts-1:0]                              msi;
+  logic          [NumPorts-1:0][           NumWriteDest-1:0] wr_done;
+  err_report_t                                               dwr_err;
+  event_t                                                    msi_event;
 
   // HOST AND PEER READS
-  logic          [NumPorts-1:0]                   rd_req_valid;
-  logic          [NumPorts-1:0]                   rd_req_ready;
-  rd_req_t       [NumPorts-1:0]                   rd_req;
-  logic          [NumPorts-1:0]                   peer_chk_valid;
-  logic          [NumPorts-1:0]                   peer_chk_ready;
-  peer_cpl_chk_t [NumPorts-1:0]                   peer_chk;
-  logic          [NumPorts-1:0]                   peer_rsp_valid;
-  peer_cpl_rsp_t [NumPorts-1:0]                   peer_rsp;
-  logic          [NumPorts-1:0]                   drd_push_valid;
-  logic          [NumPorts-1:0]                   drd_push_ready;
-  egr_beat_t     [NumPorts-1:0]                   drd_push;
-  logic                                           drd_syn_valid;
-  logic                                           drd_syn_ready;
-  syn_cpl_t                                       drd_syn;
-  err_report_t                                    drd_err;
+  logic          [NumPorts-1:0]                              rd_req_valid;
+  logic          [NumPorts-1:0]                              rd_req_ready;
+  rd_req_t       [NumPorts-1:0]                              rd_req;
+  logic          [NumPorts-1:0]                              peer_chk_valid;
+  logic          [NumPorts-1:0]                              peer_chk_ready;
+  peer_cpl_chk_t [NumPorts-1:0]                              peer_chk;
+  logic          [NumPorts-1:0]                              peer_rsp_valid;
+  peer_cpl_rsp_t [NumPorts-1:0]                              peer_rsp;
+  peer_sent_t    [NumPorts-1:0]                              peer_sent;
+  peer_cancel_t  [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
+  logic          [NumPorts-1:0]                              drd_push_valid;
+  logic          [NumPorts-1:0]                              drd_push_ready;
+  egr_beat_t     [NumPorts-1:0]                              drd_push;
+  logic                                                      drd_syn_valid;
+  logic                                                      drd_syn_ready;
+  syn_cpl_t                                                  drd_syn;
+  err_report_t                                               drd_err;
 
   // CPU PATH
-  logic          [NumPorts-1:0]                   cpu_cpl_valid;
-  logic          [NumPorts-1:0]                   cpu_cpl_ready;
-  egr_beat_t     [NumPorts-1:0]                   cpu_cpl;
-  logic                                           outb_push_valid;
-  logic                                           outb_push_ready;
-  egr_beat_t                                      outb_push;
-  err_report_t                                    outb_err;
+  logic          [NumPorts-1:0]                              cpu_cpl_valid;
+  logic          [NumPorts-1:0]                              cpu_cpl_ready;
+  egr_beat_t     [NumPorts-1:0]                              cpu_cpl;
+  logic                                                      outb_push_valid;
+  logic                                                      outb_push_ready;
+  egr_beat_t                                                 outb_push;
+  err_report_t   [NumPorts-1:0]                              outb_err;
 
   // ORDER, ERRORS AND EGRESS
-  err_report_t   [NumPorts-1:0]                   order_err;
-  logic          [NumPorts-1:0]                   order_syn_valid;
-  logic          [NumPorts-1:0]                   order_syn_ready;
-  syn_cpl_t      [NumPorts-1:0]                   order_syn;
-  logic          [NumPorts-1:0]                   intx_valid;
-  intx_update_t  [NumPorts-1:0]                   intx_update;
-  logic          [NumPorts-1:0]                   err_syn_valid;
-  logic          [NumPorts-1:0]                   err_syn_ready;
-  syn_cpl_t      [NumPorts-1:0]                   err_syn;
-  event_t                                         err_event;
-  logic          [NumPorts-1:0][             2:0] egr_head_valid;
-  egr_entry_t    [NumPorts-1:0][             2:0] egr_head;
-  logic          [NumPorts-1:0][             2:0] egr_pop;
-  egr_data_rd_t  [NumPorts-1:0]                   egr_rd;
-  logic          [NumPorts-1:0][   DataWidth-1:0] egr_data;
-  logic          [NumPorts-1:0]                   tx_progress;
-  logic          [NumPorts-1:0]                   tx_waiting;
+  err_report_t   [NumPorts-1:0]                              order_err;
+  logic          [NumPorts-1:0]                              order_syn_valid;
+  logic          [NumPorts-1:0]                              order_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                              order_syn;
+  logic          [NumPorts-1:0]                              intx_valid;
+  intx_update_t  [NumPorts-1:0]                              intx_update;
+  logic          [NumPorts-1:0]                              err_syn_valid;
+  logic          [NumPorts-1:0]                              err_syn_ready;
+  syn_cpl_t      [NumPorts-1:0]                              err_syn;
+  event_t                                                    err_event;
+  logic          [NumPorts-1:0][                        2:0] egr_head_valid;
+  egr_entry_t    [NumPorts-1:0][                        2:0] egr_head;
+  logic          [NumPorts-1:0][                        2:0] egr_pop;
+  egr_data_rd_t  [NumPorts-1:0]                              egr_rd;
+  logic          [NumPorts-1:0][              DataWidth-1:0] egr_data;
+  logic          [NumPorts-1:0]                              tx_stall;
+
+  // CONTAINMENT TRACKING
+  logic          [MaxPorts-1:0]                              port_down;
+  logic          [NumPorts-1:0]                              rx_np_doom;
+  logic          [NumPorts-1:0]                              rx_np_skip;
+  logic          [NumPorts-1:0]                              rx_np_held;
+  logic          [NumPorts-1:0][               MaxPorts-1:0] rx_busy_to;
+  logic          [NumPorts-1:0]                              rx_busy;
+  logic          [NumPorts-1:0]                              order_ingress_busy;
+  logic          [NumPorts-1:0]                              ingress_busy;
+  logic          [NumPorts-1:0]                              egress_busy;
+  logic          [NumPorts-1:0]                              drd_busy;
+  logic          [NumPorts-1:0]                              outb_busy;
+
+  always_comb begin
+    port_down = '0;
+    ingress_busy = order_ingress_busy | rx_busy;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      port_down[port] = (port_ctl[port].state != PortNormal);
+      ingress_busy = ingress_busy | rx_busy_to[port][NumPorts-1:0];
+    end
+  end
 
   // PER-PORT RECEIVE, ROUTE AND TRANSMIT
   for (genvar port = 0; port < NumPorts; port++) begin : gen_port
@@ -230,7 +253,13 @@ module cal_top
         .err_o           (rx_err[port]),
         .syn_valid_o     (rx_syn_valid[port]),
         .syn_ready_i     (rx_syn_ready[port]),
-        .syn_o           (rx_syn[port])
+        .syn_o           (rx_syn[port]),
+        .port_down_i     (port_down),
+        .np_held_i       (rx_np_held[port]),
+        .np_head_doom_o  (rx_np_doom[port]),
+        .np_head_skip_o  (rx_np_skip[port]),
+        .busy_to_o       (rx_busy_to[port]),
+        .busy_o          (rx_busy[port])
     );
 
     cal_route #(
@@ -284,12 +313,13 @@ module cal_top
         .head_valid_i   (egr_head_valid[port]),
         .head_i         (egr_head[port]),
         .pop_o          (egr_pop[port]),
+        .peer_cancel_i  (peer_cancel[port]),
+        .peer_sent_o    (peer_sent[port]),
         .data_rd_o      (egr_rd[port]),
         .data_i         (egr_data[port]),
         .link_tx_o      (link_tx_o[port]),
         .link_tx_ready_i(link_tx_ready_i[port]),
-        .progress_o     (tx_progress[port]),
-        .waiting_o      (tx_waiting[port])
+        .stall_o        (tx_stall[port])
     );
   end
 
@@ -363,7 +393,12 @@ module cal_top
       .egr_head_o       (egr_head),
       .egr_pop_i        (egr_pop),
       .egr_rd_i         (egr_rd),
-      .egr_data_o       (egr_data)
+      .egr_data_o       (egr_data),
+      .rx_np_doom_i     (rx_np_doom),
+      .rx_np_skip_i     (rx_np_skip),
+      .rx_np_held_o     (rx_np_held),
+      .ingress_busy_o   (order_ingress_busy),
+      .egress_busy_o    (egress_busy)
   );
 
   // HOST WRITES
@@ -425,6 +460,8 @@ module cal_top
       .peer_chk_i      (peer_chk),
       .peer_rsp_valid_o(peer_rsp_valid),
       .peer_rsp_o      (peer_rsp),
+      .peer_sent_i     (peer_sent),
+      .peer_cancel_o   (peer_cancel),
       .mem_arvalid_o   (mem_arvalid_o),
       .mem_arready_i   (mem_arready_i),
       .mem_arid_o      (mem_arid_o),
@@ -439,7 +476,8 @@ module cal_top
       .syn_valid_o     (drd_syn_valid),
       .syn_ready_i     (drd_syn_ready),
       .syn_o           (drd_syn),
-      .err_o           (drd_err)
+      .err_o           (drd_err),
+      .port_busy_o     (drd_busy)
   );
 
   // CPU PATH
@@ -479,7 +517,8 @@ module cal_top
       .cpl_i        (cpu_cpl),
       .cfgbus_req_o (cfgbus_req),
       .cfgbus_rsp_i (cfgbus_rsp),
-      .err_o        (outb_err)
+      .err_o        (outb_err),
+      .busy_o       (outb_busy)
   );
 
   // ERRORS AND CONTAINMENT
@@ -512,13 +551,16 @@ module cal_top
       .intx_valid_i     (intx_valid),
       .intx_i           (intx_update),
       .intx_o           (intx_o),
-      .tx_progress_i    (tx_progress),
-      .tx_waiting_i     (tx_waiting),
+      .tx_stall_i       (tx_stall),
       .event_o          (err_event),
       .reg_req_i        (regbus_req),
       .reg_rsp_o        (err_regbus_rsp),
       .irq_error_o      (irq_error_o),
-      .irq_contain_o    (irq_contain_o)
+      .irq_contain_o    (irq_contain_o),
+      .outb_busy_i      (outb_busy),
+      .drd_busy_i       (drd_busy),
+      .ingress_busy_i   (ingress_busy),
+      .egress_busy_i    (egress_busy)
   );
 
   // TIME AND EVENT LOG

@@ -11,35 +11,42 @@ module cal_rx
     // verilator lint_on UNUSEDPARAM
     parameter int unsigned PortIndex = 0
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_ni,
-    input  tlp_beat_t                     link_rx_i,
-    input  logic                          link_up_i,
-    output fc_return_t                    fc_return_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input tlp_beat_t link_rx_i,
+    input logic link_up_i,
+    output fc_return_t fc_return_o,
     // Only this port's fields are read
     // verilator lint_off UNUSEDSIGNAL
-    input  cal_cfg_t                      cfg_i,
+    input cal_cfg_t cfg_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  port_ctl_t                     ctl_i,
-    output logic                          route_valid_o,
-    input  logic                          route_ready_i,
-    output rx_route_req_t                 route_req_o,
-    input  logic                          route_wb_valid_i,
-    input  rx_route_wb_t                  route_wb_i,
-    output logic          [          2:0] head_valid_o,
-    output rx_entry_t     [          2:0] head_o,
-    input  logic          [          2:0] pop_i,
+    input port_ctl_t ctl_i,
+    output logic route_valid_o,
+    input logic route_ready_i,
+    output rx_route_req_t route_req_o,
+    input logic route_wb_valid_i,
+    input rx_route_wb_t route_wb_i,
+    output logic [2:0] head_valid_o,
+    output rx_entry_t [2:0] head_o,
+    input logic [2:0] pop_i,
     // Oldest popped posted entry's data has been read
-    input  logic                          p_release_i,
-    input  rx_data_rd_t                   p_rd_i,
-    output logic          [DataWidth-1:0] p_data_o,
-    input  rx_data_rd_t                   cpl_rd_i,
-    output logic          [DataWidth-1:0] cpl_data_o,
-    output logic          [          1:0] cam_inuse_o,
-    output err_report_t                   err_o,
-    output logic                          syn_valid_o,
-    input  logic                          syn_ready_i,
-    output syn_cpl_t                      syn_o
+    input logic p_release_i,
+    input rx_data_rd_t p_rd_i,
+    output logic [DataWidth-1:0] p_data_o,
+    input rx_data_rd_t cpl_rd_i,
+    output logic [DataWidth-1:0] cpl_data_o,
+    output logic [1:0] cam_inuse_o,
+    output err_report_t err_o,
+    output logic syn_valid_o,
+    input logic syn_ready_i,
+    output syn_cpl_t syn_o,
+    // CONTAINMENT
+    input logic [MaxPorts-1:0] port_down_i,  // ports that are not normal
+    input logic np_held_i,  // the issue logic serves the NP head
+    output logic np_head_doom_o,  // NP head waits for its UR completion
+    output logic np_head_skip_o,  // NP head was answered, pop it unserved
+    output logic [MaxPorts-1:0] busy_to_o,  // a queued request to the port is open
+    output logic busy_o  // a queue slot is in use
 );
 
   localparam int unsigned NumClasses = 3;
@@ -51,19 +58,6 @@ module cal_rx
   localparam int unsigned InflightDepth = 8;
   localparam int unsigned InflightPtrWidth = $clog2(InflightDepth);
   localparam int unsigned SynDepth = RxNonPostedHdrs;
-
-  // Initial credits. Data credits stay below the RAM size because every TLP
-  // starts a new beat: N headers and D credits need at most (D + N) / 2 beats.
-  localparam logic [7:0] InitPh = 8'd64;
-  localparam logic [11:0] InitPd = 12'd448;
-  localparam logic [7:0] InitNph = 8'd32;
-  localparam logic [11:0] InitNpd = 12'd0;  // infinite, NP payload is discarded
-  localparam logic [7:0] InitCplh = 8'd32;
-  localparam logic [11:0] InitCpld = 12'd224;
-
-  `CAL_STATIC_ASSERT(
-      (RxPostedBeats * 2 >= int'(InitPd) + int'(InitPh)) && (RxCplBeats * 2 >= int'(InitCpld) + int'(InitCplh)),
-      "data RAM below the worst case of the advertised credits")
 
   port_cfg_t port_cfg;
   assign port_cfg = cfg_i.port[PortIndex];
@@ -122,52 +116,47 @@ module cal_rx
   end
 
   // CREDITS AVAILABLE TO THE PARTNER
-  logic       [     ClassCodes-1:0][ 7:0] hdr_free_q;
-  logic       [     ClassCodes-1:0][11:0] data_free_q;
-  fc_counts_t                             released;
-  // NP data credits are infinite, so their consumed field stays unused
-  // verilator lint_off UNUSEDSIGNAL
-  fc_counts_t                             consumed;
-  // verilator lint_on UNUSEDSIGNAL
+  logic      [     ClassCodes-1:0][ 7:0] hdr_free;
+  logic      [     ClassCodes-1:0][11:0] data_free;
 
   // RECEPTION CONTEXT
-  logic                                   cur_live_q;  // accepted TLP in reception
-  logic                                   cur_alloc_q;  // holds a queue slot
-  logic                                   cur_overflow_q;
-  rx_parse_t                              cur_info_q;
-  tlp_hdr_t                               cur_hdr_q;
-  logic       [DwordCountWidth-1:0]       cur_dwords_q;
-  logic       [ BeatCountWidth-1:0]       cur_beat_q;
+  logic                                  cur_live_q;  // accepted TLP in reception
+  logic                                  cur_alloc_q;  // holds a queue slot
+  logic                                  cur_overflow_q;
+  rx_parse_t                             cur_info_q;
+  tlp_hdr_t                              cur_hdr_q;
+  logic      [DwordCountWidth-1:0]       cur_dwords_q;
+  logic      [ BeatCountWidth-1:0]       cur_beat_q;
 
-  logic                                   start;
-  logic                                   sop_accept;
-  logic                                   sop_overflow;
-  logic                                   sop_alloc;
-  logic                                   tlp_live;
-  logic                                   alloc_now;
-  logic                                   overflow_now;
+  logic                                  start;
+  logic                                  sop_accept;
+  logic                                  sop_overflow;
+  logic                                  sop_alloc;
+  logic                                  tlp_live;
+  logic                                  alloc_now;
+  logic                                  overflow_now;
   // The queue and one-beat length fields are only read at sop
   // verilator lint_off UNUSEDSIGNAL
-  rx_parse_t                              info;
+  rx_parse_t                             info;
   // verilator lint_on UNUSEDSIGNAL
-  tlp_hdr_t                               tlp_hdr;
-  logic       [DwordCountWidth-1:0]       dwords_total;
-  logic       [ BeatCountWidth-1:0]       beat_index;
-  logic                                   eop;
-  logic                                   length_error;
-  err_type_e                              err_kind;
-  logic                                   commit;
-  logic                                   cancel;
+  tlp_hdr_t                              tlp_hdr;
+  logic      [DwordCountWidth-1:0]       dwords_total;
+  logic      [ BeatCountWidth-1:0]       beat_index;
+  logic                                  eop;
+  logic                                  length_error;
+  err_type_e                             err_kind;
+  logic                                  commit;
+  logic                                  cancel;
 
   assign start = beat_q.valid && beat_q.sop;
   assign sop_accept = start && normal_up && advertised_q && !ctl_i.flush;
 
   always_comb begin
     sop_overflow = 1'b0;
-    if (hdr_free_q[parse_q.cls] == '0) begin
+    if (hdr_free[parse_q.cls] == '0) begin
       sop_overflow = 1'b1;
     end
-    if ((parse_q.cls != ClassNonPosted) && (data_free_q[parse_q.cls] < parse_q.data_credits)) begin
+    if ((parse_q.cls != ClassNonPosted) && (data_free[parse_q.cls] < parse_q.data_credits)) begin
       sop_overflow = 1'b1;
     end
     sop_overflow = sop_overflow && sop_accept;
@@ -276,6 +265,18 @@ module cal_rx
   logic [NumClasses-1:0] class_released;
   // verilator lint_on UNUSEDSIGNAL
   logic wb_apply;
+  // Only the non-posted queue tracks peer targets
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumClasses-1:0] class_doom_valid;
+  tlp_hdr_t [NumClasses-1:0] class_doom_hdr;
+  logic [NumClasses-1:0] class_head_doom;
+  logic [NumClasses-1:0] class_head_skip;
+  logic [NumClasses-1:0][MaxPorts-1:0] class_busy_to;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [NumClasses-1:0] class_live;
+  logic doom_valid;
+  tlp_hdr_t doom_hdr;
+  logic doom_ack;
 
   // A queued NP or Cpl entry is clear of posted entries once the posted pops
   // reach its stamp. A commit can meet a pop in the same cycle.
@@ -298,7 +299,8 @@ module cal_rx
     cal_rx_hdrq #(
         .Depth           (Depth),
         .HoldUntilRelease(cls == ClassPosted),
-        .TrackPosted     (cls != ClassPosted)
+        .TrackPosted     (cls != ClassPosted),
+        .TrackTarget     (cls == ClassNonPosted)
     ) u_hdrq (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -327,7 +329,16 @@ module cal_rx
         .posted_pops_i     (posted_pops_q),
         .posted_pops_next_i(posted_pops_next_q),
         .release_hdr_o     (release_hdr[cls]),
-        .released_o        (class_released[cls])
+        .released_o        (class_released[cls]),
+        .port_down_i       (port_down_i),
+        .head_held_i       (np_held_i),
+        .doom_ack_i        ((cls == ClassNonPosted) && doom_ack),
+        .doom_valid_o      (class_doom_valid[cls]),
+        .doom_hdr_o        (class_doom_hdr[cls]),
+        .head_doom_o       (class_head_doom[cls]),
+        .head_skip_o       (class_head_skip[cls]),
+        .busy_to_o         (class_busy_to[cls]),
+        .live_o            (class_live[cls])
     );
 
     assign write_slot[cls] = RxSlotWidth'(write_slot_narrow);
@@ -338,6 +349,10 @@ module cal_rx
   assign write_slot[ClassCodes-1] = '0;
   assign take_slot[ClassCodes-1] = '0;
   assign take_hdr[ClassCodes-1] = '0;
+
+  assign np_head_doom_o = class_head_doom[ClassNonPosted];
+  assign np_head_skip_o = class_head_skip[ClassNonPosted];
+  assign busy_to_o = class_busy_to[ClassNonPosted];
 
   assign cam_inuse_o = class_inuse[ClassPosted] | class_inuse[ClassNonPosted] |
                        class_inuse[ClassCpl];
@@ -550,165 +565,63 @@ module cal_rx
   // UNSUPPORTED REQUEST COMPLETIONS
   // The header credit of a non-posted TLP answered here returns when the error
   // unit takes the request, so the queue below can never overflow.
-  localparam int unsigned SynWidth = $bits(syn_cpl_t) + 1;
-
-  syn_cpl_t syn_new;
   logic syn_push;
   logic syn_full;
-  logic syn_empty;
-  logic syn_pop;
   logic syn_release;
-  logic [SynWidth-1:0] syn_head;
-  logic [$clog2(SynDepth + 1)-1:0] syn_count;
 
-  always_comb begin
-    logic mem_read;
-    logic [6:2] low_address;
-    mem_read = (hdr_fmt_type(tlp_hdr) == TlpMemRd32) || (hdr_fmt_type(tlp_hdr) == TlpMemRd64) ||
-        (hdr_fmt_type(tlp_hdr) == TlpMemRdLk32) || (hdr_fmt_type(tlp_hdr) == TlpMemRdLk64);
-    low_address = hdr_is_4dw(tlp_hdr) ? tlp_hdr[3][6:2] : tlp_hdr[2][6:2];
-    syn_new = '0;
-    syn_new.port = PortIdxWidth'(PortIndex);
-    syn_new.requester_id = tlp_hdr[1][31:16];
-    syn_new.tag = tlp_hdr[1][15:8];
-    syn_new.tc = tlp_hdr[0][22:20];
-    syn_new.attr = {tlp_hdr[0][18], tlp_hdr[0][13:12]};
-    syn_new.status = CplUr;
-    if (mem_read) begin
-      syn_new.byte_count =
-          read_byte_count(tlp_hdr[0][LengthWidth-1:0], tlp_hdr[1][3:0], tlp_hdr[1][7:5]);
-      syn_new.lower_addr = {low_address, first_byte_offset(tlp_hdr[1][3:0])};
-    end else begin
-      syn_new.byte_count = ByteCountWidth'(4);
-    end
-  end
-
+  assign doom_valid = class_doom_valid[ClassNonPosted];
+  assign doom_hdr = class_doom_hdr[ClassNonPosted];
   assign syn_push = eop && (info.cls == ClassNonPosted) && (err_kind != ErrNone) &&
                     !(overflow_now && syn_full);
-  assign syn_pop = syn_valid_o && syn_ready_i;
-  assign syn_valid_o = !syn_empty;
-  assign syn_o = syn_cpl_t'(syn_head[SynWidth-1:1]);
-  assign syn_release = syn_pop && syn_head[0];
 
-  cal_fifo #(
-      .Width(SynWidth),
-      .Depth(SynDepth)
-  ) u_syn_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .push_i     (syn_push),
-      .push_data_i({syn_new, !overflow_now}),
-      .full_o     (syn_full),
-      .pop_i      (syn_pop),
-      .pop_data_o (syn_head),
-      .empty_o    (syn_empty),
-      .count_o    (syn_count)
+  cal_rx_syn #(
+      .PortIndex(PortIndex),
+      .Depth    (SynDepth)
+  ) u_syn (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (syn_push),
+      .push_hdr_i   (tlp_hdr),
+      .push_credit_i(!overflow_now),
+      .full_o       (syn_full),
+      .doom_valid_i (doom_valid),
+      .doom_hdr_i   (doom_hdr),
+      .doom_ack_o   (doom_ack),
+      .syn_valid_o  (syn_valid_o),
+      .syn_ready_i  (syn_ready_i),
+      .syn_o        (syn_o),
+      .credit_o     (syn_release)
   );
 
-  // CREDIT ACCOUNTING
-  // Posted header and data credits return at the release, not at the pop,
-  // because a host write's payload is read long after the pop. Holding the
-  // header credit too keeps the popped and queued entries within 64 headers,
-  // which the data RAM size relies on.
-  logic [11:0] posted_release_credits;
-  logic [11:0] cpl_head_credits;
+  // CREDITS
+  cal_rx_credit u_credit (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_i        (init_pulse),
+      .normal_up_i   (normal_up),
+      .take_i        (sop_accept && !sop_overflow),
+      .take_cls_i    (parse_q.cls),
+      .take_credits_i(parse_q.data_credits),
+      .eop_i         (eop && !overflow_now),
+      .eop_commit_i  (commit),
+      .eop_cls_i     (info.cls),
+      .eop_credits_i (info.data_credits),
+      .p_release_i   (p_release_i),
+      .release_hdr_i (release_hdr[ClassPosted]),
+      .pop_i         (pop_i),
+      .cpl_head_hdr_i(head_o[ClassCpl].hdr),
+      .syn_release_i (syn_release),
+      .hdr_free_o    (hdr_free),
+      .data_free_o   (data_free),
+      .fc_return_o   (fc_return_o)
+  );
 
-  assign posted_release_credits = (payload_dwords(release_hdr[ClassPosted]) + 12'd3) >> 2;
-  assign cpl_head_credits = (payload_dwords(head_o[ClassCpl].hdr) + 12'd3) >> 2;
-
-  always_comb begin
-    logic eop_release;
-    eop_release = eop && !overflow_now;
-
-    released = '0;
-    released.ph = 8'(p_release_i);
-    released.pd = p_release_i ? posted_release_credits : '0;
-    released.nph = 8'(pop_i[ClassNonPosted]) + 8'(syn_release);
-    released.cplh = 8'(pop_i[ClassCpl]);
-    released.cpld = pop_i[ClassCpl] ? cpl_head_credits : '0;
-
-    // TLPs consumed without a commit return their credits at the last beat
-    if (eop_release && !commit && (info.cls == ClassPosted)) begin
-      released.ph = released.ph + 8'd1;
-      released.pd = released.pd + info.data_credits;
-    end
-    if (eop_release && (info.cls == ClassNonPosted)) begin
-      released.npd = info.data_credits;
-    end
-    if (eop_release && !commit && (info.cls == ClassCpl)) begin
-      released.cplh = released.cplh + 8'd1;
-      released.cpld = released.cpld + info.data_credits;
-    end
-
-    consumed = '0;
-    if (sop_accept && !sop_overflow) begin
-      unique case (parse_q.cls)
-        ClassPosted: begin
-          consumed.ph = 8'd1;
-          consumed.pd = parse_q.data_credits;
-        end
-        ClassNonPosted: begin
-          consumed.nph = 8'd1;
-        end
-        default: begin
-          consumed.cplh = 8'd1;
-          consumed.cpld = parse_q.data_credits;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr_free_q  <= '0;
-      data_free_q <= '0;
-    end else if (init_pulse) begin
-      hdr_free_q[ClassPosted] <= InitPh;
-      hdr_free_q[ClassNonPosted] <= InitNph;
-      hdr_free_q[ClassCpl] <= InitCplh;
-      data_free_q[ClassPosted] <= InitPd;
-      data_free_q[ClassNonPosted] <= InitNpd;
-      data_free_q[ClassCpl] <= InitCpld;
-    end else begin
-      hdr_free_q[ClassPosted] <= hdr_free_q[ClassPosted] + released.ph - consumed.ph;
-      hdr_free_q[ClassNonPosted] <= hdr_free_q[ClassNonPosted] + released.nph - consumed.nph;
-      hdr_free_q[ClassCpl] <= hdr_free_q[ClassCpl] + released.cplh - consumed.cplh;
-      data_free_q[ClassPosted] <= data_free_q[ClassPosted] + released.pd - consumed.pd;
-      data_free_q[ClassCpl] <= data_free_q[ClassCpl] + released.cpld - consumed.cpld;
-    end
-  end
-
-  // CREDIT RETURN
-  fc_return_t fc_return_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fc_return_q <= '0;
-    end else if (init_pulse) begin
-      fc_return_q.init <= 1'b1;
-      fc_return_q.count <= '{
-          ph: InitPh,
-          pd: InitPd,
-          nph: InitNph,
-          npd: InitNpd,
-          cplh: InitCplh,
-          cpld: InitCpld
-      };
-    end else begin
-      fc_return_q.init  <= 1'b0;
-      fc_return_q.count <= normal_up ? released : '0;
-    end
-  end
-
-  assign fc_return_o = fc_return_q;
+  // OPEN ENTRIES
+  assign busy_o = (class_live != '0) || (inflight_count_q != '0) || cur_live_q;
 
   // ASSERTIONS
   `CAL_ASSERT(rx_route_stable,
               route_valid_o && !route_ready_i && !cancel |=> route_valid_o && $stable(route_req_o))
-  `CAL_ASSERT_HANDSHAKE(rx_syn_handshake, syn_valid_o, syn_ready_i, syn_o)
-  `CAL_ASSERT(rx_syn_room, syn_push |-> !syn_full)
-  `CAL_ASSERT(rx_syn_bound, syn_count <= ($clog2(SynDepth + 1))'(SynDepth))
   `CAL_ASSERT(rx_wb_expected, route_wb_valid_i |-> (inflight_count_q != '0))
   `CAL_ASSERT(
       rx_wb_in_order,
