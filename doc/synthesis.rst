@@ -58,9 +58,11 @@ run, and the fast corner has not been timed.
 Results
 -------
 
-All figures are from ``make synth``. The row of the large build aimed at the
-full period was measured on the RTL before the two unit changes listed
-further down, and is kept for comparison.
+All figures are from ``make synth``. The small build was measured last, with
+the per-port CPU path and the transmit stall timer in the RTL. Both large
+rows were measured before those two were added, and the row aimed at the
+full period also before the two unit changes listed further down. It is
+kept for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -73,12 +75,12 @@ further down, and is kept for comparison.
      - Worst setup slack
      - Failing endpoints
    * - Small
-     - 521,896
-     - 123,325
-     - 94,708
+     - 579,192
+     - 136,822
+     - 103,847
      - 66 (56 ``fakeregfile_128x64``, 10 ``fakeregfile_64x64``),
        17,704 um\ :sup:`2`
-     - +323 ps
+     - +221 ps
      - 0
    * - Large
      - 2,439,696
@@ -99,7 +101,7 @@ further down, and is kept for comparison.
 
 Flops dominate the area. In the large build the header queues of the
 receive units (``cal_rx_hdrq``, 24 copies) make about a quarter of the gates.
-Sequential cells are 36% of the area in the large build and 41% in the small
+Sequential cells are 36% of the area in the large build and 42% in the small
 one.
 
 Failing paths
@@ -110,11 +112,9 @@ build (one for each pair of start and end registers) lie between +109 and +168 p
 queues, at the eligibility bits, the data space counters and the class
 counts. They start at the completion queue read pointer, or at the
 descriptor state of the transmit unit, and run through the transmit pop and
-the posted count. In the small build the twenty worst lie between +323 and
-+448 ps. They end in the same egress registers (from ``link_fc_limit_i`` or
-the completion queue read pointer), in the CPU path's write and read
-response registers, in the first stage of the timestamp divider and in the
-receive credit counters.
+the posted count. In the small build the worst paths start at
+``link_fc_limit_i`` and end in the egress queue heads and counts, from
++221 ps.
 
 Aimed at the full period, the large build failed at the endpoints below,
 grouped by unit (start unit to end unit). Every one of them meets in the
@@ -204,3 +204,7 @@ Known issues
   instantiates the single-port wrapper, so no single-port macro is used.
 * A large-build run takes about half an hour on two threads of an idle
   machine.
+* The large build has not been synthesized with the per-port CPU path and
+  the transmit stall timer.
+* The summary lists the worst paths from the 200 worst endpoints only, so
+  where wide buses fill that list it shows fewer than twenty distinct paths.
