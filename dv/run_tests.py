@@ -5,6 +5,7 @@ import concurrent.futures
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 
@@ -13,12 +14,16 @@ BUILD_DEFINE = {"large": "0", "small": "1"}
 
 
 def run(cmd, log, timeout):
+    # Each command gets its own process group, so that a time-out also ends the
+    # compiler and make processes under the verilator wrapper.
     with open(log, "w") as out:
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                start_new_session=True)
         try:
-            proc = subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-            return proc.returncode
+            return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             out.write("\nwall-clock time-out after %d s\n" % timeout)
             return 124
 
