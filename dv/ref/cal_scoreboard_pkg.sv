@@ -101,6 +101,7 @@ package cal_scoreboard_pkg;
     exp_err_type.delete();
     cpu_path_test = 0;
     for (int p = 0; p < MaxPorts; p++) cpl_abort_by_test[p] = 0;
+    contain_clear();
   endfunction
 
   // HOST MEMORY SHADOW
@@ -166,7 +167,7 @@ package cal_scoreboard_pkg;
     if (err != ErrNone) begin
       expect_error(t, err);
       if (is_trigger(port, err)) begin
-        contained[port] = 1;
+        contain_port(port);
         contain_seq[port] = t.seq;
         return;
       end
@@ -212,6 +213,10 @@ package cal_scoreboard_pkg;
         port_writes[port].push_back(x);
       end
       DestPeer: begin
+        if (contained[r.egress]) begin
+          if (ref_is_mem_read(t.hdr)) contain_peer_read(port, r.egress, t);
+          return;
+        end
         cpl = t.copy();
         push_tx(r.egress, cpl, port, window_open[port]);
         if (ref_is_mem_read(t.hdr)) begin
@@ -270,7 +275,7 @@ package cal_scoreboard_pkg;
     if (err != ErrNone) begin
       expect_error(t, err);
       if (is_trigger(port, err)) begin
-        contained[port] = 1;
+        contain_port(port);
         contain_seq[port] = t.seq;
       end
     end
@@ -288,6 +293,7 @@ package cal_scoreboard_pkg;
       if (s.rid == rid && s.tag == tag && s.target_port == port && t.hdr[0][31:24] inside {TlpCpl, TlpCplD}) begin
         push_tx(s.requester_port, t.copy(), port, 0);
         bytes = t.data.size() * 4;
+        if (t.hdr[0][31:24] == TlpCplD) s.remaining = int'(t.hdr[1][11:0]) - cpl_bytes(t.hdr, t.data.size());
         if (t.hdr[0][31:24] == TlpCpl || int'(t.hdr[1][11:0]) <= bytes || t.hdr[1][15:13] != CplSc) begin
           peer_slots.delete(i);
         end
@@ -530,6 +536,7 @@ package cal_scoreboard_pkg;
       end
     end
     if (idx < 0) begin
+      if (contain_ar(chan, port, ar)) return;
       fail($sformatf("chan %0d: unexpected AR id 0x%0h addr 0x%0h len %0d", chan, id, ar.addr, ar.len));
       return;
     end
@@ -548,6 +555,7 @@ package cal_scoreboard_pkg;
     // Requests of the root port itself come from the CPU path, and the test checks them
     if (cpu_path_test && ref_class(t.hdr) != ClassCpl && ref_requester_id(t.hdr) == cfg.port_id(port)) return;
     if (cpl_abort_by_test[port] && ref_class(t.hdr) == ClassCpl && t.hdr[1][15:13] == CplCa) return;
+    if (contain_tx(port, t)) return;
     for (int i = 0; i < exp_tx[port].size(); i++) begin
       if (exp_tx[port][i].hdr == t.hdr && exp_tx[port][i].data == t.data) begin
         idx = i;
@@ -598,6 +606,229 @@ package cal_scoreboard_pkg;
     tx_checked++;
   endfunction
 
+  // CONTAINMENT
+  // A contained port's own non-posted requests, its completions and everything
+  // queued at its egress may still leave or be discarded, so they move to the
+  // optional lists. Every peer read that targets the port owes its requester one
+  // UR for the bytes not yet sent, and completions of that read queued before the
+  // containment may leave ahead of the UR, in order.
+  class cal_ur_exp;
+    int unsigned     requester_port;
+    int unsigned     target_port;
+    bit [15:0]       rid;
+    bit [7:0]        tag;
+    int unsigned     unsent;         // bytes the UR must cover
+    cal_tlp          pending[$];     // completions that may still leave first
+    longint unsigned opened;         // cycle the UR became owed
+    longint unsigned answered;       // sop cycle of the UR, zero while owed
+    int unsigned     data_after;     // completions that left after the containment
+  endclass
+
+  cal_ur_exp       ur_exp[$];
+  cal_tlp          may_tx[MaxPorts][$];
+  cal_rd_exp       may_read[$];
+  longint unsigned contain_cycle[MaxPorts];
+
+  function automatic void contain_clear();
+    ur_exp.delete();
+    may_read.delete();
+    for (int p = 0; p < MaxPorts; p++) begin
+      may_tx[p].delete();
+      contain_cycle[p] = 0;
+    end
+  endfunction
+
+  function automatic int unsigned cpl_bytes(tlp_hdr_t hdr, int unsigned dwords);
+    int unsigned bc = (hdr[1][11:0] == 0) ? 4096 : int'(hdr[1][11:0]);
+    int unsigned carried = dwords * 4 - int'(hdr[2][1:0]);
+    return (carried < bc) ? carried : bc;
+  endfunction
+
+  function automatic void owe_ur(int unsigned requester, int unsigned target, bit [15:0] rid, bit [7:0] tag,
+                                 int unsigned unsent, ref cal_tlp pending[$]);
+    cal_ur_exp u = new();
+    u.requester_port = requester;
+    u.target_port = target;
+    u.rid = rid;
+    u.tag = tag;
+    u.unsent = unsent;
+    u.pending = pending;
+    u.opened = now;
+    u.answered = 0;
+    u.data_after = 0;
+    ur_exp.push_back(u);
+  endfunction
+
+  // Port q leaves normal: by a TLP trigger, an egress stall or link down
+  function automatic void contain_port(int unsigned q);
+    contained[q] = 1;
+    contain_cycle[q] = now;
+
+    // Everything expected at q's egress may be discarded
+    for (int i = 0; i < exp_tx[q].size(); i++) may_tx[q].push_back(exp_tx[q][i]);
+    exp_tx[q].delete();
+    exp_tx_src[q].delete();
+    exp_tx_opt[q].delete();
+
+    // Host reads of q that have not issued may never issue
+    for (int c = 0; c < MaxChannels; c++) begin
+      foreach (exp_read[c][q][i]) may_read.push_back(exp_read[c][q][i]);
+      exp_read[c][q].delete();
+    end
+
+    // Non-posted requests of q already forwarded to a peer may be discarded
+    for (int r = 0; r < MaxPorts; r++) begin
+      int i = 0;
+      while (i < exp_tx[r].size()) begin
+        if (exp_tx_src[r][i] == q && ref_class(exp_tx[r][i].hdr) == ClassNonPosted) begin
+          may_tx[r].push_back(exp_tx[r][i]);
+          exp_tx[r].delete(i);
+          exp_tx_src[r].delete(i);
+          exp_tx_opt[r].delete(i);
+        end else begin
+          i++;
+        end
+      end
+    end
+
+    // Peer reads opened by q close
+    for (int k = 0; k < peer_slots.size(); ) begin
+      if (peer_slots[k].requester_port == q) peer_slots.delete(k);
+      else k++;
+    end
+
+    // Every read that q was completing owes its requester a UR for what has not
+    // left yet: the open slots, and reads whose last completion q received but
+    // which still wait at the requester's egress
+    for (int r = 0; r < MaxPorts; r++) begin
+      int i = 0;
+      while (i < exp_tx[r].size()) begin
+        cal_tlp c = exp_tx[r][i];
+        if (exp_tx_src[r][i] == q && ref_class(c.hdr) == ClassCpl) begin
+          cal_ur_exp u = find_ur(r, ref_requester_id(c.hdr), ref_tag(c.hdr));
+          if (u == null) begin
+            cal_tlp none[$];
+            owe_ur(r, q, ref_requester_id(c.hdr), ref_tag(c.hdr), cpl_remaining(c.hdr), none);
+            u = ur_exp[$];
+          end
+          u.pending.push_back(c);
+          exp_tx[r].delete(i);
+          exp_tx_src[r].delete(i);
+          exp_tx_opt[r].delete(i);
+        end else begin
+          i++;
+        end
+      end
+    end
+    for (int k = 0; k < peer_slots.size(); ) begin
+      cal_peer_slot s = peer_slots[k];
+      if (s.target_port == q) begin
+        cal_ur_exp u = find_ur(s.requester_port, s.rid, s.tag);
+        if (u == null) begin
+          cal_tlp none[$];
+          owe_ur(s.requester_port, q, s.rid, s.tag, s.remaining, none);
+        end
+        peer_slots.delete(k);
+      end else begin
+        k++;
+      end
+    end
+  endfunction
+
+  function automatic cal_ur_exp find_ur(int unsigned requester, bit [15:0] rid, bit [7:0] tag);
+    foreach (ur_exp[i]) begin
+      if (ur_exp[i].requester_port == requester && ur_exp[i].rid == rid && ur_exp[i].tag == tag
+          && ur_exp[i].answered == 0) return ur_exp[i];
+    end
+    return null;
+  endfunction
+
+  // Bytes of the read not yet sent when this completion is next to leave
+  function automatic int unsigned cpl_remaining(tlp_hdr_t hdr);
+    return (hdr[1][11:0] == 0) ? 4096 : int'(hdr[1][11:0]);
+  endfunction
+
+  // A peer read that meets a target which is not normal
+  function automatic void contain_peer_read(int unsigned port, int unsigned target, cal_tlp t);
+    cal_tlp none[$];
+    owe_ur(port, target, ref_requester_id(t.hdr), ref_tag(t.hdr), ref_byte_count(t.hdr), none);
+  endfunction
+
+  // Completions owed by closed peer reads, then the optional lists. Returns 1 when
+  // the TLP was accounted for here.
+  function automatic bit contain_tx(int unsigned port, cal_tlp t);
+    if (ref_class(t.hdr) == ClassCpl) begin
+      bit [15:0] rid = ref_requester_id(t.hdr);
+      bit [7:0] tag = ref_tag(t.hdr);
+      foreach (ur_exp[i]) begin
+        cal_ur_exp u = ur_exp[i];
+        if (u.requester_port != port || u.rid != rid || u.tag != tag) continue;
+        if (u.answered != 0) begin
+          fail($sformatf("port %0d: completion hdr %h for requester 0x%04h tag 0x%02h after its UR", port, t.hdr,
+                         rid, tag));
+          return 1;
+        end
+        if (t.hdr[1][15:13] == CplUr) begin
+          u.answered = t.cycle;
+          if (t.hdr[0][31:24] != TlpCpl || t.data.size() != 0 || int'(t.hdr[1][11:0]) != (u.unsent % 4096)) begin
+            fail($sformatf("port %0d: UR hdr %h for requester 0x%04h tag 0x%02h, expected a Cpl for %0d bytes",
+                           port, t.hdr, rid, tag, u.unsent));
+          end
+          tx_checked++;
+          return 1;
+        end
+        if (u.pending.size() != 0 && u.pending[0].hdr == t.hdr && u.pending[0].data == t.data) begin
+          u.unsent = cpl_remaining(t.hdr) - cpl_bytes(t.hdr, t.data.size());
+          void'(u.pending.pop_front());
+          u.data_after++;
+          // The read's last byte left, so no UR is owed
+          if (u.unsent == 0) u.answered = t.cycle;
+          tx_checked++;
+          return 1;
+        end
+        fail($sformatf("port %0d: completion hdr %h for requester 0x%04h tag 0x%02h, expected its UR for %0d bytes",
+                       port, t.hdr, rid, tag, u.unsent));
+        return 1;
+      end
+    end
+    foreach (exp_tx[port][i]) if (exp_tx[port][i].hdr == t.hdr && exp_tx[port][i].data == t.data) return 0;
+    foreach (may_tx[port][i]) begin
+      if (may_tx[port][i].hdr == t.hdr && may_tx[port][i].data == t.data) begin
+        may_tx[port].delete(i);
+        tx_checked++;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit contain_ar(int unsigned chan, int unsigned port, axi_ax_t ar);
+    foreach (may_read[i]) begin
+      if (may_read[i].port == port && may_read[i].chan == chan && may_read[i].addr == ar.addr
+          && 8'(may_read[i].beats - 1) == ar.len) begin
+        may_read.delete(i);
+        reads_checked++;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic int unsigned contain_outstanding(bit report);
+    int unsigned n = 0;
+    foreach (ur_exp[i]) begin
+      if (ur_exp[i].answered == 0) begin
+        n++;
+        if (report) begin
+          fail($sformatf("port %0d: no UR for requester 0x%04h tag 0x%02h (%0d bytes) owed since cycle %0d",
+                         ur_exp[i].requester_port, ur_exp[i].rid, ur_exp[i].tag, ur_exp[i].unsent,
+                         ur_exp[i].opened));
+        end
+      end
+    end
+    return n;
+  endfunction
+
   // END OF TEST
   function automatic int unsigned outstanding(bit report);
     int unsigned n = 0;
@@ -621,6 +852,7 @@ package cal_scoreboard_pkg;
         end
       end
     end
+    n += contain_outstanding(report);
     for (int p = 0; p < MaxPorts; p++) begin
       int unsigned required = 0;
       for (int i = 0; i < exp_tx_opt[p].size(); i++) required += !exp_tx_opt[p][i];

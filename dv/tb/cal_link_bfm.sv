@@ -198,6 +198,7 @@ module cal_link_bfm
   tlp_beat_t       tx_prev;
   logic            tx_prev_stalled;
   longint unsigned tx_sop_cycle;
+  longint          tx_budget;
 
   function automatic fc_limit_t partner_limit();
     fc_limit_t l = '0;
@@ -205,6 +206,11 @@ module cal_link_bfm
     for (int f = 0; f < NumFcFields; f++) begin
       lim[f] = tx_released[f] + ((f % 2 == 0) ? link_fc_hdr_window[Port] : link_fc_data_window[Port]);
       l.infinite[f] = link_fc_infinite[Port];
+      // A held class gets no credit beyond what it has used
+      if (link_fc_hold_class[Port][f / 2]) begin
+        lim[f] = tx_used[f];
+        l.infinite[f] = 1'b0;
+      end
     end
     l.limit.ph = 8'(lim[FcPh]);
     l.limit.pd = 12'(lim[FcPd]);
@@ -221,6 +227,7 @@ module cal_link_bfm
     tx_current = null;
     tx_prev = '0;
     tx_prev_stalled = 1'b0;
+    tx_budget = 0;
     for (int f = 0; f < NumFcFields; f++) begin
       tx_used[f] = 0;
       tx_released[f] = 0;
@@ -245,7 +252,11 @@ module cal_link_bfm
         cal_scoreboard_pkg::fail($sformatf("port %0d: TX beat changed while not ready", Port));
       end
 
+      // Transmit pacing: each beat spends its dwords, and a TLP's first beat its header and framing
+      tx_budget += RateTenths;
+      if (tx_budget > RateTenths) tx_budget = RateTenths;
       if (tx_i.valid && tx_ready_o) begin
+        tx_budget -= 10 * longint'(4 * $countones(tx_i.dw_valid) + (tx_i.sop ? (ref_is_4dw(tx_i.hdr) ? 24 : 20) : 0));
         if (tx_i.sop) begin
           if (tx_current != null) cal_scoreboard_pkg::fail($sformatf("port %0d: TX sop inside a TLP", Port));
           tx_current = new();
@@ -258,7 +269,8 @@ module cal_link_bfm
             automatic longint signed need = fc_need(fc_field_e'(f), tx_i.hdr);
             automatic longint signed lim = tx_released[f] + ((f % 2 == 0) ? link_fc_hdr_window[Port]
                                                                  : link_fc_data_window[Port]);
-            if (!link_fc_infinite[Port] && need != 0 && tx_used[f] + need > lim) begin
+            if (link_fc_hold_class[Port][f / 2]) lim = tx_used[f];
+            if ((!link_fc_infinite[Port] || link_fc_hold_class[Port][f / 2]) && need != 0 && tx_used[f] + need > lim) begin
               cal_scoreboard_pkg::fail($sformatf("port %0d: TX TLP exceeds partner credit field %0d (%0d + %0d > %0d)",
                                                  Port, f, tx_used[f], need, lim));
             end
@@ -295,7 +307,7 @@ module cal_link_bfm
         end
       end
       fc_limit_o <= partner_limit();
-      tx_ready_o <= !pct(link_tx_stall_pct[Port]);
+      tx_ready_o <= !pct(link_tx_stall_pct[Port]) && (!link_tx_rate_model[Port] || tx_budget >= 0);
     end
   end
 

@@ -16,6 +16,8 @@ package cal_tb_pkg;
   bit              link_want_up[MaxPorts];
   bit              link_follow_disable[MaxPorts];      // drop the link while disable is asserted
   bit              link_check_init[MaxPorts];          // compare init advertisement with the spec
+  bit [2:0]        link_fc_hold_class[MaxPorts];       // partner grants no credits of these classes
+  bit              link_tx_rate_model[MaxPorts];       // Gen4 x4 pacing on transmit
 
   // Link model status
   bit              link_up[MaxPorts];
@@ -67,6 +69,8 @@ package cal_tb_pkg;
       link_want_up[p] = 1;
       link_follow_disable[p] = 1;
       link_check_init[p] = 1;
+      link_fc_hold_class[p] = '0;
+      link_tx_rate_model[p] = 0;
       link_tx_rec[p].delete();
     end
     for (int c = 0; c < MaxChannels; c++) begin

@@ -305,6 +305,14 @@ module tb_top
   `include "test_intx.svh"
   `include "test_peer_timeout.svh"
   `include "test_tag_exhaust_linkdown.svh"
+  `include "cal_contain_lib.svh"
+  `include "test_contain_fenced_reads.svh"
+  `include "test_contain_drained_time.svh"
+  `include "test_contain_split_read.svh"
+  `include "test_contain_queued_cpl.svh"
+  `include "test_egress_stall_np.svh"
+  `include "test_contain_release_random.svh"
+  `include "test_egress_fanin.svh"
 
   string test_name;
   int unsigned seed;
@@ -360,6 +368,13 @@ module tb_top
       "test_intx": return 1'b1;
       "test_peer_timeout": return 1'b1;
       "test_tag_exhaust_linkdown": return 1'b1;
+      "test_contain_fenced_reads": return 1'b1;
+      "test_contain_drained_time": return 1'b1;
+      "test_contain_split_read": return 1'b1;
+      "test_contain_queued_cpl": return 1'b1;
+      "test_egress_stall_np": return 1'b1;
+      "test_contain_release_random": return 1'b1;
+      "test_egress_fanin": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -401,6 +416,13 @@ module tb_top
   `CAL_TEST_PROCESS(test_intx)
   `CAL_TEST_PROCESS(test_peer_timeout)
   `CAL_TEST_PROCESS(test_tag_exhaust_linkdown)
+  `CAL_TEST_PROCESS(test_contain_fenced_reads)
+  `CAL_TEST_PROCESS(test_contain_drained_time)
+  `CAL_TEST_PROCESS(test_contain_split_read)
+  `CAL_TEST_PROCESS(test_contain_queued_cpl)
+  `CAL_TEST_PROCESS(test_egress_stall_np)
+  `CAL_TEST_PROCESS(test_contain_release_random)
+  `CAL_TEST_PROCESS(test_egress_fanin)
 
 
 endmodule
