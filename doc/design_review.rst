@@ -36,7 +36,8 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - The transmit unit sends the oldest eligible TLP that has credits. A
        posted TLP passes an older one only while that one lacks credits.
-     - ``tb_tx`` unit test; top-level ``test_egress_fanin`` not yet written
+     - ``tb_tx`` unit test; top-level ``test_egress_fanin`` (known issue:
+       no latency bound stated)
    * - DR-3
      - A port's reads spread over four channels. Four read beats for the
        port arrive in one cycle, but a per-port buffer takes one write a
@@ -61,7 +62,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - A peer completion is forwarded only on a match with an open slot
        whose target is its ingress port. A slot closes in one stage.
      - ``tb_drd`` unit test (slot closure); top-level
-       ``test_contain_split_read`` not yet written
+       ``test_contain_split_read``
    * - DR-6
      - A peer drops a read, the slot never closes, and after 32 such reads
        the port's host reads stop.
@@ -100,7 +101,8 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - At containment, non-posted entries routed to the contained port are
        found by a parallel compare, answered with UR and skipped at issue.
-     - Not built. Top-level ``test_contain_fenced_reads`` not yet written
+     - Top-level ``test_contain_fenced_reads`` and
+       ``test_contain_drained_time``
    * - DR-11
      - Eight ports of one-dword peer writes need about six CAM lookups a
        cycle against two.
@@ -134,7 +136,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - high
      - One egress stall timer per class, restarted only when that class
        sends or its queue is empty.
-     - Not built yet. Rule in ``interface.rst``, case in ``testplan.rst``
+     - Top-level ``test_egress_stall_np``
    * - R2-4
      - A port that keeps writing one page keeps the channel forever and
        starves the other ports.
@@ -149,7 +151,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - When a peer read is closed early, its completions still queued at the
        requester's egress port are cancelled and one UR covers every byte
        not yet sent.
-     - Not built yet. Rule in ``interface.rst``, case in ``testplan.rst``
+     - Top-level ``test_contain_queued_cpl``
    * - R2-6
      - CPU posted writes to a port wait behind reads that wait for tags, so
        the shared AW channel is held for up to a timeout.

@@ -235,45 +235,74 @@ Tests
      -
      - DR-6
      - DR-8
+   * - ``test_contain_fenced_reads``
+     - Every other port opens two peer reads to the last port, then queues
+       host writes that AW holds and four peer reads to it behind them. A
+       malformed TLP contains the last port.
+     - Link disable within 4 cycles of the trigger's last beat. Every
+       read, open or fenced, gets one UR for its bytes within 360 cycles of
+       the trigger. Drained, release, and the fenced writes and a host read
+       behind them complete once AW is released.
+     - DR-10
+   * - ``test_contain_drained_time``
+     - As ``test_contain_fenced_reads`` under the worst load: 16 CPU reads
+       of 512 bytes hold every outbound tag of the silent port, and every
+       read slot of every other port is used by peer reads to it, open or
+       fenced.
+     - Every UR and every SLVERR within 360 cycles of the trigger. The
+       trigger-to-drained time (``PORT_STATE`` polled over APB) and the
+       last answer are printed.
+     - DR-10
+   * - ``test_contain_split_read``
+     - A 512-byte peer read answered in 128-byte completions. Two reach the
+       requester, the third is held at the target behind a host write with
+       AW held, then the target sends a malformed TLP and the fourth.
+     - The requester gets one UR for 256 bytes within 360 cycles of the
+       trigger and nothing after it. The held write lands once.
+     - DR-5
+   * - ``test_contain_queued_cpl``
+     - The requester's transmit is paced at the link rate with 2 KB of
+       host read data queued when the first 256 bytes of a 512-byte peer
+       read arrive, then the target is contained.
+     - No completion of the read leaves after the trigger, one UR covers
+       every byte not sent, within 360 cycles of the trigger.
+     - R2-5
+   * - ``test_egress_stall_np``
+     - ``EGRESS_STALL_LIMIT`` of 200. The target's partner withholds
+       non-posted credits while peer writes to it flow, with four peer
+       reads waiting. Then a partner withholds posted credits while the
+       target's relaxed-order host read completions flow.
+     - Containment with cause egress stall no earlier than the limit after
+       the blocked TLP's last beat and at most 16 cycles later (forwarding
+       and link disable). The other class sent TLPs in the meantime. The
+       waiting reads get UR within 360 cycles.
+     - R2-3
+   * - ``test_contain_release_random``
+     - One port is contained and released once per trigger (malformed,
+       overflow, poisoned, source validation, ERR_NONFATAL, ERR_FATAL, link
+       down, egress stall) and flushed once by link down without its
+       trigger, while every other port sends host writes and reads, peer
+       writes and reads and MSIs. In half the rounds the link stays up, the
+       port is released with its link up and a CPU read to it is issued in
+       the cycle after the release.
+     - Every TLP of every other port once and unchanged, every read
+       completed once, the contained port's posted TLPs ahead of the trigger
+       once, nothing behind it. Link disable delay, cause, drained state,
+       OKAY for the read after release, normal at link up after the flush
+       without release. Credits and error logs after each round.
+     -
+   * - ``test_egress_fanin``
+     - Large build. Ports 0 and 1 stream 256-byte peer writes into port 2,
+       whose transmit is paced at the link rate. A host read of port 2 and
+       a CPU configuration read to its device are issued under that load.
+     - Both completions arrive, and their latency is printed. No bound is
+       stated in the specification yet, so the test fails on that.
+     - DR-2
 
 Not written yet
 ---------------
 
-These cases need parts of the design that are not built or tests that are
-not written yet. They are listed here so that the gap is
-visible.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What it will do
-     - Review case
-   * - ``test_egress_fanin``
-     - Two ports stream peer writes into a third at twice its link rate
-       while it receives completions and CPU reads; their latency is
-       bounded.
-     - DR-2
-   * - ``test_contain_split_read``
-     - Containment of the target while a split peer read still has a
-       completion queued; the requester gets one UR and nothing after it.
-     - DR-5
-   * - ``test_contain_fenced_reads``
-     - Containment while other ports hold fenced reads for the contained
-       port; UR within 1 us.
-     - DR-10
-   * - ``test_egress_stall_np``
-     - A partner withholds non-posted credits while it still takes posted
-       writes; peer reads from another port queue behind it; the port is
-       contained by its non-posted egress stall timer and the reads are
-       answered.
-     - R2-3
-   * - ``test_contain_queued_cpl``
-     - A 512-byte peer read has its first 256 bytes queued at the
-       requester's egress port behind other read data when its target is
-       contained; the requester gets its queued data or one UR for every
-       byte not sent, never both, within 1 us.
-     - R2-5
+Every test named in ``design_review.rst`` is written.
 
 Known weaknesses of the environment
 -----------------------------------
@@ -295,4 +324,3 @@ Known weaknesses of the environment
 * A completion that arrives in the same cycle as its timeout's expiry is
   not tested. The expiry cycle is not visible at the ports, and the sweep
   of completion arrival times around it was not written.
-* ``test_egress_fanin`` (DR-2) is not written.
