@@ -1,7 +1,7 @@
 // Two ports stream peer writes into a third at twice its link rate while a host read of
 // the third port and a CPU configuration read to its device wait at its egress
-// The specification states no latency bound for these completions yet; zero means not stated
-localparam longint unsigned FaninBound = 0;
+// Ready to start on the link within 1 us, with the partner's ready high in at least half the cycles
+localparam longint unsigned FaninBound = 360;
 
 task automatic test_egress_fanin();
   int unsigned sink = 2;
@@ -11,6 +11,7 @@ task automatic test_egress_fanin();
   longint unsigned cpl_delay;
   longint unsigned cfg_delay;
   longint unsigned r_delay;
+  longint unsigned r_last_at = 0;
   bit to;
   bit done;
   int idx;
@@ -32,24 +33,40 @@ task automatic test_egress_fanin();
   // Both sources are back-pressured by now
   wait_cycles(800);
 
+  // Last R beat of the sink's host read, seen on the memory port
   hr = make_read(sink, host_page(sink, 0, 0), 64, 8'h07);
   send(sink, hr);
+  fork
+    begin
+      for (int w = 0; w < 20000 && r_last_at == 0; w++) begin
+        @(posedge clk);
+        for (int c = 0; c < NumChannels; c++) begin
+          if (mem_rvalid[c] && mem_rready[c] && mem_r[c].last && mem_rid[c][7:5] == 3'(sink)) begin
+            r_last_at = cal_scoreboard_pkg::now + 1;
+          end
+        end
+      end
+    end
+  join_none
   ids.push_back(8'h90);
   u_cpu.cpu_ar(8'h90, ecam_addr(port_sec_bus(sink), 5'd0, 3'd0, 12'h000), 1, 3'd2, ar_at, to);
   if (to) cal_scoreboard_pkg::fail("egress_fanin: ECAM AR not accepted");
+  foreach (u_cpu.rec_ar_id[i]) if (u_cpu.rec_ar_id[i] == 8'h90) ar_at = u_cpu.rec_ar_cycle[i];
   wait_cpu_r(ids, 20000, done);
   if (!done) cal_scoreboard_pkg::fail("egress_fanin: configuration read never answered");
-  for (int w = 0; w < 20000 && hr.cycle == 0; w++) @(posedge clk);
+  for (int w = 0; w < 20000 && r_last_at == 0; w++) @(posedge clk);
 
-  // Host read completion at the sink's transmit port
+  // Host read completion at the sink's transmit port, from its last R beat
   cpl_delay = 0;
   foreach (link_tx_rec[sink][i]) begin
     cal_tlp c = link_tx_rec[sink][i];
-    if (ref_class(c.hdr) == ClassCpl && ref_requester_id(c.hdr) == port_rid(sink) && ref_tag(c.hdr) == 8'h07) begin
-      cpl_delay = c.cycle - hr.cycle;
+    if (ref_class(c.hdr) == ClassCpl && ref_requester_id(c.hdr) == port_rid(sink) && ref_tag(c.hdr) == 8'h07
+        && cpl_delay == 0 && r_last_at != 0) begin
+      cpl_delay = c.cycle - r_last_at;
     end
   end
-  // Configuration request at the sink's transmit port, and its R
+  // Configuration request at the sink's transmit port, from the AR handshake. The
+  // device model stamps it when it sees the TLP, one cycle after its single beat.
   cfg_delay = 0;
   foreach (dev_req[sink][i]) begin
     if (dev_req[sink][i].hdr[0][31:24] == TlpCfgRd0) cfg_delay = dev_req[sink][i].cycle - ar_at;
@@ -63,13 +80,13 @@ task automatic test_egress_fanin();
       cal_scoreboard_pkg::fail($sformatf("egress_fanin: configuration read gave %0d beats", c.size()));
     end
   end
-  $display("egress_fanin: host read completion left %0d cycles after the read's last beat", cpl_delay);
-  $display("egress_fanin: CfgRd left %0d cycles after AR, R %0d cycles after AR", cfg_delay, r_delay);
+  $display("egress_fanin: host read completion started %0d cycles after its last R beat (limit %0d)", cpl_delay,
+           FaninBound);
+  $display("egress_fanin: CfgRd started %0d cycles after the AR handshake (limit %0d), R after %0d cycles",
+           cfg_delay, FaninBound, r_delay);
   if (cpl_delay == 0) cal_scoreboard_pkg::fail("egress_fanin: host read completion never left the sink");
   if (cfg_delay == 0) cal_scoreboard_pkg::fail("egress_fanin: configuration request never left the sink");
-  if (FaninBound == 0) begin
-    cal_scoreboard_pkg::fail("egress_fanin: the specification states no latency bound, so the bound is not checked");
-  end else if (cpl_delay > FaninBound || cfg_delay > FaninBound) begin
+  if (cpl_delay > FaninBound || cfg_delay > FaninBound) begin
     cal_scoreboard_pkg::fail($sformatf("egress_fanin: latency over the bound of %0d cycles", FaninBound));
   end
   wait_idle(40000);
