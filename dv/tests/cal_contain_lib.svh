@@ -152,6 +152,8 @@ task automatic wait_link_disable(int unsigned p, int unsigned timeout, output bi
     waited++;
   end
   seen = link_disable[p];
+  // The link model stamps the rise at the same edge, so read the stamp after it
+  @(negedge clk);
 endtask
 
 // Delay from the trigger's last beat to link disable, checked against the limit

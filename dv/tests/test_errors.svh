@@ -5,6 +5,7 @@ task automatic test_errors();
   bit [31:0] state;
   int unsigned victim = NumPorts - 1;
   int unsigned waited;
+  bit seen;
   reset_block();
   configure(0, 2'd0);   // 128-byte maximum payload
   wait_links_ready();
@@ -81,18 +82,11 @@ task automatic test_errors();
   send(victim, t);
   // Sent behind the trigger, so discarded
   for (int i = 0; i < 4; i++) send(victim, make_write(victim, HostBase + 64'h30_1000 + 64'(64 * i), 64));
-  waited = 0;
-  while (link_disable[victim] == 1'b0 && waited < 100) begin
-    @(posedge clk);
-    waited++;
-  end
-  if (!link_disable[victim]) begin
-    cal_scoreboard_pkg::fail($sformatf("port %0d: link disable not asserted after a malformed TLP", victim));
-  end else begin
-    longint unsigned delay = link_disable_rise[victim] - t.cycle;
-    $display("containment: link disable %0d cycles after the trigger's last beat (limit 4)", delay);
-    if (delay > 4) cal_scoreboard_pkg::fail($sformatf("link disable took %0d cycles, limit 4", delay));
-  end
+  wait_link_disable(victim, 100, seen);
+  if (!seen) cal_scoreboard_pkg::fail($sformatf("port %0d: link disable not asserted after a malformed TLP", victim));
+  else check_disable_delay(victim, t, "containment");
+  // The link is down from here, so what was not sent behind the trigger is lost
+  drop_unsent(victim);
   for (int c = 0; c < NumChannels; c++) mem_hold_aw[c] = 0;
   wait_idle(20000);
   read_port_state(victim, state);
@@ -116,7 +110,9 @@ task automatic test_errors();
   check_credits_returned();
 
   // RECEIVER OVERFLOW
-  // Host writes are held at AW until the posted credits run out, then one more is sent
+  // Host writes are held at AW until the posted credits run out, then one more is sent.
+  // Port 0's triggers were cleared at the start, so the overflow trigger is enabled again.
+  u_apb.apb_write(port_reg(0, 4), 32'h0000_00A3);
   for (int c = 0; c < NumChannels; c++) mem_hold_aw[c] = 1;
   for (int i = 0; i < 64; i++) send(0, make_write(0, HostBase + 64'h40_0000 + 64'(32 * i), 32));
   waited = 0;
