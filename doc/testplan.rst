@@ -321,6 +321,16 @@ Known weaknesses of the environment
   completions themselves. The scoreboard leaves them out while
   ``cpu_path_test`` is set, and ``test_peer_timeout`` checks Completer
   Aborts itself.
+* A UR that closes a peer read after a containment is compared on its
+  type, status, requester ID, tag and byte count (the bytes not yet sent).
+  Its completer ID and lower address are not compared.
+* Peer traffic to a port that is not normal is sent only by
+  ``test_contain_fenced_reads``, ``test_contain_drained_time`` and the
+  stall test, and always ahead of the containment. Requests that reach
+  such a port later are modelled (UR for reads, writes dropped) but not
+  sent by any test.
+* The link-disable delay counts from the cycle in which the trigger's last
+  beat is on the link to the first cycle with ``link_disable_o`` high.
 * A completion that arrives in the same cycle as its timeout's expiry is
   not tested. The expiry cycle is not visible at the ports, and the sweep
   of completion arrival times around it was not written.
