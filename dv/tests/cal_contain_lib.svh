@@ -396,3 +396,22 @@ task automatic wait_tx_match(int unsigned p, tlp_hdr_t hdr, int unsigned timeout
     if (index < 0) @(posedge clk);
   end
 endtask
+
+// RECEIVER OVERFLOW
+// The host write unit may take a few writes off the receive queue while AW is held,
+// which releases their credits, so writes are added until the link has none left
+task automatic exhaust_posted(int unsigned p, bit [63:0] base, int unsigned first_count, output bit done);
+  int unsigned sent = 0;
+  done = 0;
+  for (int i = 0; i < first_count; i++) send(p, make_write(p, base + 64'(32 * sent++), 32));
+  for (int extra = 0; extra <= 32; extra++) begin
+    for (int w = 0; w < 4000 && link_send_q[p].size() != 0; w++) @(posedge clk);
+    wait_cycles(100);
+    if (fc_used[p][FcPh] >= fc_adv[p][FcPh]) begin
+      done = 1;
+      break;
+    end
+    send(p, make_write(p, base + 64'(32 * sent++), 32));
+  end
+  $display("overflow: port %0d posted credits exhausted after %0d writes with AW held", p, sent);
+endtask

@@ -54,13 +54,8 @@ task automatic contain_round(int unsigned victim, contain_trigger_e kind, bit li
       // Posted credits run out behind a held AW on the spare channel, then one more write
       wait_idle(20000);
       mem_hold_aw[spare] = 1;
-      for (int i = 0; i < 64; i++) send(victim, make_write(victim, host_page(victim, 4 * round + 2, spare) + 64'(32 * i), 32));
-      for (int w = 0; w < 4000 && (link_send_q[victim].size() != 0 || fc_used[victim][FcPh] < fc_adv[victim][FcPh]); w++) begin
-        @(posedge clk);
-      end
-      if (fc_used[victim][FcPh] < fc_adv[victim][FcPh]) begin
-        cal_scoreboard_pkg::fail($sformatf("%s: posted credits not exhausted", what));
-      end
+      exhaust_posted(victim, host_page(victim, 4 * round + 2, spare), 64, seen);
+      if (!seen) cal_scoreboard_pkg::fail($sformatf("%s: posted credits not exhausted", what));
       t = make_write(victim, host_page(victim, 4 * round + 3, 0), 32);
       t.ignore_credits = 1;
       send(victim, t);

@@ -114,14 +114,8 @@ task automatic test_errors();
   // Port 0's triggers were cleared at the start, so the overflow trigger is enabled again.
   u_apb.apb_write(port_reg(0, 4), 32'h0000_00A3);
   for (int c = 0; c < NumChannels; c++) mem_hold_aw[c] = 1;
-  for (int i = 0; i < 64; i++) send(0, make_write(0, HostBase + 64'h40_0000 + 64'(32 * i), 32));
-  waited = 0;
-  while (link_send_q[0].size() != 0 && waited < 2000) begin
-    @(posedge clk);
-    waited++;
-  end
-  wait_cycles(200);
-  if (fc_used[0][FcPh] < fc_adv[0][FcPh]) begin
+  exhaust_posted(0, HostBase + 64'h40_0000, 64, seen);
+  if (!seen) begin
     $display("overflow: port 0 still has %0d posted header credits with AW held", fc_adv[0][FcPh] - fc_used[0][FcPh]);
     cal_scoreboard_pkg::fail("posted credits were not exhausted, so no overflow could be sent");
   end else begin
