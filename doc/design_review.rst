@@ -37,7 +37,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - The transmit unit sends the oldest eligible TLP that has credits. A
        posted TLP passes an older one only while that one lacks credits.
      - ``tb_tx`` unit test (fan-in wait, a request held past 2300 writes);
-       top-level ``test_egress_fanin`` not yet written
+       top-level ``test_egress_fanin``
    * - DR-3
      - A port's reads spread over four channels. Four read beats for the
        port arrive in one cycle, but a per-port buffer takes one write a
@@ -63,7 +63,6 @@ and the test or run that covers it. A test marked "not yet written" is in
        whose target is its ingress port. A slot closes in one stage.
      - ``tb_drd`` unit test (slot closure, early closure); ``tb_tx`` unit
        test (cancelled completions); top-level ``test_contain_split_read``
-       not yet written
    * - DR-6
      - A peer drops a read, the slot never closes, and after 32 such reads
        the port's host reads stop.
@@ -104,7 +103,7 @@ and the test or run that covers it. A test marked "not yet written" is in
        found by a parallel compare, answered with UR and skipped at issue.
      - ``tb_rx`` (target left normal) and ``tb_order`` (skip behind
        fenced writes) unit tests; top-level ``test_contain_fenced_reads``
-       not yet written
+       and ``test_contain_drained_time``
    * - DR-11
      - Eight ports of one-dword peer writes need about six CAM lookups a
        cycle against two.
@@ -139,7 +138,7 @@ and the test or run that covers it. A test marked "not yet written" is in
      - One egress stall timer per class, restarted only when that class
        sends or its queue is empty.
      - ``tb_tx`` unit test (non-posted credits withheld); top-level
-       ``test_egress_stall_np`` not yet written
+       ``test_egress_stall_np``
    * - R2-4
      - A port that keeps writing one page keeps the channel forever and
        starves the other ports.
@@ -155,7 +154,7 @@ and the test or run that covers it. A test marked "not yet written" is in
        requester's egress port are cancelled and one UR covers every byte
        not yet sent.
      - ``tb_drd`` unit test (early closure), ``tb_tx`` unit test (cancelled
-       completions); top-level ``test_contain_queued_cpl`` not yet written
+       completions); top-level ``test_contain_queued_cpl``
    * - R2-6
      - CPU posted writes to a port wait behind reads that wait for tags, so
        the shared AW channel is held for up to a timeout.
