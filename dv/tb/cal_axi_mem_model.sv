@@ -71,6 +71,7 @@ module cal_axi_mem_model
   // Oldest entry per ID that is due; with reordering a random one of them
   function automatic int pick_b();
     int candidates[$];
+    if (mem_hold_b[Chan]) return -1;
     for (int i = 0; i < b_q.size(); i++) begin
       bit older_same = 0;
       for (int j = 0; j < i; j++) if (b_q[j].id == b_q[i].id) older_same = 1;
@@ -83,6 +84,7 @@ module cal_axi_mem_model
 
   function automatic int pick_r();
     int candidates[$];
+    if (mem_hold_r[Chan]) return -1;
     for (int i = 0; i < r_q.size(); i++) begin
       bit older_same = 0;
       for (int j = 0; j < i; j++) if (r_q[j].id == r_q[i].id) older_same = 1;
@@ -174,6 +176,7 @@ module cal_axi_mem_model
       // B
       if (bvalid_o && bready_i) begin
         cal_scoreboard_pkg::on_b(Chan, bid_o);
+        mem_b_count[Chan]++;
         b_busy = 0;
       end
       if (!b_busy) begin
@@ -203,7 +206,11 @@ module cal_axi_mem_model
       // R, one burst at a time
       if (rvalid_o && rready_i) begin
         r_beat++;
-        if (r_beat > int'(r_cur.ax.len)) r_busy = 0;
+        if (r_beat > int'(r_cur.ax.len)) begin
+          r_busy = 0;
+          mem_r_done_addr[Chan].push_back(r_cur.ax.addr);
+          mem_r_done_cycle[Chan].push_back(cal_scoreboard_pkg::now);
+        end
       end
       if (!r_busy) begin
         automatic int i = pick_r();

@@ -198,13 +198,27 @@ module cal_link_bfm
   tlp_beat_t       tx_prev;
   logic            tx_prev_stalled;
   longint unsigned tx_sop_cycle;
+  longint          tx_budget;
+  bit              tx_hold_q[NumFcFields];
+  longint signed   tx_hold_at[NumFcFields];   // consumed count when the class was withheld
+
+  // A withheld class keeps the limit it had consumed when the hold began, so the
+  // hold must be set while no TLP of that class is on its way out.
+  function automatic longint signed field_limit(int f);
+    if (tx_hold_q[f]) return tx_hold_at[f];
+    return tx_released[f] + ((f % 2 == 0) ? link_fc_hdr_window[Port] : link_fc_data_window[Port]);
+  endfunction
+
+  function automatic bit field_infinite(int f);
+    return link_fc_infinite[Port] && !tx_hold_q[f];
+  endfunction
 
   function automatic fc_limit_t partner_limit();
     fc_limit_t l = '0;
     longint signed lim[NumFcFields];
     for (int f = 0; f < NumFcFields; f++) begin
-      lim[f] = tx_released[f] + ((f % 2 == 0) ? link_fc_hdr_window[Port] : link_fc_data_window[Port]);
-      l.infinite[f] = link_fc_infinite[Port];
+      lim[f] = field_limit(f);
+      l.infinite[f] = field_infinite(f);
     end
     l.limit.ph = 8'(lim[FcPh]);
     l.limit.pd = 12'(lim[FcPd]);
@@ -221,9 +235,12 @@ module cal_link_bfm
     tx_current = null;
     tx_prev = '0;
     tx_prev_stalled = 1'b0;
+    tx_budget = 0;
     for (int f = 0; f < NumFcFields; f++) begin
       tx_used[f] = 0;
       tx_released[f] = 0;
+      tx_hold_q[f] = 0;
+      tx_hold_at[f] = 0;
     end
     forever begin
       @(posedge clk_i);
@@ -231,9 +248,11 @@ module cal_link_bfm
         if (tx_i.valid) cal_scoreboard_pkg::fail($sformatf("port %0d: TX beat valid during reset", Port));
         tx_current = null;
         tx_prev_stalled = 1'b0;
+        tx_budget = 0;
         for (int f = 0; f < NumFcFields; f++) begin
           tx_used[f] = 0;
           tx_released[f] = 0;
+          tx_hold_q[f] = 0;
         end
         tx_ready_o <= 1'b0;
         fc_limit_o <= partner_limit();
@@ -246,6 +265,8 @@ module cal_link_bfm
       end
 
       if (tx_i.valid && tx_ready_o) begin
+        tx_budget -= 10 * (4 * longint'($countones(tx_i.dw_valid))
+                           + (tx_i.sop ? (ref_is_4dw(tx_i.hdr) ? 16 : 12) + 8 : 0));
         if (tx_i.sop) begin
           if (tx_current != null) cal_scoreboard_pkg::fail($sformatf("port %0d: TX sop inside a TLP", Port));
           tx_current = new();
@@ -256,9 +277,8 @@ module cal_link_bfm
           // Partner credit check at the start of the TLP
           for (int f = 0; f < NumFcFields; f++) begin
             automatic longint signed need = fc_need(fc_field_e'(f), tx_i.hdr);
-            automatic longint signed lim = tx_released[f] + ((f % 2 == 0) ? link_fc_hdr_window[Port]
-                                                                 : link_fc_data_window[Port]);
-            if (!link_fc_infinite[Port] && need != 0 && tx_used[f] + need > lim) begin
+            automatic longint signed lim = field_limit(f);
+            if (!field_infinite(f) && need != 0 && tx_used[f] + need > lim) begin
               cal_scoreboard_pkg::fail($sformatf("port %0d: TX TLP exceeds partner credit field %0d (%0d + %0d > %0d)",
                                                  Port, f, tx_used[f], need, lim));
             end
@@ -294,8 +314,18 @@ module cal_link_bfm
           tx_released[f] = 0;
         end
       end
+      // Withheld classes
+      for (int f = 0; f < NumFcFields; f++) begin
+        if (link_fc_withhold[Port][f / 2] && !tx_hold_q[f]) tx_hold_at[f] = tx_used[f];
+        tx_hold_q[f] = link_fc_withhold[Port][f / 2];
+      end
+
+      // Link rate pacing of TX
+      tx_budget += RateTenths;
+      if (tx_budget > RateTenths) tx_budget = RateTenths;
+
       fc_limit_o <= partner_limit();
-      tx_ready_o <= !pct(link_tx_stall_pct[Port]);
+      tx_ready_o <= !pct(link_tx_stall_pct[Port]) && (!link_tx_rate_model[Port] || tx_budget >= 0);
     end
   end
 

@@ -16,6 +16,8 @@ package cal_tb_pkg;
   bit              link_want_up[MaxPorts];
   bit              link_follow_disable[MaxPorts];      // drop the link while disable is asserted
   bit              link_check_init[MaxPorts];          // compare init advertisement with the spec
+  bit              link_fc_withhold[MaxPorts][3];      // partner grants no more credits of a class
+  bit              link_tx_rate_model[MaxPorts];       // TX ready paced at the Gen4 x4 rate
 
   // Link model status
   bit              link_up[MaxPorts];
@@ -38,10 +40,15 @@ package cal_tb_pkg;
   int unsigned     mem_r_latency[MaxChannels];
   bit              mem_reorder[MaxChannels];
   bit              mem_hold_aw[MaxChannels];           // AWREADY held low
+  bit              mem_hold_b[MaxChannels];            // B responses kept until released
+  bit              mem_hold_r[MaxChannels];            // R data kept until released
   bit [35:0]       mem_err_page[MaxChannels][$];       // channel pages answered with SLVERR
   bit [7:0]        mem_image[MaxChannels][bit [47:0]];
   longint unsigned mem_aw_count[MaxChannels];
   longint unsigned mem_first_w[MaxChannels];
+  longint unsigned mem_b_count[MaxChannels];
+  bit [47:0]       mem_r_done_addr[MaxChannels][$];    // AR address of each read whose last R beat moved
+  longint unsigned mem_r_done_cycle[MaxChannels][$];
 
   // DOORBELL MODEL
   int unsigned     dbl_b_latency;
@@ -68,6 +75,8 @@ package cal_tb_pkg;
       link_follow_disable[p] = 1;
       link_check_init[p] = 1;
       link_tx_rec[p].delete();
+      for (int k = 0; k < 3; k++) link_fc_withhold[p][k] = 0;
+      link_tx_rate_model[p] = 0;
     end
     for (int c = 0; c < MaxChannels; c++) begin
       mem_aw_stall_pct[c] = 0;
@@ -77,6 +86,11 @@ package cal_tb_pkg;
       mem_r_latency[c] = 8;
       mem_reorder[c] = 0;
       mem_hold_aw[c] = 0;
+      mem_hold_b[c] = 0;
+      mem_hold_r[c] = 0;
+      mem_b_count[c] = 0;
+      mem_r_done_addr[c].delete();
+      mem_r_done_cycle[c].delete();
       mem_err_page[c].delete();
       mem_image[c].delete();
     end
