@@ -305,6 +305,17 @@ module tb_top
   `include "test_intx.svh"
   `include "test_peer_timeout.svh"
   `include "test_tag_exhaust_linkdown.svh"
+  `include "cal_order_lib.svh"
+  `include "test_order_msi_after_writes.svh"
+  `include "test_order_egress_np_behind_posted.svh"
+  `include "test_order_serial_wrap.svh"
+  `include "test_order_unsigned_wrap.svh"
+  `include "test_order_outstanding_limit.svh"
+  `include "test_order_fence_met_then_held.svh"
+  `include "test_order_cpl_fence_met_then_held.svh"
+  `include "test_order_stamp_passed.svh"
+  `include "test_order_egress_stamp_passed.svh"
+  `include "test_order_egress_np_not_starved.svh"
 
   string test_name;
   int unsigned seed;
@@ -360,6 +371,16 @@ module tb_top
       "test_intx": return 1'b1;
       "test_peer_timeout": return 1'b1;
       "test_tag_exhaust_linkdown": return 1'b1;
+      "test_order_msi_after_writes": return 1'b1;
+      "test_order_egress_np_behind_posted": return 1'b1;
+      "test_order_serial_wrap": return 1'b1;
+      "test_order_unsigned_wrap": return 1'b1;
+      "test_order_outstanding_limit": return 1'b1;
+      "test_order_fence_met_then_held": return 1'b1;
+      "test_order_cpl_fence_met_then_held": return 1'b1;
+      "test_order_stamp_passed": return 1'b1;
+      "test_order_egress_stamp_passed": return 1'b1;
+      "test_order_egress_np_not_starved": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -401,6 +422,16 @@ module tb_top
   `CAL_TEST_PROCESS(test_intx)
   `CAL_TEST_PROCESS(test_peer_timeout)
   `CAL_TEST_PROCESS(test_tag_exhaust_linkdown)
+  `CAL_TEST_PROCESS(test_order_msi_after_writes)
+  `CAL_TEST_PROCESS(test_order_egress_np_behind_posted)
+  `CAL_TEST_PROCESS(test_order_serial_wrap)
+  `CAL_TEST_PROCESS(test_order_unsigned_wrap)
+  `CAL_TEST_PROCESS(test_order_outstanding_limit)
+  `CAL_TEST_PROCESS(test_order_fence_met_then_held)
+  `CAL_TEST_PROCESS(test_order_cpl_fence_met_then_held)
+  `CAL_TEST_PROCESS(test_order_stamp_passed)
+  `CAL_TEST_PROCESS(test_order_egress_stamp_passed)
+  `CAL_TEST_PROCESS(test_order_egress_np_not_starved)
 
 
 endmodule
