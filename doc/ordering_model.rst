@@ -279,3 +279,54 @@ test_order_egress_np_not_starved          Ports 1 and 2 stream peer writes to po
                                           its link rate while the CPU reads port 4 and port 4's   eligible with credits.
                                           device reads host memory.
 ========================================  ======================================================  ==========================================================
+
+The tests are in ``dv/tests/test_order_*.svh``, with shared monitors and
+waits in ``dv/tests/cal_order_lib.svh``. The table gives the finding or
+fault copy that each one covers and the builds it runs in. In the small
+build a test that names port 3 uses port 1, and one that names port 2 uses
+port 1.
+
+========================================  ==============================================  ======================
+test                                      finding or fault copy                           builds
+========================================  ==============================================  ======================
+test_order_msi_after_writes               msg_msi_no_fence, ingress_msi_no_fence          large, small
+test_order_egress_np_behind_posted        egress_no_stamp                                 large, small
+test_order_serial_wrap                    ingress_serial_compare                          large, small
+test_order_unsigned_wrap                  ingress_unsigned_compare                        large, small
+test_order_outstanding_limit              ingress_no_outstanding_limit                    large, small
+test_order_fence_met_then_held            ingress_serial_compare_held                     large, small
+test_order_cpl_fence_met_then_held        ingress_serial_compare_held (Cpl entry)         large, small
+test_order_stamp_passed                   ingress_stamp_not_sticky, bounded posted        large, small
+                                          passes
+test_order_egress_stamp_passed            egress_stamp_not_sticky                         large, small
+test_order_egress_np_not_starved          egress_posted_first                             large
+========================================  ==============================================  ======================
+
+Where the stimulus above leaves a choice, the tests make it as follows:
+
+* ``test_order_msi_after_writes`` runs two rounds of one RO and one strict
+  256-byte write per channel followed by an MSI. The first round uses the
+  latencies above. The second gives every channel its own B latency (360,
+  64, 290, 120, 220 and 170 cycles), the longest on the first channel
+  written, which is the corner case of an MSI behind writes fanned over
+  all six channels. At the doorbell AW the test compares every earlier
+  write with the memory models' contents and counts the Bs of each channel.
+* The read slot tests fill the slots with 64-byte reads to channel 1 whose
+  R data is held. The free slot is not visible at the ports, so the 100
+  cycles are counted from the first completion of a held read leaving the
+  port, by which time a slot is free.
+* ``test_order_stamp_passed`` sends its 200 later writes to a peer port.
+  Peer writes complete at issue, so they move the posted issue count and
+  no completion counter, and the test covers the stamp alone.
+  ``test_order_fence_met_then_held`` sends them to the read's channel.
+  No posted stall means that the last peer write leaves the target port
+  within 64 cycles of its last beat.
+* ``test_order_cpl_fence_met_then_held`` fills the egress Cpl queue with
+  completions of one-dword host reads, half as many as the read slots, so
+  that the peer read still finds a slot.
+* ``test_order_egress_np_not_starved`` paces port 4's TX at the link rate.
+  Eligibility is not visible at the ports, so the test counts, for each
+  read and completion, the posted writes sent ahead of it whose last beat
+  reached their ingress port more than 48 cycles after the read's AR
+  handshake at the CPU slave or the completion's last R beat. Those writes
+  are younger at the egress queue, and at most two may pass it.

@@ -235,7 +235,70 @@ Tests
      -
      - DR-6
      - DR-8
-
+   * - ``test_order_msi_after_writes``
+     - Two rounds from port 0 of one RO and one strict 256-byte write per
+       channel, then an MSI. B latency 64 on channel 0 and 300 on the
+       others, then a different latency on every channel.
+     - At the doorbell AW every channel has returned the Bs of the writes
+       before it and the memory models hold their data.
+     - MSI queued behind writes on all six channels
+   * - ``test_order_egress_np_behind_posted``
+     - Port 3 (port 1 in the small build) grants no posted credits. A CPU
+       write to it, a host read by its device and a CPU read of the
+       written address.
+     - Nothing leaves the port before the grant. The write leaves first,
+       and the CPU read returns the written data.
+     - DR-1
+   * - ``test_order_serial_wrap``
+     - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
+       to channel 1, then B released one a cycle.
+     - The channel 1 AW follows the 65th channel 0 B.
+     -
+   * - ``test_order_unsigned_wrap``
+     - 126 answered writes to channel 0, then 3 with B held, then a strict
+       write to channel 1.
+     - The channel 1 AW follows the last 3 channel 0 Bs.
+     -
+   * - ``test_order_outstanding_limit``
+     - Channel 0 holds B for 2,000 cycles while port 0 sends 130 one-dword
+       writes to it and a strict write to channel 1.
+     - At most 127 writes open on channel 0 at any cycle, write 128 after
+       the first B, the channel 1 AW after the last channel 0 B.
+     -
+   * - ``test_order_fence_met_then_held``
+     - Port 0's read slots filled by reads with R held, then a write, a
+       host read and 200 one-dword writes on channel 0. R released.
+     - The 201 writes complete while the read is held. The read issues
+       within 100 cycles of the first completion of a held read.
+     -
+   * - ``test_order_cpl_fence_met_then_held``
+     - Port 2 (port 1 small) grants no Cpl credits and holds completions of
+       its own one-dword host reads. It reads port 0's device, which writes
+       host memory, answers and writes 200 more times. Credits granted.
+     - Nothing leaves port 2 as a completion before the grant. The peer
+       completion is sent within 100 cycles of the grant.
+     -
+   * - ``test_order_stamp_passed``
+     - Port 0's read slots filled as above, then a host write, a host read
+       and 200 one-dword peer writes to port 1. R released.
+     - Every peer write leaves port 1 while the read is held, the last
+       within 64 cycles of its last beat. The read issues within 100
+       cycles of the first completion of a held read.
+     -
+   * - ``test_order_egress_stamp_passed``
+     - Port 3 (port 1 small) grants no NP credits. A CPU write, a CPU read
+       of it and 200 more CPU writes. NP credits granted.
+     - All 201 writes leave while the read waits. The read leaves within
+       100 cycles of the grant and returns the first write's data.
+     -
+   * - ``test_order_egress_np_not_starved``
+     - Large build. Ports 1 and 2 stream 150 256-byte peer writes each into
+       port 4, whose TX drains at the link rate. Four CPU reads of port 4
+       and four host reads by its device during the stream.
+     - At most two younger posted writes leave ahead of each read and
+       completion (see ``ordering_model.rst`` for how younger is decided).
+       CPU read data from the device.
+     - DR-2 (the egress choice only)
 Not written yet
 ---------------
 
