@@ -321,9 +321,10 @@ Where the stimulus above leaves a choice, the tests make it as follows:
   ``test_order_fence_met_then_held`` sends them to the read's channel.
   No posted stall means that the last peer write leaves the target port
   within 64 cycles of its last beat.
-* ``test_order_cpl_fence_met_then_held`` fills the egress Cpl queue with
-  completions of one-dword host reads, half as many as the read slots, so
-  that the peer read still finds a slot.
+* ``test_order_cpl_fence_met_then_held`` fills the egress Cpl queue's
+  1 KB of payload with the completions of two 512-byte host reads, so the
+  peer completion waits at its source and the peer read still finds a
+  read slot.
 * ``test_order_egress_np_not_starved`` paces port 4's TX at the link rate.
   Eligibility is not visible at the ports, so the test counts, for each
   read and completion, the posted writes sent ahead of it whose last beat

@@ -273,7 +273,7 @@ Tests
      -
    * - ``test_order_cpl_fence_met_then_held``
      - Port 2 (port 1 small) grants no Cpl credits and holds completions of
-       its own one-dword host reads. It reads port 0's device, which writes
+       two of its own 512-byte host reads. It reads port 0's device, which writes
        host memory, answers and writes 200 more times. Credits granted.
      - Nothing leaves port 2 as a completion before the grant. The peer
        completion is sent within 100 cycles of the grant.

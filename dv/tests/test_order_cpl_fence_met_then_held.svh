@@ -4,7 +4,7 @@
 task automatic test_order_cpl_fence_met_then_held();
   int unsigned requester = (NumPorts > 2) ? 2 : 1;
   int unsigned target = 0;
-  int unsigned reads = order_read_slots() / 2;
+  localparam int unsigned Reads = 2;                 // 512 bytes each, the Cpl queue's 1 KB of payload
   localparam int unsigned Later = 200;
   cal_tlp request;
   cal_tlp cpl;
@@ -20,11 +20,11 @@ task automatic test_order_cpl_fence_met_then_held();
   cam_commit();
   order_monitor_start();
 
-  // Completions of the requester's own one-dword host reads wait at its egress port
+  // Completions of the requester's own host reads fill its egress Cpl payload
   link_fc_withhold[requester][ClassCpl] = 1;
   wait_cycles(4);
-  for (int i = 0; i < reads; i++) send(requester, make_read(requester, order_host_addr(i % NumChannels, i), 4, 8'(i)));
-  order_wait_reads(reads, 4000, "cpl_fence_met_then_held");
+  for (int i = 0; i < Reads; i++) send(requester, make_read(requester, order_host_addr(i, i), 512, 8'(i)));
+  order_wait_reads(Reads, 4000, "cpl_fence_met_then_held");
   wait_cycles(200);
 
   // The peer read reaches the target's device
