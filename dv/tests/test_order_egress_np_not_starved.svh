@@ -1,6 +1,7 @@
 // Ports 1 and 2 stream 256-byte peer writes into port 4 at twice its link rate while
 // the CPU reads port 4 and port 4's device reads host memory. A read or completion
-// must be passed by at most two younger posted writes.
+// must be passed by at most two younger posted writes and start within 1 us of
+// being ready.
 task automatic test_order_egress_np_not_starved();
   localparam int unsigned Target = 4;
   localparam int unsigned Writes = 150;             // per source port
@@ -9,6 +10,7 @@ task automatic test_order_egress_np_not_starved();
   // read or completion is younger than it at the egress queue. The origin is the CPU
   // AR handshake or the last R beat of the host read.
   localparam longint unsigned Slack = 48;
+  localparam longint unsigned FanInBound = 360;     // from ready to the start on the link, 1 us
   int unsigned sources[2] = '{1, 2};
   cal_tlp writes[bit [63:0]];
   bit [47:0] cpu_addr[$];
@@ -89,6 +91,10 @@ task automatic test_order_egress_np_not_starved();
              cls == ClassNonPosted ? "read" : "completion", k, origin, t.cycle, younger);
     checked++;
     if (younger > worst) worst = younger;
+    if (t.cycle > origin + FanInBound) begin
+      cal_scoreboard_pkg::fail($sformatf("port %0d: hdr %h started %0d cycles after it was ready, limit %0d", Target,
+                                         t.hdr, t.cycle - origin, FanInBound));
+    end
     if (younger > 2) begin
       cal_scoreboard_pkg::fail($sformatf("port %0d: hdr %h passed over by %0d younger posted writes, limit 2", Target,
                                          t.hdr, younger));
