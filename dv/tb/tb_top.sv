@@ -316,6 +316,7 @@ module tb_top
   `include "test_order_stamp_passed.svh"
   `include "test_order_egress_stamp_passed.svh"
   `include "test_order_egress_np_not_starved.svh"
+  `include "test_order_egress_long_hold.svh"
 
   string test_name;
   int unsigned seed;
@@ -381,6 +382,7 @@ module tb_top
       "test_order_stamp_passed": return 1'b1;
       "test_order_egress_stamp_passed": return 1'b1;
       "test_order_egress_np_not_starved": return 1'b1;
+      "test_order_egress_long_hold": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -432,6 +434,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_order_stamp_passed)
   `CAL_TEST_PROCESS(test_order_egress_stamp_passed)
   `CAL_TEST_PROCESS(test_order_egress_np_not_starved)
+  `CAL_TEST_PROCESS(test_order_egress_long_hold)
 
 
 endmodule
