@@ -300,6 +300,7 @@ test_order_stamp_passed                   ingress_stamp_not_sticky, bounded post
                                           passes
 test_order_egress_stamp_passed            egress_stamp_not_sticky                         large, small
 test_order_egress_np_not_starved          egress_posted_first                             large
+test_order_egress_long_hold               arrival order after a long hold (no copy)       large, small
 ========================================  ==============================================  ======================
 
 Where the stimulus above leaves a choice, the tests make it as follows:
@@ -330,4 +331,13 @@ Where the stimulus above leaves a choice, the tests make it as follows:
   read and completion, the posted writes sent ahead of it whose last beat
   reached their ingress port more than 48 cycles after the read's AR
   handshake at the CPU slave or the completion's last R beat. Those writes
-  are younger at the egress queue, and at most two may pass it.
+  are younger at the egress queue, and at most two may pass it. The test
+  also checks the fan-in bound of ``interface.rst``, 360 cycles from ready
+  to the start on the link.
+* ``test_order_egress_long_hold`` is not in the models, whose sequence
+  numbers are exact. Port 3 (port 1 in the small build) grants no NP
+  credits while the CPU read waits and 2,100 one-dword peer writes pass
+  it, which is more than a 12-bit arrival sequence can order. The credits
+  are then granted while 300 more writes queue behind the read, and at
+  most two of them may start on the link after the grant and ahead of
+  the read.

@@ -296,9 +296,17 @@ Tests
        port 4, whose TX drains at the link rate. Four CPU reads of port 4
        and four host reads by its device during the stream.
      - At most two younger posted writes leave ahead of each read and
-       completion (see ``ordering_model.rst`` for how younger is decided).
-       CPU read data from the device.
+       completion (see ``ordering_model.rst`` for how younger is decided),
+       and each starts within 360 cycles of being ready. CPU read data
+       from the device.
      - DR-2 (the egress choice only)
+   * - ``test_order_egress_long_hold``
+     - Port 3 (port 1 small) grants no NP credits while a CPU read waits and
+       2,100 one-dword peer writes pass it, with TX paced at the link rate.
+       Credits granted while 300 more writes queue.
+     - At most two writes start after the grant and ahead of the read. CPU
+       read answered.
+     -
 Not written yet
 ---------------
 
