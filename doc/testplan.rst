@@ -367,3 +367,12 @@ Known weaknesses of the environment
   not tested. The expiry cycle is not visible at the ports, and the sweep
   of completion arrival times around it was not written.
 * ``test_egress_fanin`` (DR-2) is not written.
+* A free read slot is not visible at the ports. The read slot tests count
+  their 100 cycles from the first completion of a held read leaving the
+  port, which is no earlier than the slot freeing.
+* ``test_order_egress_np_not_starved`` takes a posted write as younger than
+  a read or completion only when its last beat came in more than 48 cycles
+  after the read or completion was ready. Writes inside that margin are
+  not counted, so the check is looser than the rule by up to that margin.
+* The ordering tests were not run against fault copies of the RTL, so it
+  has not been shown that each one fails on the fault it was written for.
