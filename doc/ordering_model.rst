@@ -341,3 +341,19 @@ Where the stimulus above leaves a choice, the tests make it as follows:
   are then granted while 300 more writes queue behind the read, and at
   most two of them may start on the link after the grant and ahead of
   the read.
+
+``test_order_egress_long_hold`` fails in both builds and is marked known
+in ``dv/tests/list.txt``. After the grant the read waits behind every one
+of the 300 later writes, because the transmit unit's arrival sequence has
+wrapped while the read was held. The other ten tests pass in both
+simulators, in every build they run in.
+
+We ran five tests against a planted fault, applied to a copy of the RTL:
+row ``m09`` of ``dv/mutants/table.csv``, in which the fence's completed
+counter counts down. All five fail in the second simulator.
+``test_order_msi_after_writes`` fails on its own check, because the MSI
+never issues. The other four trip the fence's wrap assertion first, and
+three of them then also fail their own checks (writes or traffic that
+never drain).
+The other tests were not run against a fault, and no fault copy of the
+RTL matches the compare alternatives of the models.
