@@ -12,6 +12,7 @@ package cal_ref_pkg;
     longint unsigned cycle;          // cycle of the last beat
     int unsigned     seq;            // per-port send order
     bit              ignore_credits; // send beyond the advertised credits
+    longint unsigned offered;       // TX only: cycle the first beat was first offered
 
     function automatic cal_tlp copy();
       cal_tlp t = new();

@@ -199,6 +199,7 @@ module cal_link_bfm
   logic            tx_prev_stalled;
   longint unsigned tx_sop_cycle;
   longint          tx_budget;
+  longint unsigned tx_offer_cycle;
   bit              tx_hold_q[NumFcFields];
   longint signed   tx_hold_at[NumFcFields];   // consumed count when the class was withheld
 
@@ -264,6 +265,7 @@ module cal_link_bfm
         cal_scoreboard_pkg::fail($sformatf("port %0d: TX beat changed while not ready", Port));
       end
 
+      if (tx_i.valid && tx_i.sop && !tx_prev_stalled) tx_offer_cycle = cal_scoreboard_pkg::now + 1;
       if (tx_i.valid && tx_ready_o) begin
         tx_budget -= 10 * (4 * longint'($countones(tx_i.dw_valid))
                            + (tx_i.sop ? (ref_is_4dw(tx_i.hdr) ? 16 : 12) + 8 : 0));
@@ -272,6 +274,7 @@ module cal_link_bfm
           tx_current = new();
           tx_current.hdr = tx_i.hdr;
           tx_current.port = Port;
+          tx_current.offered = tx_offer_cycle;
           tx_sop_cycle = cal_scoreboard_pkg::now + 1;
           if (tx_first_sop[Port] == 0) tx_first_sop[Port] = tx_sop_cycle;
           // Partner credit check at the start of the TLP
@@ -321,8 +324,8 @@ module cal_link_bfm
       end
 
       // Link rate pacing of TX
-      tx_budget += RateTenths;
-      if (tx_budget > RateTenths) tx_budget = RateTenths;
+      tx_budget += longint'(link_tx_rate[Port]);
+      if (tx_budget > longint'(link_tx_rate[Port])) tx_budget = longint'(link_tx_rate[Port]);
 
       fc_limit_o <= partner_limit();
       tx_ready_o <= !pct(link_tx_stall_pct[Port]) && (!link_tx_rate_model[Port] || tx_budget >= 0);

@@ -17,7 +17,8 @@ package cal_tb_pkg;
   bit              link_follow_disable[MaxPorts];      // drop the link while disable is asserted
   bit              link_check_init[MaxPorts];          // compare init advertisement with the spec
   bit              link_fc_withhold[MaxPorts][3];      // partner grants no more credits of a class
-  bit              link_tx_rate_model[MaxPorts];       // TX ready paced at the Gen4 x4 rate
+  bit              link_tx_rate_model[MaxPorts];       // TX ready paced at link_tx_rate
+  int unsigned     link_tx_rate[MaxPorts];             // tenths of a byte a cycle, Gen4 x4 is 219
 
   // Link model status
   bit              link_up[MaxPorts];
@@ -77,6 +78,7 @@ package cal_tb_pkg;
       link_tx_rec[p].delete();
       for (int k = 0; k < 3; k++) link_fc_withhold[p][k] = 0;
       link_tx_rate_model[p] = 0;
+      link_tx_rate[p] = 219;
     end
     for (int c = 0; c < MaxChannels; c++) begin
       mem_aw_stall_pct[c] = 0;

@@ -1,6 +1,6 @@
 // A CPU read held for NP credits while more than 2,047 younger peer writes pass it,
 // then granted while writes still queue behind it. From the grant on it is the oldest
-// eligible TLP with credits, so at most two posted writes may start ahead of it.
+// eligible TLP with credits, so at most two posted writes may be offered ahead of it.
 task automatic test_order_egress_long_hold();
   localparam int unsigned Passing = 2100;
   localparam int unsigned After = 300;
@@ -33,7 +33,7 @@ task automatic test_order_egress_long_hold();
 
   // The target drains slower than its sources send, so writes queue at its egress
   link_tx_rate_model[target] = 1;
-  if (sources.size() == 1) link_tx_stall_pct[target] = 50;
+  if (sources.size() == 1) link_tx_rate[target] = 110;
   link_fc_withhold[target][ClassNonPosted] = 1;
   wait_cycles(4);
   u_cpu.cpu_ar(8'h70, addr, 1, 3'd5, accepted, to);
@@ -58,14 +58,17 @@ task automatic test_order_egress_long_hold();
     cal_scoreboard_pkg::fail($sformatf("egress_long_hold: %0d writes passed and %0d reads sent before the grant",
                                        link_tx_rec[target].size(), order_count_own(target, 0)));
   end
+  // The grant counts from the first edge at which the block's credit input shows it
   link_fc_withhold[target][ClassNonPosted] = 0;
-  granted = cal_scoreboard_pkg::now;
+  while (!link_fc_limit[target].infinite[FcNph]) @(posedge clk);
+  granted = cal_scoreboard_pkg::now + 1;
   ids.push_back(8'h70);
   wait_cpu_r(ids, 20000, done);
   if (!done) cal_scoreboard_pkg::fail("egress_long_hold: no R for the CPU read");
   wait_idle(40000);
 
-  // Posted writes that started after the grant reached the TX unit and before the read
+  // Posted writes first offered on the link after the grant and ahead of the read.
+  // A write held by TX ready from before the grant cannot be replaced, so it is not counted.
   read_at = -1;
   foreach (link_tx_rec[target][i]) begin
     if (read_at < 0 && ref_is_mem_read(link_tx_rec[target][i].hdr)) read_at = i;
@@ -73,7 +76,12 @@ task automatic test_order_egress_long_hold();
   if (read_at < 0) begin
     cal_scoreboard_pkg::fail("egress_long_hold: the CPU read never left");
   end else begin
-    for (int i = 0; i < read_at; i++) if (link_tx_rec[target][i].cycle > granted + 2) ahead++;
+    for (int i = 0; i < read_at; i++) begin
+      if (link_tx_rec[target][i].offered > granted) begin
+        ahead++;
+        $display("egress_long_hold: write offered at %0d after the grant", link_tx_rec[target][i].offered);
+      end
+    end
     $display("egress_long_hold: %0d writes before the grant at %0d, read sent at %0d after %0d more writes",
              read_at - ahead, granted, link_tx_rec[target][read_at].cycle, ahead);
     if (ahead > 2) begin
