@@ -337,16 +337,18 @@ Where the stimulus above leaves a choice, the tests make it as follows:
 * ``test_order_egress_long_hold`` is not in the models, whose sequence
   numbers are exact. Port 3 (port 1 in the small build) grants no NP
   credits while the CPU read waits and 2,100 one-dword peer writes pass
-  it, which is more than a 12-bit arrival sequence can order. The credits
-  are then granted while 300 more writes queue behind the read, and at
-  most two of them may start on the link after the grant and ahead of
-  the read.
+  it, which is more than a 12-bit arrival sequence can order. Port 3's TX
+  is paced at the link rate against two sources, port 1's at half the
+  link rate against one. The credits are then granted while 300 more
+  writes queue behind the read. At most two writes may be offered on the
+  link after the cycle in which the credits show at the block's input and
+  ahead of the read. A write held by TX ready from before then is not
+  counted, because it cannot be replaced.
 
 ``test_order_egress_long_hold`` fails in both builds and is marked known
 in ``dv/tests/list.txt``. After the grant the read waits behind every one
 of the 300 later writes, because the transmit unit's arrival sequence has
-wrapped while the read was held. The other ten tests pass in both
-simulators, in every build they run in.
+wrapped while the read was held. The other ten tests pass.
 
 We ran five tests against a planted fault, applied to a copy of the RTL:
 row ``m09`` of ``dv/mutants/table.csv``, in which the fence's completed

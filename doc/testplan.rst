@@ -302,10 +302,11 @@ Tests
      - DR-2 (the egress choice only)
    * - ``test_order_egress_long_hold``
      - Port 3 (port 1 small) grants no NP credits while a CPU read waits and
-       2,100 one-dword peer writes pass it, with TX paced at the link rate.
-       Credits granted while 300 more writes queue.
-     - At most two writes start after the grant and ahead of the read. CPU
-       read answered.
+       2,100 one-dword peer writes pass it, with TX paced at the link rate
+       (half of it in the small build). Credits granted while 300 more
+       writes queue.
+     - At most two writes are first offered on the link after the credits
+       show at the block's input and ahead of the read. CPU read answered.
      -
 Not written yet
 ---------------
