@@ -199,18 +199,27 @@ module cal_link_bfm
   logic            tx_prev_stalled;
   longint unsigned tx_sop_cycle;
   longint          tx_budget;
+  longint unsigned tx_offer_cycle;
+  bit              tx_hold_q[NumFcFields];
+  longint signed   tx_hold_at[NumFcFields];   // consumed count when the class was withheld
+
+  // A withheld class keeps the limit it had consumed when the hold began, so the
+  // hold must be set while no TLP of that class is on its way out.
+  function automatic longint signed field_limit(int f);
+    if (tx_hold_q[f]) return tx_hold_at[f];
+    return tx_released[f] + ((f % 2 == 0) ? link_fc_hdr_window[Port] : link_fc_data_window[Port]);
+  endfunction
+
+  function automatic bit field_infinite(int f);
+    return link_fc_infinite[Port] && !tx_hold_q[f];
+  endfunction
 
   function automatic fc_limit_t partner_limit();
     fc_limit_t l = '0;
     longint signed lim[NumFcFields];
     for (int f = 0; f < NumFcFields; f++) begin
-      lim[f] = tx_released[f] + ((f % 2 == 0) ? link_fc_hdr_window[Port] : link_fc_data_window[Port]);
-      l.infinite[f] = link_fc_infinite[Port];
-      // A held class gets no credit beyond what it has used
-      if (link_fc_hold_class[Port][f / 2]) begin
-        lim[f] = tx_used[f];
-        l.infinite[f] = 1'b0;
-      end
+      lim[f] = field_limit(f);
+      l.infinite[f] = field_infinite(f);
     end
     l.limit.ph = 8'(lim[FcPh]);
     l.limit.pd = 12'(lim[FcPd]);
@@ -231,6 +240,8 @@ module cal_link_bfm
     for (int f = 0; f < NumFcFields; f++) begin
       tx_used[f] = 0;
       tx_released[f] = 0;
+      tx_hold_q[f] = 0;
+      tx_hold_at[f] = 0;
     end
     forever begin
       @(posedge clk_i);
@@ -238,9 +249,11 @@ module cal_link_bfm
         if (tx_i.valid) cal_scoreboard_pkg::fail($sformatf("port %0d: TX beat valid during reset", Port));
         tx_current = null;
         tx_prev_stalled = 1'b0;
+        tx_budget = 0;
         for (int f = 0; f < NumFcFields; f++) begin
           tx_used[f] = 0;
           tx_released[f] = 0;
+          tx_hold_q[f] = 0;
         end
         tx_ready_o <= 1'b0;
         fc_limit_o <= partner_limit();
@@ -252,25 +265,23 @@ module cal_link_bfm
         cal_scoreboard_pkg::fail($sformatf("port %0d: TX beat changed while not ready", Port));
       end
 
-      // Transmit pacing: each beat spends its dwords, and a TLP's first beat its header and framing
-      tx_budget += RateTenths;
-      if (tx_budget > RateTenths) tx_budget = RateTenths;
+      if (tx_i.valid && tx_i.sop && !tx_prev_stalled) tx_offer_cycle = cal_scoreboard_pkg::now + 1;
       if (tx_i.valid && tx_ready_o) begin
-        tx_budget -= 10 * longint'(4 * $countones(tx_i.dw_valid) + (tx_i.sop ? (ref_is_4dw(tx_i.hdr) ? 24 : 20) : 0));
+        tx_budget -= 10 * (4 * longint'($countones(tx_i.dw_valid))
+                           + (tx_i.sop ? (ref_is_4dw(tx_i.hdr) ? 16 : 12) + 8 : 0));
         if (tx_i.sop) begin
           if (tx_current != null) cal_scoreboard_pkg::fail($sformatf("port %0d: TX sop inside a TLP", Port));
           tx_current = new();
           tx_current.hdr = tx_i.hdr;
           tx_current.port = Port;
+          tx_current.offered = tx_offer_cycle;
           tx_sop_cycle = cal_scoreboard_pkg::now + 1;
           if (tx_first_sop[Port] == 0) tx_first_sop[Port] = tx_sop_cycle;
           // Partner credit check at the start of the TLP
           for (int f = 0; f < NumFcFields; f++) begin
             automatic longint signed need = fc_need(fc_field_e'(f), tx_i.hdr);
-            automatic longint signed lim = tx_released[f] + ((f % 2 == 0) ? link_fc_hdr_window[Port]
-                                                                 : link_fc_data_window[Port]);
-            if (link_fc_hold_class[Port][f / 2]) lim = tx_used[f];
-            if ((!link_fc_infinite[Port] || link_fc_hold_class[Port][f / 2]) && need != 0 && tx_used[f] + need > lim) begin
+            automatic longint signed lim = field_limit(f);
+            if (!field_infinite(f) && need != 0 && tx_used[f] + need > lim) begin
               cal_scoreboard_pkg::fail($sformatf("port %0d: TX TLP exceeds partner credit field %0d (%0d + %0d > %0d)",
                                                  Port, f, tx_used[f], need, lim));
             end
@@ -306,6 +317,17 @@ module cal_link_bfm
           tx_released[f] = 0;
         end
       end
+      // Withheld classes
+      for (int f = 0; f < NumFcFields; f++) begin
+        automatic bit withhold = link_fc_withhold[Port][f / 2] || link_fc_hold_class[Port][f / 2];
+        if (withhold && !tx_hold_q[f]) tx_hold_at[f] = tx_used[f];
+        tx_hold_q[f] = withhold;
+      end
+
+      // Link rate pacing of TX
+      tx_budget += longint'(link_tx_rate[Port]);
+      if (tx_budget > longint'(link_tx_rate[Port])) tx_budget = longint'(link_tx_rate[Port]);
+
       fc_limit_o <= partner_limit();
       tx_ready_o <= !pct(link_tx_stall_pct[Port]) && (!link_tx_rate_model[Port] || tx_budget >= 0);
     end

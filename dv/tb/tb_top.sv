@@ -313,6 +313,18 @@ module tb_top
   `include "test_egress_stall_np.svh"
   `include "test_contain_release_random.svh"
   `include "test_egress_fanin.svh"
+  `include "cal_order_lib.svh"
+  `include "test_order_msi_after_writes.svh"
+  `include "test_order_egress_np_behind_posted.svh"
+  `include "test_order_serial_wrap.svh"
+  `include "test_order_unsigned_wrap.svh"
+  `include "test_order_outstanding_limit.svh"
+  `include "test_order_fence_met_then_held.svh"
+  `include "test_order_cpl_fence_met_then_held.svh"
+  `include "test_order_stamp_passed.svh"
+  `include "test_order_egress_stamp_passed.svh"
+  `include "test_order_egress_np_not_starved.svh"
+  `include "test_order_egress_long_hold.svh"
 
   string test_name;
   int unsigned seed;
@@ -375,6 +387,17 @@ module tb_top
       "test_egress_stall_np": return 1'b1;
       "test_contain_release_random": return 1'b1;
       "test_egress_fanin": return 1'b1;
+      "test_order_msi_after_writes": return 1'b1;
+      "test_order_egress_np_behind_posted": return 1'b1;
+      "test_order_serial_wrap": return 1'b1;
+      "test_order_unsigned_wrap": return 1'b1;
+      "test_order_outstanding_limit": return 1'b1;
+      "test_order_fence_met_then_held": return 1'b1;
+      "test_order_cpl_fence_met_then_held": return 1'b1;
+      "test_order_stamp_passed": return 1'b1;
+      "test_order_egress_stamp_passed": return 1'b1;
+      "test_order_egress_np_not_starved": return 1'b1;
+      "test_order_egress_long_hold": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -423,6 +446,17 @@ module tb_top
   `CAL_TEST_PROCESS(test_egress_stall_np)
   `CAL_TEST_PROCESS(test_contain_release_random)
   `CAL_TEST_PROCESS(test_egress_fanin)
+  `CAL_TEST_PROCESS(test_order_msi_after_writes)
+  `CAL_TEST_PROCESS(test_order_egress_np_behind_posted)
+  `CAL_TEST_PROCESS(test_order_serial_wrap)
+  `CAL_TEST_PROCESS(test_order_unsigned_wrap)
+  `CAL_TEST_PROCESS(test_order_outstanding_limit)
+  `CAL_TEST_PROCESS(test_order_fence_met_then_held)
+  `CAL_TEST_PROCESS(test_order_cpl_fence_met_then_held)
+  `CAL_TEST_PROCESS(test_order_stamp_passed)
+  `CAL_TEST_PROCESS(test_order_egress_stamp_passed)
+  `CAL_TEST_PROCESS(test_order_egress_np_not_starved)
+  `CAL_TEST_PROCESS(test_order_egress_long_hold)
 
 
 endmodule
