@@ -445,6 +445,46 @@ expiry wins.
 Timestamps count cycles from reset. The nanosecond value read over APB is
 floor(cycles x 25 / 9) exactly.
 
+Event log
+---------
+
+The block records MSIs, errors, containments and releases in an event log
+that software reads over APB (``registers.rst``). Every entry carries the
+cycle count of the cycle in which its event happened, and its nanosecond
+value follows the rule above. Each event source keeps one waiting event of
+its own, so events of different sources in the same cycle are all kept.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Events
+     - Timestamp (cycle count of)
+   * - Errors of port p, one source per port
+     - One entry per error type reported for p in a cycle
+     - The cycle in which the error's ERR_STATUS bit is first set, two
+       cycles after the unit's report
+   * - State of port p, one source per port
+     - Containment (entering contained) and release
+     - The first cycle in which ``link_disable_o[p]`` is high (containment)
+       or low again (release)
+   * - MSI doorbell
+     - One entry per MSI
+     - The cycle after the doorbell path accepts the MSI, which is the
+       cycle in which its AW is first offered when the doorbell AW channel
+       is not stalled
+
+The log loses no event while its RAM has room, with one exception: a
+source that raises an event while its previous one still waits loses the
+new one, which is flagged and counted (every error type counts). While the
+RAM has room, a waiting source has its next entry written within
+2 x ``NumPorts`` + 1 cycles (17 in the large build, 5 in the small), so a
+source whose events each make one entry and come at least that many cycles
+apart loses none.
+Entries of one source are logged in the order of their events, with the
+error types of one cycle in ascending type order. Entries of different
+sources can be interleaved in any order.
+
 Requests that meet
 ------------------
 

@@ -127,3 +127,8 @@ Time base
 
 ``cal_time`` pulses ``tick_250ns_o`` once every 90 cycles (250 ns at
 360 MHz). Completion and peer read timeouts count these ticks.
+
+``cal_err`` hands each port's events to ``cal_time`` on ``port_event_t``
+(error types, containment, release and cause) in the cycle they happen, and
+``cal_dwr`` hands over one MSI event a cycle on ``event_t``. ``cal_time``
+stamps them on arrival and keeps one waiting event per source.

@@ -524,11 +524,12 @@ is kept per source and requester port.
 Events
 ~~~~~~
 
-``cal_err`` sends one event a cycle to ``cal_time``: an error event for each
-new error (detail = error type), a containment event when a port enters
-contained (detail = cause type) and a release event (detail = 0). Repeats of an
-error type on a port merge while its event waits. A port's containment event
-goes ahead of its error events, and ports are served in round robin.
+``cal_err`` passes every port's events to ``cal_time`` in parallel on
+``port_event_t``, one per port and cycle: the error types reported for the
+port (registered once, so they arrive with the status update), and the
+containment and release pulses of its state machine with the cause. Nothing
+is merged or held in ``cal_err``. The event log keeps them (see Event log
+format).
 
 Time and event log
 ------------------
@@ -669,15 +670,22 @@ Each entry holds the cycle count at arrival, the kind (0 MSI, 1 error,
 detail is the error type, for a containment the cause type, and for an MSI
 the value given by the host write unit.
 
-Entries pass through a four-entry staging buffer into a 64-entry RAM queue.
+Each source has one waiting slot that holds its event and the cycle count
+taken when the event arrived. The sources are the error types of each port,
+the containment and release events of each port, and the MSI doorbell, so
+2 x ``NumPorts`` + 1 slots. An error slot holds every type reported for its
+port in one cycle under one timestamp and gives one entry per type, lowest
+type first. A round-robin arbiter moves one entry a cycle from the slots
+into a 64-entry RAM queue while the RAM has room. A slot whose last entry is
+written can take a new event in the same cycle. An event that finds its
+source's slot still occupied is dropped, EVENT_STATUS bit 16 is set and
+EVENT_LOST counts it (one per error type). EVENT_LOST is updated at most
+three cycles after the loss.
+
 The oldest entry is moved out of the RAM into the head registers and
 converted to nanoseconds, after which EVENT_STATUS bit 8 is set. Software
-reads the head and writes EVENT_POP to move to the next. An error event and
-an MSI event in the same cycle are both kept, the error event first. An event
-that finds the staging buffer full is dropped, the overflow flag is set and
-EVENT_LOST counts it. The buffer fills when the RAM is full, and also when
-both inputs carry an event in more than four consecutive cycles, because the
-RAM takes one entry a cycle. The log holds at least 64 events (64 in the RAM,
-one at the head and up to four staged).
+reads the head and writes EVENT_POP to move to the next. The log holds at
+least 65 entries (64 in the RAM and one at the head), and up to one more
+event per source waits in its slot while the RAM is full.
 
 ``irq_event_o`` is high while any entry is held and EVENT_CTRL bit 0 is set.
