@@ -191,7 +191,7 @@ module cal_top
   logic          [NumPorts-1:0]                   err_syn_valid;
   logic          [NumPorts-1:0]                   err_syn_ready;
   syn_cpl_t      [NumPorts-1:0]                   err_syn;
-  event_t                                         err_event;
+  port_event_t   [NumPorts-1:0]                   err_event;
   logic          [NumPorts-1:0][             2:0] egr_head_valid;
   egr_entry_t    [NumPorts-1:0][             2:0] egr_head;
   logic          [NumPorts-1:0][             2:0] egr_pop;
@@ -522,10 +522,12 @@ module cal_top
   );
 
   // TIME AND EVENT LOG
-  cal_time u_time (
+  cal_time #(
+      .Build(Build)
+  ) u_time (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
-      .err_event_i (err_event),
+      .port_event_i(err_event),
       .msi_event_i (msi_event),
       .div_valid_o (ns_div_valid),
       .div_cycles_o(ns_div_cycles),

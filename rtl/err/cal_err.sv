@@ -38,7 +38,7 @@ module cal_err
     output logic [3:0] intx_o,
     input logic [NumPorts-1:0] tx_progress_i,
     input logic [NumPorts-1:0] tx_waiting_i,
-    output event_t event_o,
+    output port_event_t [NumPorts-1:0] event_o,
     input regbus_req_t reg_req_i,
     output regbus_rsp_t reg_rsp_o,
     output logic irq_error_o,

@@ -529,6 +529,14 @@ package cal_pkg;
     logic [15:0]             detail;
   } event_t;
 
+  // Events of one port in one cycle, from cal_err to the event log
+  typedef struct packed {
+    logic [NumErrTypes-1:0] errors;    // types reported, bit per err_type_e
+    logic                   contain;   // entered contained
+    logic                   released;  // released by software
+    err_type_e              cause;     // containment cause, with contain
+  } port_event_t;
+
   // CONFIGURATION
   typedef enum logic [1:0] {
     Mps128 = 2'd0,

@@ -3,10 +3,13 @@
 
 module cal_time
   import cal_pkg::*;
-(
+#(
+    parameter build_e Build = BuildLarge,
+    localparam int unsigned NumPorts = build_ports(Build)
+) (
     input logic clk_i,
     input logic rst_ni,
-    input event_t err_event_i,
+    input port_event_t [NumPorts-1:0] port_event_i,
     input event_t msi_event_i,
     output logic div_valid_o,
     output logic [63:0] div_cycles_o,
@@ -23,6 +26,7 @@ module cal_time
   localparam int unsigned LogCountWidth = $clog2(LogDepth + 1);
   localparam int unsigned NsWidth = 67;
   localparam int unsigned LostWidth = 16;
+  localparam int unsigned LogLostWidth = $clog2(NumPorts * NumErrTypes + NumPorts + 2);
   localparam logic [3:0] RegionTime = 4'h4;
 
   // REGISTER OFFSETS
@@ -131,25 +135,26 @@ module cal_time
   log_entry_t log_rdata;
   logic [LogCountWidth-1:0] log_count;
   logic log_pending;
-  logic [1:0] log_lost;
+  logic [LogLostWidth-1:0] log_lost;
   head_state_e head_state_q;
   log_entry_t head_q;
   logic [NsWidth-1:0] head_ns_q;
   logic head_pop;
 
   cal_time_log #(
+      .Build(Build),
       .Depth(LogDepth)
   ) u_log (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cycles_i   (cycles_q),
-      .err_event_i(err_event_i),
-      .msi_event_i(msi_event_i),
-      .read_i     (log_read),
-      .rdata_o    (log_rdata),
-      .count_o    (log_count),
-      .pending_o  (log_pending),
-      .lost_o     (log_lost)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .cycles_i    (cycles_q),
+      .port_event_i(port_event_i),
+      .msi_event_i (msi_event_i),
+      .read_i      (log_read),
+      .rdata_o     (log_rdata),
+      .count_o     (log_count),
+      .pending_o   (log_pending),
+      .lost_o      (log_lost)
   );
 
   assign log_read = (head_state_q == HeadEmpty) && (log_count != '0);
@@ -279,8 +284,7 @@ module cal_time
   logic head_valid;
 
   assign head_valid = (head_state_q == HeadValid);
-  assign lost_sum = {1'b0, lost_count_q} + (LostWidth + 1)'(log_lost[0]) +
-                    (LostWidth + 1)'(log_lost[1]);
+  assign lost_sum   = {1'b0, lost_count_q} + (LostWidth + 1)'(log_lost);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,7 +301,7 @@ module cal_time
       if (reg_write && (reg_offset == OffEventLost)) begin
         lost_flag_q  <= 1'b0;
         lost_count_q <= '0;
-      end else if (log_lost != 2'b00) begin
+      end else if (log_lost != '0) begin
         lost_flag_q  <= 1'b1;
         lost_count_q <= lost_sum[LostWidth] ? '1 : lost_sum[LostWidth-1:0];
       end
@@ -360,8 +364,8 @@ module cal_time
   `CAL_ASSERT(time_div_result_expected, div_valid_i |-> !kind_empty)
   `CAL_ASSERT(time_tick_period, tick_q |=> !tick_q)
   `CAL_ASSERT(time_head_read_data, (head_state_q == HeadRead) |-> $past(log_read))
-  `CAL_ASSERT_KNOWN(time_event_known, {err_event_i.valid, msi_event_i.valid})
+  `CAL_ASSERT_KNOWN(time_event_known, msi_event_i.valid)
   `CAL_COVER(time_cover_sample, issue_sample)
-  `CAL_COVER(time_cover_lost, log_lost != 2'b00)
+  `CAL_COVER(time_cover_lost, log_lost != '0)
 
 endmodule

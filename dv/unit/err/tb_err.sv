@@ -92,7 +92,7 @@ module tb_err
   logic [3:0] intx_out;
   logic [NumPorts-1:0] tx_progress;
   logic [NumPorts-1:0] tx_waiting;
-  event_t event_out;
+  port_event_t [NumPorts-1:0] event_out;
   regbus_req_t reg_req;
   regbus_rsp_t reg_rsp;
   logic irq_error;
@@ -214,9 +214,33 @@ module tb_err
   // EVENT MONITOR
   event_t events[$];
 
+  // The events of each cycle, port by port, containment or release ahead of
+  // the error types in ascending order
   always @(posedge clk) begin
-    if (rst_n && event_out.valid) begin
-      events.push_back(event_out);
+    if (rst_n) begin
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        event_t seen;
+        seen = '0;
+        seen.valid = 1'b1;
+        seen.port = PortIdxWidth'(port);
+        if (event_out[port].contain) begin
+          seen.kind = EventContain;
+          seen.detail = 16'(event_out[port].cause);
+          events.push_back(seen);
+        end
+        if (event_out[port].released) begin
+          seen.kind = EventRelease;
+          seen.detail = '0;
+          events.push_back(seen);
+        end
+        for (int unsigned kind = 0; kind < NumErrTypes; kind++) begin
+          if (event_out[port].errors[kind]) begin
+            seen.kind = EventError;
+            seen.detail = 16'(kind);
+            events.push_back(seen);
+          end
+        end
+      end
     end
   end
 

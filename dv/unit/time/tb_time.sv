@@ -7,7 +7,9 @@ module tb_time
   localparam int unsigned TickCycles = 90;
   localparam int unsigned LogDepth = 64;
   localparam int unsigned SampleRounds = 200;
-  localparam int unsigned EventRounds = 400;
+  localparam int unsigned BurstRounds = 300;
+  localparam int unsigned MaxBurstTypes = 3;
+  localparam int unsigned MaxBurstEntries = 8 * (MaxBurstTypes + 1) + 1;
   localparam int unsigned FloodEvents = 100;
   localparam int unsigned WatchdogCycles = 300000;
   localparam int unsigned MaxErrors = 10;
@@ -82,7 +84,12 @@ module tb_time
   endfunction
 
   // DEVICES UNDER TEST
-  event_t err_event;
+  localparam build_e Build = BuildLarge;
+  localparam int unsigned NumPorts = build_ports(Build);
+  localparam int unsigned NumSources = 2 * NumPorts + 1;
+  localparam int unsigned MsiSource = 2 * NumPorts;
+
+  port_event_t [NumPorts-1:0] port_event;
   event_t msi_event;
   logic div_valid;
   logic [63:0] div_cycles;
@@ -93,10 +100,12 @@ module tb_time
   regbus_rsp_t reg_rsp;
   logic irq_event;
 
-  cal_time dut (
+  cal_time #(
+      .Build(Build)
+  ) dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
-      .err_event_i (err_event),
+      .port_event_i(port_event),
       .msi_event_i (msi_event),
       .div_valid_o (div_valid),
       .div_cycles_o(div_cycles),
@@ -116,7 +125,6 @@ module tb_time
       .valid_o (div_out_valid),
       .ns_o    (div_ns)
   );
-
   // CYCLE COUNTER MODEL
   logic [63:0] model_cycles;
   logic [31:0] model_load_hi;
@@ -180,45 +188,119 @@ module tb_time
   end
 
   // EVENT SOURCES AND MODEL
+  // Expected entries are kept per source: the log keeps the order within a
+  // source, and the round robin between sources is not modelled.
   typedef struct {
     logic [63:0] cycles;
-    event_t evt;
+    event_type_e kind;
+    int unsigned port;
+    logic [15:0] detail;
   } logged_t;
 
-  logged_t expected_log[$];
+  logged_t expected_log[NumSources][$];
 
-  function automatic event_t random_event(event_type_e kind);
-    event_t evt;
-    evt.valid  = 1'b1;
-    evt.kind   = kind;
-    evt.port   = PortIdxWidth'(rand32());
-    evt.detail = 16'(rand32());
-    return evt;
+  function automatic int unsigned source_of(event_type_e kind, int unsigned port);
+    unique case (kind)
+      EventMsi: return MsiSource;
+      EventError: return port;
+      default: return NumPorts + port;
+    endcase
   endfunction
 
-  // Error event first, then the MSI event of the same cycle
-  task automatic send_events(input logic send_err, input logic send_msi);
+  function automatic int unsigned outstanding();
+    int unsigned total;
+    total = 0;
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      total += expected_log[source].size();
+    end
+    return total;
+  endfunction
+
+  function automatic void clear_model();
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      expected_log[source].delete();
+    end
+  endfunction
+
+  function automatic logged_t make_logged(logic [63:0] cycles, event_type_e kind,
+                                          int unsigned port, logic [15:0] detail);
     logged_t entry;
-    @(negedge clk);
-    if (send_err) begin
-      err_event = random_event(event_type_e'(1 + rand32() % 3));
-      entry.cycles = model_cycles;
-      entry.evt = err_event;
-      expected_log.push_back(entry);
+    entry.cycles = cycles;
+    entry.kind   = kind;
+    entry.port   = port;
+    entry.detail = detail;
+    return entry;
+  endfunction
+
+  // Error types 1 to NumErrTypes-1, at most max_types of them
+  function automatic logic [NumErrTypes-1:0] random_types(int unsigned max_types);
+    logic [NumErrTypes-1:0] types;
+    int unsigned count;
+    types = '0;
+    count = 1 + rand32() % max_types;
+    for (int unsigned index = 0; index < count; index++) begin
+      types[1+rand32()%(NumErrTypes-1)] = 1'b1;
     end
-    if (send_msi) begin
-      msi_event = random_event(EventMsi);
-      entry.cycles = model_cycles;
-      entry.evt = msi_event;
-      expected_log.push_back(entry);
-    end
-    @(negedge clk);
-    err_event = '0;
+    return types;
+  endfunction
+
+  // Raises an event on every source in fire[], in one cycle, and returns the
+  // number of log entries the burst makes
+  // Drives the events at the current negedge without clearing them
+  task automatic raise_burst(input logic [NumSources-1:0] fire, input int unsigned max_types,
+                             output int unsigned entries);
+    logic [63:0] stamp;
+    stamp   = model_cycles;
+    port_event = '0;
     msi_event = '0;
+    entries = 0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (fire[port]) begin
+        port_event[port].errors = random_types(max_types);
+        for (int unsigned kind = 1; kind < NumErrTypes; kind++) begin
+          if (port_event[port].errors[kind]) begin
+            expected_log[port].push_back(make_logged(stamp, EventError, port, 16'(kind)));
+            entries++;
+          end
+        end
+      end
+      if (fire[NumPorts+port]) begin
+        if (rand32() % 2 == 0) begin
+          port_event[port].contain = 1'b1;
+          port_event[port].cause = err_type_e'(1 + rand32() % (NumErrTypes - 1));
+          expected_log[NumPorts+port].push_back(
+              make_logged(stamp, EventContain, port, 16'(port_event[port].cause)));
+        end else begin
+          port_event[port].released = 1'b1;
+          port_event[port].cause = err_type_e'(rand32() % NumErrTypes);
+          expected_log[NumPorts+port].push_back(make_logged(stamp, EventRelease, port, 16'h0));
+        end
+        entries++;
+      end
+    end
+    if (fire[MsiSource]) begin
+      msi_event.valid  = 1'b1;
+      msi_event.kind   = EventMsi;
+      msi_event.port   = PortIdxWidth'(rand32() % NumPorts);
+      msi_event.detail = 16'(rand32());
+      expected_log[MsiSource].push_back(
+          make_logged(stamp, EventMsi, int'(msi_event.port), msi_event.detail));
+      entries++;
+    end
   endtask
 
-  // Waits for the head entry, checks it against the model and pops it
-  task automatic check_head(input logged_t expected);
+  task automatic send_burst(input logic [NumSources-1:0] fire, input int unsigned max_types,
+                            output int unsigned entries);
+    @(negedge clk);
+    raise_burst(fire, max_types, entries);
+    @(negedge clk);
+    port_event = '0;
+    msi_event  = '0;
+  endtask
+
+  // Waits for the head entry, checks it against the front of its source's
+  // expected entries and pops it. Returns 0 when no entry came.
+  task automatic check_head(output bit got);
     logic [31:0] status;
     logic [31:0] info;
     logic [31:0] ns_lo;
@@ -226,40 +308,61 @@ module tb_time
     logic [31:0] ns_hi;
     logic [31:0] cyc_lo;
     logic [31:0] cyc_hi;
+    logic [63:0] cycles;
     int unsigned polls;
+    int unsigned source;
+    logged_t expected;
     polls = 0;
+    got   = 1'b0;
     do begin
       reg_read(OffEventStatus, status);
       polls++;
     end while (!status[8] && polls < 50);
     if (!status[8]) begin
-      fail("event head never valid");
       return;
     end
+    got = 1'b1;
     reg_read(OffEventInfo, info);
     reg_read(OffEventNsLo, ns_lo);
     reg_read(OffEventNsMid, ns_mid);
     reg_read(OffEventNsHi, ns_hi);
     reg_read(OffEventCycleLo, cyc_lo);
     reg_read(OffEventCycleHi, cyc_hi);
-    if (info != {expected.evt.detail, 7'h0, 1'b1, 1'b0, expected.evt.port, 2'b00,
-                 expected.evt.kind}) begin
+    reg_write(OffEventPop, 32'h0);
+    cycles = {cyc_hi, cyc_lo};
+    source = source_of(event_type_e'(info[1:0]), int'(info[6:4]));
+    if (expected_log[source].size() == 0) begin
+      fail($sformatf("unexpected event info %08h at %h cycles", info, cycles));
+      return;
+    end
+    expected = expected_log[source].pop_front();
+    if (info != {expected.detail, 7'h0, 1'b1, 1'b0, 3'(expected.port), 2'b00, expected.kind}) begin
       fail($sformatf(
            "event info %08h, expected kind %0d port %0d detail %04h",
            info,
-           expected.evt.kind,
-           expected.evt.port,
-           expected.evt.detail
+           expected.kind,
+           expected.port,
+           expected.detail
            ));
     end
-    if ({cyc_hi, cyc_lo} != expected.cycles) begin
-      fail($sformatf("event cycles %h, expected %h", {cyc_hi, cyc_lo}, expected.cycles));
+    if (cycles != expected.cycles) begin
+      fail($sformatf("event cycles %h, expected %h", cycles, expected.cycles));
     end
     if ({ns_hi[2:0], ns_mid, ns_lo} != expected_ns(expected.cycles) || ns_hi[31:3] != '0) begin
       fail($sformatf(
            "event ns %h, expected %h", {ns_hi[2:0], ns_mid, ns_lo}, expected_ns(expected.cycles)));
     end
-    reg_write(OffEventPop, 32'h0);
+  endtask
+
+  task automatic check_entries(input int unsigned count);
+    bit got;
+    for (int unsigned index = 0; index < count; index++) begin
+      check_head(got);
+      if (!got) begin
+        fail($sformatf("event head never valid, %0d entries expected", outstanding()));
+        return;
+      end
+    end
   endtask
 
   // SAMPLE AND CHECK THE NANOSECOND READ-OUT
@@ -327,7 +430,7 @@ module tb_time
     cycle = 0;
     errors = 0;
     tick_count = 0;
-    err_event = '0;
+    port_event = '0;
     msi_event = '0;
     reg_req = '0;
     rst_n = 1'b0;
@@ -372,33 +475,102 @@ module tb_time
     repeat (5 * TickCycles) @(negedge clk);
     if (tick_count < 5) fail("too few ticks");
 
-    // EVENT LOG: random single and paired events, read while filling
+    // EVENT LOG: every source in the same cycle, repeated, read while filling.
+    // The next burst waits until every slot has drained and the RAM has room
+    // for it, so no event may be lost.
     reg_write(OffEventCtrl, 32'h1);
-    for (int unsigned round = 0; round < EventRounds; round++) begin
+    for (int unsigned round = 0; round < BurstRounds; round++) begin
       logic [31:0] choice;
+      logic [NumSources-1:0] fire;
+      int unsigned max_types;
+      int unsigned entries;
+      int unsigned start;
       choice = rand32();
       if (choice[0]) load_counter(rand64());
-      send_events(choice[1] || !choice[2], choice[2]);
-      repeat (choice[7:4]) @(negedge clk);
-      // Read a little slower than the arrivals, but never let the log fill
-      if ((choice[9:8] != 0 || expected_log.size() > LogDepth / 2) && expected_log.size() > 0) begin
-        check_head(expected_log.pop_front());
+      if (choice[1]) load_counter({rand32(), 32'hFFFF_FFFF - 32'(rand32() % 8)});
+      fire = (choice[3:2] == 0) ? NumSources'(rand64()) : '1;
+      max_types = 1 + rand32() % MaxBurstTypes;
+      send_burst(fire, max_types, entries);
+      start = cycle;
+      begin
+        int unsigned early;
+        early = rand32() % 8;
+        check_entries((early < outstanding()) ? early : outstanding());
       end
-      if (expected_log.size() > LogDepth / 2) begin
-        check_head(expected_log.pop_front());
+      while (outstanding() > LogDepth - MaxBurstEntries) begin
+        check_entries(1);
       end
+      while (cycle - start < NumSources * max_types + 4) @(negedge clk);
     end
-    while (expected_log.size() > 0) begin
-      check_head(expected_log.pop_front());
-    end
+    check_entries(outstanding());
     repeat (3) @(negedge clk);
     if (irq_event) fail("event interrupt with an empty log");
     reg_read(OffEventLost, rdata);
     if (rdata != 0) fail($sformatf("%0d events lost while the log had room", rdata));
+    reg_read(OffEventStatus, rdata);
+    if (rdata != 0) fail($sformatf("event status %08h after the log drained", rdata));
 
-    // OVERFLOW: more events than the log holds, none read
-    for (int unsigned count = 0; count < FloodEvents; count++) begin
-      send_events(1'b1, 1'b0);
+    // A SECOND EVENT BEFORE THE FIRST IS TAKEN
+    // Every source raises in two consecutive cycles. The slot written in the
+    // second cycle takes its second event, and every other second event is lost.
+    begin
+      int unsigned entries;
+      int unsigned read_count;
+      bit got;
+      @(negedge clk);
+      raise_burst('1, 1, entries);
+      @(negedge clk);
+      raise_burst('1, 1, entries);
+      @(negedge clk);
+      port_event = '0;
+      msi_event  = '0;
+      repeat (NumSources + 4) @(negedge clk);
+      reg_read(OffEventStatus, rdata);
+      if (!rdata[16]) fail("second events not flagged as lost");
+      reg_read(OffEventLost, rdata);
+      if (rdata != NumSources - 1) begin
+        fail($sformatf("%0d events counted lost, expected %0d", rdata, NumSources - 1));
+      end
+      read_count = 0;
+      do begin
+        check_head(got);
+        if (got) read_count++;
+      end while (got);
+      if (read_count != NumSources + 1) begin
+        fail($sformatf("%0d entries kept, expected %0d", read_count, NumSources + 1));
+      end
+      if (outstanding() != NumSources - 1) begin
+        fail($sformatf("%0d second events missing, expected %0d", outstanding(), NumSources - 1));
+      end
+      clear_model();
+      reg_write(OffEventLost, 32'h0);
+
+      // Two error types still wait when a third report comes: each lost type counts
+      @(negedge clk);
+      port_event[1].errors = NumErrTypes'(32'h0000_000E);
+      for (int unsigned kind = 1; kind <= 3; kind++) begin
+        expected_log[1].push_back(make_logged(model_cycles, EventError, 1, 16'(kind)));
+      end
+      @(negedge clk);
+      port_event[1].errors = NumErrTypes'(32'h0003_0000);
+      @(negedge clk);
+      port_event = '0;
+      repeat (NumSources * 3 + 4) @(negedge clk);
+      reg_read(OffEventLost, rdata);
+      if (rdata != 2) fail($sformatf("%0d error types counted lost, expected 2", rdata));
+      check_entries(3);
+      reg_write(OffEventLost, 32'h0);
+    end
+
+    // OVERFLOW: one MSI a cycle, more than the log holds, none read
+    begin
+      int unsigned entries;
+      for (int unsigned count = 0; count < FloodEvents; count++) begin
+        @(negedge clk);
+        raise_burst(NumSources'(1) << MsiSource, 1, entries);
+      end
+      @(negedge clk);
+      msi_event = '0;
     end
     repeat (4) @(negedge clk);
     if (!irq_event) fail("no event interrupt");
@@ -408,14 +580,13 @@ module tb_time
     begin
       int unsigned kept;
       kept = FloodEvents - rdata;
-      if (kept < LogDepth) fail($sformatf("only %0d events kept", kept));
+      if (kept < LogDepth + 1) fail($sformatf("only %0d events kept", kept));
       $display("tb_time: %0d of %0d events kept, %0d counted lost", kept, FloodEvents, rdata);
-      for (int unsigned count = 0; count < kept; count++) begin
-        check_head(expected_log.pop_front());
-      end
+      check_entries(kept);
       reg_read(OffEventStatus, rdata);
       if (rdata[8] || rdata[6:0] != 0) fail("entries left after the kept ones");
     end
+    clear_model();
     reg_write(OffEventLost, 32'h0);
     reg_read(OffEventStatus, rdata);
     if (rdata[16]) fail("overflow flag not cleared");
@@ -425,8 +596,9 @@ module tb_time
     // Reset in the middle of traffic, then a read in the first cycle after
     fork
       begin
+        int unsigned entries;
         for (int unsigned count = 0; count < 10; count++) begin
-          send_events(1'b1, 1'b1);
+          send_burst('1, 2, entries);
         end
       end
       begin
@@ -437,9 +609,9 @@ module tb_time
       end
     join_any
     disable fork;
-    err_event = '0;
+    port_event = '0;
     msi_event = '0;
-    expected_log.delete();
+    clear_model();
     check_live_counter();
     reg_read(OffEventStatus, rdata);
     if (rdata != 0) fail($sformatf("event status %08h after reset", rdata));
