@@ -442,7 +442,9 @@ ticks from 50 us to 64 ms. A timeout fires no earlier than programmed and
 within 1 us after. A completion that arrives in the same cycle as the
 expiry wins.
 
-Timestamps count cycles from reset. The nanosecond value read over APB is
+Timestamps count cycles from reset. The counter reads 0 in the cycle that
+begins with the second rising edge of ``clk_i`` after ``rst_ni`` rises, and
+adds one at every edge after it. The nanosecond value read over APB is
 floor(cycles x 25 / 9) exactly.
 
 Event log
@@ -463,7 +465,10 @@ its own, so events of different sources in the same cycle are all kept.
    * - Errors of port p, one source per port
      - One entry per error type reported for p in a cycle
      - The cycle in which the error's ERR_STATUS bit is first set, two
-       cycles after the unit's report
+       cycles after the unit's report. The receive unit reports in the
+       cycle after the TLP's last beat at ``link_rx_i``, so an error found
+       by the receive checks, and an error message, is stamped three
+       cycles after that beat
    * - State of port p, one source per port
      - Containment (entering contained) and release
      - The first cycle in which ``link_disable_o[p]`` is high (containment)
