@@ -859,6 +859,8 @@ module tb_drd;
     run_peer_timeout();
     run_target_containment();
     run_requester_flush();
+    run_quarantined_slots();
+    check_report_headers();
 
     if (errors != 0) begin
       $fatal(1, "tb_drd: %0d errors", errors);
@@ -980,5 +982,75 @@ module tb_drd;
     end
     wait_idle("after release");
   endtask
+
+  // HEADER FLAG OF ERROR REPORTS
+  // The unit keeps no TLP header of a read, so its reports carry none.
+  int unsigned report_headers_checked;
+
+  initial report_headers_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      report_headers_checked++;
+      if (err.has_hdr || err.hdr != '0) begin
+        fail($sformatf(
+             "port %0d: error report of type %0d claims a header (has_hdr %0d)",
+             err.port,
+             err.err,
+             err.has_hdr
+             ));
+      end
+    end
+  end
+
+  task automatic check_report_headers();
+    if (report_headers_checked == 0) begin
+      fail("no error report came, so the header flag was never checked");
+    end
+  endtask
+
+  // EVERY FREE SLOT QUARANTINED
+  // Port 2 fills its slots: the first and the last read go to port 5 and stay
+  // open, the others go to port 6, which is then contained. Every free slot
+  // then holds a live quarantine record, and a new read must take a free one
+  // and leave both open reads alone until they time out.
+  task automatic run_quarantined_slots();
+    localparam int unsigned Requester = 2;
+    localparam int unsigned FirstTag = 160;
+    int unsigned period;
+    int unsigned opened;
+    period = TimeoutTicks * TickPeriod;
+    opened = cycle;
+    for (int unsigned index = 0; index < NumSlots; index++) begin
+      int unsigned target;
+      target = (index == 0 || index == NumSlots - 1) ? 5 : 6;
+      queue_peer_read(Requester, target, FirstTag + index,
+                      {20'h0, 16'(index), 12'h000}, 16);
+    end
+    expect_syn(Requester, FirstTag, CplCa, 16, 7'h00, opened + period - TickPeriod,
+               opened + period + 2 * TickPeriod + NumSlots + 20);
+    expect_syn(Requester, FirstTag + NumSlots - 1, CplCa, 16, 7'h00,
+               opened + period - TickPeriod, opened + period + 2 * TickPeriod + NumSlots + 20);
+    err_expected[ErrCplTimeout] += 2;
+    while (req_q[Requester].size() != 0) @(posedge clk);
+    wait_cycles(4);
+
+    for (int unsigned index = 1; index < NumSlots - 1; index++) begin
+      expect_syn(Requester, FirstTag + index, CplUr, 16, 7'h00, cycle, cycle + 200);
+    end
+    @(posedge clk);
+    ctl[6] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[6] <= '{state: PortContained, flush: 1'b0};
+    wait_cycles(4);
+    for (int unsigned index = 0; index < 4; index++) begin
+      queue_host_read(Requester, index % NumChannels, {20'h0, 16'(1200 + index), 12'h040}, 64,
+                      1'b0);
+    end
+    wait_cycles(30);
+    ctl[6] <= '{state: PortNormal, flush: 1'b0};
+    wait_idle("every free slot quarantined");
+  endtask
+
 
 endmodule

@@ -1288,6 +1288,8 @@ module tb_rx;
     test_cache();
     test_ghost_and_latency();
     test_flush();
+    test_cam_answer_behind_head();
+    test_ur_completion_fields();
 
     $display("pops %0d, error reports %0d, completion requests %0d, CAM lookups %0d", pops_seen,
              errors_seen, syn_seen, lookups);
@@ -1299,5 +1301,148 @@ module tb_rx;
     $display("TEST PASSED");
     $finish;
   end
+
+  // CAM ANSWER FOR AN ENTRY BEHIND THE HEAD
+  // With one-cycle CAM answers, a peer write's answer arrives while the host
+  // write ahead of it still waits for its channel page, so the route pipeline
+  // must keep the answer in the waiting entry.
+  task automatic test_cam_answer_behind_head();
+    gnt_percent = 100;
+    cam_latency = 1;
+    payload.delete();
+    payload.push_back(32'hBEEF_0001);
+    for (int pair = 0; pair < 8; pair++) begin
+      send_good(mem_hdr(1'b1, 64'h7300_0000 + 64'(pair * 32'h1000), 1, dev_rid(PortIndex)),
+                payload);
+      send_good(mem_hdr(1'b1, {32'h0, mem_base((pair % 2 == 0) ? 3 : 4), 20'h0A000} +
+                                  64'(pair * 32'h1000), 1, dev_rid(PortIndex)), payload, 0, 1'b1);
+    end
+    drain("CAM answers behind a waiting host write");
+    cam_latency = 2;
+    gnt_percent = 70;
+  endtask
+
+  // BYTE COUNT AND LOWER ADDRESS OF UR COMPLETIONS
+  // A memory read's completion carries the read's byte count and the low
+  // address bits of its first byte. Every other request (IO, configuration)
+  // is answered with byte count 4 and lower address 0. Each failed non-posted
+  // request is reported with its header, and its completion request follows in
+  // the same order, so the headers are taken from the error reports.
+  tlp_hdr_t ur_fields_hdr[$];
+  int ur_fields_checked = 0;
+
+  function automatic int first_be_skip(logic [3:0] be);
+    for (int lane = 0; lane < 4; lane++) begin
+      if (be[lane]) return lane;
+    end
+    return 0;
+  endfunction
+
+  function automatic int last_be_skip(logic [3:0] be);
+    for (int lane = 3; lane >= 0; lane--) begin
+      if (be[lane]) return 3 - lane;
+    end
+    return 3;
+  endfunction
+
+  function automatic void expected_ur_fields(tlp_hdr_t hdr, output logic [11:0] byte_count,
+                                             output logic [6:0] lower_addr);
+    logic [7:0] fmt_type;
+    logic [3:0] first_be;
+    logic [3:0] last_be;
+    int length;
+    logic [31:0] low_dword;
+    fmt_type = hdr[0][31:24];
+    first_be = hdr[1][3:0];
+    last_be = hdr[1][7:4];
+    length = (hdr[0][9:0] == 0) ? 1024 : int'(hdr[0][9:0]);
+    low_dword = fmt_type[5] ? hdr[3] : hdr[2];
+    if (fmt_type == TlpMemRd32 || fmt_type == TlpMemRd64 || fmt_type == TlpMemRdLk32 ||
+        fmt_type == TlpMemRdLk64) begin
+      if (length == 1) begin
+        byte_count = (first_be == 4'h0) ? 12'd1 :
+            12'(4 - first_be_skip(first_be) - last_be_skip(first_be));
+      end else begin
+        byte_count = 12'(length * 4 - first_be_skip(first_be) - last_be_skip(last_be));
+      end
+      lower_addr = {low_dword[6:2], 2'(first_be_skip(first_be))};
+    end else begin
+      byte_count = 12'd4;
+      lower_addr = 7'h00;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && err.valid && class_of(err.hdr) == ClassNonPosted) begin
+      ur_fields_hdr.push_back(err.hdr);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && syn_valid && syn_ready) begin
+      if (ur_fields_hdr.size() == 0) begin
+        fail("completion request without an error report");
+      end else begin
+        tlp_hdr_t hdr;
+        logic [11:0] byte_count;
+        logic [6:0] lower_addr;
+        hdr = ur_fields_hdr.pop_front();
+        expected_ur_fields(hdr, byte_count, lower_addr);
+        ur_fields_checked++;
+        if (syn.byte_count != byte_count || syn.lower_addr != lower_addr) begin
+          fail($sformatf(
+               "UR completion for header %h: byte count %0d lower address %h, expected %0d %h",
+               hdr,
+               syn.byte_count,
+               syn.lower_addr,
+               byte_count,
+               lower_addr
+               ));
+        end
+      end
+    end
+  end
+
+  task automatic test_ur_completion_fields();
+    tlp_hdr_t hdr;
+    int checked_before;
+    checked_before = ur_fields_checked;
+    // Poisoned IO read and write, first bytes enabled 1 and 2, address 0x1044
+    payload.delete();
+    hdr = mem_hdr(1'b0, 64'h0000_1044, 1, dev_rid(PortIndex), 8'h50);
+    hdr[0][31:24] = TlpIoRd;
+    hdr[0][14] = 1'b1;
+    hdr[1][3:0] = 4'b0110;
+    send_bad(hdr, payload, ErrPoisoned);
+    payload.push_back(32'h0000_5500);
+    hdr[0][31:24] = TlpIoWr;
+    hdr[1][15:8] = 8'h51;
+    send_bad(hdr, payload, ErrPoisoned);
+    // Configuration read of register 0x11 from outside the port's bus range
+    payload.delete();
+    hdr = mem_hdr(1'b0, 64'h0000_0044, 1, dev_rid(5), 8'h52);
+    hdr[0][31:24] = TlpCfgRd0;
+    hdr[1][3:0] = 4'b1000;
+    send_bad(hdr, payload, ErrSrcValid);
+    // Memory reads with partial first and last bytes
+    hdr = mem_hdr(1'b0, 64'h1000_0024, 3, dev_rid(5), 8'h53);
+    hdr[1][7:0] = 8'b0011_1100;
+    send_bad(hdr, payload, ErrSrcValid);
+    hdr = mem_hdr(1'b0, 64'h1000_0058, 1, dev_rid(5), 8'h54);
+    hdr[1][7:0] = 8'b0000_0100;
+    send_bad(hdr, payload, ErrSrcValid);
+    hdr = mem_hdr(1'b0, 64'h0000_0001_0000_0064, 2, dev_rid(PortIndex), 8'h55);
+    hdr[0][14] = 1'b1;
+    hdr[1][7:0] = 8'b0111_1000;
+    send_bad(hdr, payload, ErrPoisoned);
+    drain("UR completion byte count and lower address");
+    if (ur_fields_checked - checked_before != 6 || ur_fields_hdr.size() != 0) begin
+      fail($sformatf(
+           "%0d UR completions checked for 6 failed requests, %0d reports left",
+           ur_fields_checked - checked_before,
+           ur_fields_hdr.size()
+           ));
+    end
+  endtask
 
 endmodule
