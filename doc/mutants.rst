@@ -10,7 +10,8 @@ the product turns it on.
 The table
 ---------
 
-The table has 30 rows, 15 in control logic and 15 in data logic. It is
+The table was drawn with 30 rows, 15 in control logic and 15 in data logic,
+and holds 28 since ``m12`` and ``m27`` left it (see Survivors). It is
 committed as drawn, before any run. Afterwards only the ``status`` column
 changes, when a survivor is proved equivalent or waived. A row leaves the
 table only when its mutant does not build or its line is gone from the RTL. A
@@ -36,7 +37,9 @@ later draw only adds rows, with new ids.
    * - ``test``, ``seed``
      - the unit test that must catch the fault, and its seed
    * - ``status``
-     - ``not run`` as drawn, ``equivalent: <proof>`` or ``waived: <reason>``
+     - ``not run`` as drawn, ``equivalent: <proof>``, ``waived: <reason>``,
+       ``known issue: <reason>`` for a survivor that still needs a check, or
+       ``new check: <check>`` for a survivor that a check added later kills
 
 Outcomes are not written into the table. ``make mutants`` writes them to
 ``build/mutants/outcomes.csv``. The file ``dv/mutants/outcomes.csv`` was
@@ -288,13 +291,14 @@ after the eleven unchanged tests had passed at the same commit
 Survivors
 ---------
 
-Seven mutants survived. Line numbers below are those of the table, as drawn.
-Two of them (``m04`` and ``m27``) are proved equivalent, and their status
-column says so. ``m12`` left the table after its run, because a later change
-to the ingress push engine removed its line. The other four (``m01``,
-``m02``, ``m24`` and ``m26``) need a new test and none is waived. Their
-status column marks them as known issues, which ``make mutants`` reports as
-``KNOWN-FAIL`` so that they do not fail CI, and the README lists them.
+Seven mutants survived the first run. Line numbers below are those of the
+table, as drawn. Two of them (``m04`` and ``m27``) were proved equivalent,
+and their status column said so. ``m12`` left the table after its run,
+because a later change to the ingress push engine removed its line, and
+``m27`` left it when the event log's lost-event count was rewritten and its
+line went with it. The other four (``m01``, ``m02``, ``m24`` and ``m26``)
+got new checks in their owning unit tests, which kill them now (see What
+was run). Their status column names the check, and none is waived.
 
 ``m01`` (``cal_drd.sv`` line 181, ``&&`` to ``||``)
   The scan for a free slot without a quarantine record then claims slot 0
@@ -302,12 +306,19 @@ status column marks them as known issues, which ``make mutants`` reports as
   choice. Where a clean slot exists the highest one is taken instead of the
   lowest, which no check can see. Where every free slot still holds a live
   quarantine record, a new read is given slot 0 even when slot 0 is busy.
-  ``dv/unit/drd`` never sends a read while every free slot is quarantined.
+  ``dv/unit/drd`` never sent a read while every free slot was quarantined.
+  ``run_quarantined_slots`` in ``tb_drd`` now fills port 2's slots with peer
+  reads whose first and last stay open while the others are closed by
+  containment of their target, so that slot 0 is busy under either slot
+  order. A new read then lands on an open read, which the slot state
+  assertions of ``cal_drd_slots`` report.
 
 ``m02`` (``cal_drd.sv`` line 576, ``has_hdr`` set to 1)
   Error reports for synthesized read completions claim a logged header, which
-  is all zeros. ``dv/unit/drd`` counts error reports by type but does not
-  check ``has_hdr`` or the header.
+  is all zeros. ``dv/unit/drd`` counted error reports by type but did not
+  check ``has_hdr`` or the header. A monitor in ``tb_drd`` now fails any
+  report of the unit with ``has_hdr`` set or a non-zero header, and the test
+  fails if no report came at all.
 
 ``m04`` (``cal_drd_reader.sv`` line 106, ``cur_meta_q.last`` set to 1)
   ``cur_meta_q.last`` is never read, because ``meta_q.last`` is written from
@@ -325,18 +336,36 @@ status column marks them as known issues, which ``make mutants`` reports as
   of the route queue, where the head bypass supplies it. In ``dv/unit/rx``
   the CAM answers in order after two cycles, and no answer arrives for an
   entry that waits behind an older one, such as a host write still waiting
-  for its channel quotient.
+  for its channel quotient. By our reading of ``cal_route``, that can not
+  happen with any fixed answer time of two cycles or more: every entry is
+  ready at most two cycles after its push, one pops each cycle, so an older
+  entry has always left the head when a later lookup is answered. With the
+  two-cycle answer of ``cal_p2pcam`` the stored answer is therefore never
+  read in the full design. ``test_cam_answer_behind_head`` in ``tb_rx``
+  answers the CAM after one cycle, as the test already uses 20 cycles
+  elsewhere, and sends host writes each followed at once by a peer write.
+  The peer write's answer then arrives in the cycle its host write pops.
 
 ``m26`` (``cal_rx.sv`` line 534, ``==`` to ``!=``)
   Every failed non-posted request other than a 64-bit locked read is then
   treated as a memory read, so the synthesized completion of a failed IO,
   configuration or atomic request gets a read's byte count and lower address.
-  ``dv/unit/rx`` checks the status, requester ID, tag and port of a
-  synthesized completion but not its byte count or lower address.
+  ``dv/unit/rx`` checked the status, requester ID, tag and port of a
+  synthesized completion but not its byte count or lower address, and sent
+  no failed IO or configuration request. ``test_ur_completion_fields`` in
+  ``tb_rx`` sends poisoned IO requests and a configuration read from outside
+  the port's bus range, all with a non-zero address and partial byte
+  enables, and memory reads with partial first and last bytes. A monitor
+  computes byte count and lower address from the header of each failed
+  request (by the PCIe rules: a memory read's enabled bytes and first byte
+  address, 4 and 0 for any other request) and checks every synthesized
+  completion against them.
 
 ``m27`` (``cal_time.sv`` line 282, cast width ``LostWidth + 1`` to ``LostWidth``)
   The one-bit operand is zero-extended either way, and the sum is formed at the
   width of its widest operand, so the mutant is equivalent. Its proof is below.
+  The row has left the table: the lossless event log adds a multi-bit lost
+  count in one term, and the two single-bit terms of the drawn line are gone.
 
 Equivalence proofs
 ------------------
@@ -361,10 +390,9 @@ command behind ``make mutants-prove`` with the commit added.
      - equivalent (``DONE (PASS, rc=0)``)
      - about 4 minutes
 
-The proofs are not part of CI. For ``make mutants`` to count these rows as
-resolved, their ``status`` must read ``equivalent: <proof>``. The committed
-table still reads ``not run`` for every row, as drawn, so ``make mutants``
-reports both as ``FAIL`` until that change is made.
+The proofs are not part of CI. ``make mutants`` counts a surviving row as
+resolved only when its ``status`` reads ``equivalent: <proof>``, which is the
+case for ``m04``. ``m27`` has since left the table.
 
 What was run
 ------------
@@ -380,6 +408,12 @@ What was run
   lines and ran at their new place. It took about 25 minutes with three jobs.
 - ``prove`` of ``m04`` and ``m27`` at ``5858e31``: both proved equivalent.
   They were not proved again at ``2f8b235``.
+- ``run --ids m01 m02`` and ``run --ids m24 m26 m27 m28``, one job each,
+  on the working tree with the new checks and the lossless event log, after
+  the drd, rx and time tests had passed unchanged: ``m01``, ``m02``,
+  ``m24``, ``m26`` and ``m28`` killed, ``m27`` line gone. ``m01`` is killed
+  by the slot state assertion ``alloc_to_free`` in ``cal_drd_slots``, the
+  others by checks of the testbenches. The other rows were not run again.
 - Trial mutants, drawn with other seeds into ``build/``, were run on cdiv,
   p2pcam, tx, order, outb and rx to check the script, including a row that
   does not build, a row whose line is gone and a waived row. They are not in
