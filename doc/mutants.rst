@@ -409,7 +409,7 @@ What was run
 - ``prove`` of ``m04`` and ``m27`` at ``5858e31``: both proved equivalent.
   They were not proved again at ``2f8b235``.
 - ``run --ids m01 m02`` and ``run --ids m24 m26 m27 m28``, one job each,
-  on the working tree with the new checks and the lossless event log, after
+  on the tree of ``949eaec`` (the new checks and the lossless event log), after
   the drd, rx and time tests had passed unchanged: ``m01``, ``m02``,
   ``m24``, ``m26`` and ``m28`` killed, ``m27`` line gone. ``m01`` is killed
   by the slot state assertion ``alloc_to_free`` in ``cal_drd_slots``, the
