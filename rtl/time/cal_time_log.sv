@@ -103,7 +103,8 @@ module cal_time_log
   // ARBITER
   // Weight zero gives plain round robin, one entry a cycle while the RAM has room.
   logic [CountWidth-1:0] count_q;
-  logic ram_full;
+  logic [CountWidth-1:0] count_d;
+  logic ram_full_q;  // registered, to keep the count compare off the grant path
   logic [SourceWidth-1:0] grant_idx;
   logic grant_valid;
   logic [NumSources-1:0] grant;
@@ -111,8 +112,7 @@ module cal_time_log
   logic [NumSources-1:0] taken;
   logic [NumSources-1:0] slot_free;
 
-  assign ram_full  = (count_q == CountWidth'(Depth));
-  assign ram_write = grant_valid && !ram_full;
+  assign ram_write = grant_valid && !ram_full_q;
 
   cal_wrr_arb #(
       .NumReq     (NumSources),
@@ -227,6 +227,7 @@ module cal_time_log
       write_ptr_q <= '0;
       read_ptr_q  <= '0;
       count_q     <= '0;
+      ram_full_q  <= 1'b0;
     end else begin
       if (ram_write) begin
         write_ptr_q <= write_ptr_q + 1'b1;
@@ -234,7 +235,8 @@ module cal_time_log
       if (read_i) begin
         read_ptr_q <= read_ptr_q + 1'b1;
       end
-      count_q <= count_q + CountWidth'(ram_write) - CountWidth'(read_i);
+      count_q <= count_d;
+      ram_full_q <= (count_d == CountWidth'(Depth));
     end
   end
 
@@ -251,6 +253,7 @@ module cal_time_log
       .rdata_o(rdata_o)
   );
 
+  assign count_d   = count_q + CountWidth'(ram_write) - CountWidth'(read_i);
   assign count_o   = count_q;
   assign pending_o = (slot_pending != '0);
   assign lost_o    = lost_q;
@@ -267,6 +270,7 @@ module cal_time_log
   `CAL_ASSERT_KNOWN(log_msi_known, msi_event_i.valid)
   `CAL_COVER(log_cover_all_pending, slot_pending == '1)
   `CAL_COVER(log_cover_lost, lost_q != '0)
-  `CAL_COVER(log_cover_full, ram_full)
+  `CAL_ASSERT(log_full_flag, ram_full_q == (count_q == CountWidth'(Depth)))
+  `CAL_COVER(log_cover_full, ram_full_q)
 
 endmodule
