@@ -2,6 +2,7 @@
 rtl/pkg/cal_pkg.sv
 rtl/common/cal_fifo.sv
 rtl/common/cal_ram_1r1w.sv
+rtl/common/cal_wrr_arb.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/cdiv/cal_cdiv_lut_pkg.sv
