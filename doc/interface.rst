@@ -486,6 +486,7 @@ RAM has room, a waiting source has its next entry written within
 2 x ``NumPorts`` + 1 cycles (17 in the large build, 5 in the small), so a
 source whose events each make one entry and come at least that many cycles
 apart loses none.
+
 Entries of one source are logged in the order of their events, with the
 error types of one cycle in ascending type order. Entries of different
 sources can be interleaved in any order.

@@ -665,7 +665,8 @@ once every 90 cycles. Nanoseconds are floor(cycles x 25 / 9), computed by
 Event log format
 ~~~~~~~~~~~~~~~~
 
-Each entry holds the cycle count at arrival, the kind (0 MSI, 1 error,
+Each entry holds the cycle count of its event (``interface.rst``, Event
+log), the kind (0 MSI, 1 error,
 2 containment, 3 release), the port and a 16-bit detail. For an error the
 detail is the error type, for a containment the cause type, and for an MSI
 the value given by the host write unit.
