@@ -20,17 +20,21 @@ rtl/cdiv/cal_cdiv_chan.sv
 rtl/cdiv/cal_cdiv_ns.sv
 rtl/rx/cal_rx_parse.sv
 rtl/rx/cal_rx_hdrq.sv
+rtl/rx/cal_rx_syn.sv
+rtl/rx/cal_rx_credit.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 rtl/p2pcam/cal_p2pcam.sv
 rtl/order/cal_order_fence.sv
 rtl/order/cal_order_issue_push.sv
+rtl/order/cal_order_issue_cpl.sv
 rtl/order/cal_order_issue_release.sv
 rtl/order/cal_order_ingress.sv
 rtl/order/cal_order_egress_queue.sv
 rtl/order/cal_order_egress_port.sv
 rtl/order/cal_order_egress.sv
 rtl/order/cal_order.sv
+rtl/tx/cal_tx_stall.sv
 rtl/tx/cal_tx.sv
 rtl/dwr/cal_dwr_stream.sv
 rtl/dwr/cal_dwr_chan.sv
@@ -40,9 +44,13 @@ rtl/drd/cal_drd_pkg.sv
 rtl/drd/cal_drd_slots.sv
 rtl/drd/cal_drd_reader.sv
 rtl/drd/cal_drd_chan.sv
+rtl/drd/cal_drd_xbar.sv
 rtl/drd/cal_drd.sv
 rtl/outb/cal_outb_pkg.sv
 rtl/outb/cal_outb_decode.sv
+rtl/outb/cal_outb_idorder.sv
+rtl/outb/cal_outb_cpl.sv
+rtl/outb/cal_outb_rdtxn.sv
 rtl/outb/cal_outb_port.sv
 rtl/outb/cal_outb_rd.sv
 rtl/outb/cal_outb_wseg.sv

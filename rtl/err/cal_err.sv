@@ -9,7 +9,7 @@ module cal_err
 ) (
     input logic clk_i,
     input logic rst_ni,
-    // Only the containment enables and the stall limit are used here.
+    // Only the containment enables are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input cal_cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -20,7 +20,7 @@ module cal_err
     input err_report_t [NumPorts-1:0] order_err_i,
     input err_report_t dwr_err_i,
     input err_report_t drd_err_i,
-    input err_report_t outb_err_i,
+    input err_report_t [NumPorts-1:0] outb_err_i,
     input logic [NumPorts-1:0] rx_syn_valid_i,
     output logic [NumPorts-1:0] rx_syn_ready_o,
     input syn_cpl_t [NumPorts-1:0] rx_syn_i,
@@ -36,20 +36,25 @@ module cal_err
     input logic [NumPorts-1:0] intx_valid_i,
     input intx_update_t [NumPorts-1:0] intx_i,
     output logic [3:0] intx_o,
-    input logic [NumPorts-1:0] tx_progress_i,
-    input logic [NumPorts-1:0] tx_waiting_i,
+    input logic [NumPorts-1:0] tx_stall_i,
     output port_event_t [NumPorts-1:0] event_o,
     input regbus_req_t reg_req_i,
     output regbus_rsp_t reg_rsp_o,
     output logic irq_error_o,
-    output logic irq_contain_o
+    output logic irq_contain_o,
+
+    // Open requests per port, for the drained state
+    input logic [NumPorts-1:0] outb_busy_i,
+    input logic [NumPorts-1:0] drd_busy_i,
+    input logic [NumPorts-1:0] ingress_busy_i,
+    input logic [NumPorts-1:0] egress_busy_i
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
-  localparam int unsigned NumErrSources = 2 * NumPorts + 3;
+  localparam int unsigned NumErrSources = 3 * NumPorts + 2;
   localparam int unsigned NumSynSources = 2 * NumPorts + 1;
   localparam int unsigned SynDepth = 32;
-  localparam int unsigned DrainCycles = 360;  // 1 us at 360 MHz
+  localparam int unsigned DrainBound = 4096;
   localparam int unsigned CountWidth = 16;
   localparam logic [3:0] RegionErr = 4'h3;
 
@@ -97,10 +102,21 @@ module cal_err
         report_q[port] <= rx_err_i[port];
         report_q[port].port <= PortIdxWidth'(port);
         report_q[NumPorts+port] <= order_err_i[port];
+        report_q[2*NumPorts+2+port] <= outb_err_i[port];
       end
       report_q[2*NumPorts]   <= dwr_err_i;
       report_q[2*NumPorts+1] <= drd_err_i;
-      report_q[2*NumPorts+2] <= outb_err_i;
+    end
+  end
+
+  // OPEN REQUESTS
+  logic [NumPorts-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= outb_busy_i | drd_busy_i | ingress_busy_i | egress_busy_i | syn_valid_o;
     end
   end
 
@@ -142,17 +158,16 @@ module cal_err
     end
 
     cal_err_contain #(
-        .DrainCycles(DrainCycles)
+        .DrainBound(DrainBound)
     ) u_contain (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .contain_en_i  (cfg_i.port[port].contain_en),
-        .stall_limit_i (cfg_i.egress_stall_limit),
         .link_up_i     (link_up_i[port]),
         .rx_err_i      (rx_err_i[port]),
-        .tx_waiting_i  (tx_waiting_i[port]),
-        .tx_progress_i (tx_progress_i[port]),
+        .tx_stall_i    (tx_stall_i[port]),
         .release_i     (release_write),
+        .busy_i        (busy_q[port]),
         .ctl_o         (ctl_o[port]),
         .link_disable_o(link_disable_o[port]),
         .link_down_o   (link_down_seen[port]),

@@ -17,11 +17,14 @@ module cal_order_egress_port
     input  logic         [NumSources-1:0]      src_valid_i,
     output logic         [NumSources-1:0]      src_ready_o,
     input  egr_beat_t    [NumSources-1:0]      src_beat_i,
+    input  peer_ref_t    [NumSources-1:0]      src_peer_i,    // at the start beat
+    input  logic         [NumSources-1:0]      src_orphan_i,
     output logic         [           2:0]      head_valid_o,
     output egr_entry_t   [           2:0]      head_o,
     input  logic         [           2:0]      pop_i,
     input  egr_data_rd_t                       rd_i,
-    output logic         [ DataWidth-1:0]      data_o
+    output logic         [ DataWidth-1:0]      data_o,
+    output logic                               busy_o
 );
 
   localparam int unsigned NumArbSources = NumSources - 1;
@@ -95,12 +98,15 @@ module cal_order_egress_port
   logic stage_read_cpl_q;
   logic [EgrPtrWidth-1:0] stage_data_ptr_q;
   logic [BeatCountWidth-1:0] stage_beats_q;
+  peer_ref_t stage_peer_q;
+  logic stage_orphan_q;
   logic [NumClasses-1:0][OffsetWidth-1:0] alloc_offset_q;
   logic [NumClasses-1:0][BeatCountWidth-1:0] data_free_q;
   logic [StampWidth-1:0] posted_enq_q;
   logic [StampWidth-1:0] posted_sent_q;
   logic [StampWidth-1:0] posted_sent_d;
   logic [EgrSeqWidth-1:0] seq_q;
+  logic [NumClasses-1:0][BeatCountWidth-1:0] freed_q;  // beats of last cycle's pops
 
   assign normal = (ctl_i.state == PortNormal);
 
@@ -222,6 +228,8 @@ module cal_order_egress_port
     enq_entry.read_cpl = is_start ? (source_sel == SrcWidth'(DrdSource)) : stage_read_cpl_q;
     enq_entry.seq = seq_q;
     enq_entry.data_ptr = is_start ? start_ptr : stage_data_ptr_q;
+    enq_entry.peer = is_start ? src_peer_i[source_sel] : stage_peer_q;
+    enq_entry.orphan = is_start ? src_orphan_i[source_sel] : stage_orphan_q;
     enq_beats = is_start ? start_beats : stage_beats_q;
     enq_exempt = (cls_now == ClassPosted) || ((cls_now == ClassCpl) && enq_dw0.attr[1]);
   end
@@ -239,6 +247,8 @@ module cal_order_egress_port
       stage_read_cpl_q <= 1'b0;
       stage_data_ptr_q <= '0;
       stage_beats_q <= '0;
+      stage_peer_q <= '0;
+      stage_orphan_q <= 1'b0;
     end else begin
       if (beat_valid) begin
         wr_offset_q <= advance_offset(cls_now, offset_now, OffsetWidth'(ram_we));
@@ -250,6 +260,8 @@ module cal_order_egress_port
           stage_read_cpl_q <= (source_sel == SrcWidth'(DrdSource));
           stage_data_ptr_q <= start_ptr;
           stage_beats_q <= start_beats;
+          stage_peer_q <= src_peer_i[source_sel];
+          stage_orphan_q <= src_orphan_i[source_sel];
         end else begin
           wr_remaining_q <= wr_remaining_q - BeatCountWidth'(ram_we);
         end
@@ -267,6 +279,9 @@ module cal_order_egress_port
     end
   end
 
+  assign busy_o = (posted_count != '0) || (nonposted_count != '0) || (cpl_count != '0) ||
+                  owner_busy_q;
+
   // ALLOCATION AND ORDER COUNTS
   assign posted_sent_d = posted_sent_q + StampWidth'(pop_i[ClassPosted]);
 
@@ -279,6 +294,7 @@ module cal_order_egress_port
       posted_enq_q <= '0;
       posted_sent_q <= '0;
       seq_q <= '0;
+      freed_q <= '0;
     end else if (ctl_i.flush) begin
       alloc_offset_q <= '0;
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
@@ -287,12 +303,14 @@ module cal_order_egress_port
       posted_enq_q <= '0;
       posted_sent_q <= '0;
       seq_q <= '0;
+      freed_q <= '0;
     end else begin
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         logic [BeatCountWidth-1:0] taken;
         logic [BeatCountWidth-1:0] freed;
         taken = (reserve && (beat.cls == tlp_class_e'(cls))) ? start_beats : '0;
-        freed = pop_i[cls] ? head_beats[cls] : '0;
+        freed = freed_q[cls];
+        freed_q[cls] <= pop_i[cls] ? head_beats[cls] : '0;
         data_free_q[cls] <= data_free_q[cls] - taken + freed;
         if (reserve && (beat.cls == tlp_class_e'(cls))) begin
           alloc_offset_q[cls] <=
@@ -329,7 +347,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .pop_i        (pop_i[ClassPosted]),
       .head_valid_o (head_valid_o[ClassPosted]),
       .head_o       (head_o[ClassPosted]),
@@ -348,7 +366,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .pop_i        (pop_i[ClassNonPosted]),
       .head_valid_o (head_valid_o[ClassNonPosted]),
       .head_o       (head_o[ClassNonPosted]),
@@ -367,7 +385,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .pop_i        (pop_i[ClassCpl]),
       .head_valid_o (head_valid_o[ClassCpl]),
       .head_o       (head_o[ClassCpl]),

@@ -4,18 +4,16 @@
 module cal_tx
   import cal_pkg::*;
 #(
-    // Build is unused here; every port runs the same logic in both builds
-    /* verilator lint_off UNUSEDPARAM */
     parameter build_e Build = BuildLarge,
-    /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned PortIndex = 0
+    parameter int unsigned PortIndex = 0,
+    localparam int unsigned NumSlots = build_read_slots(Build)
 ) (
     input  logic                         clk_i,
     // Assertions sample rst_ni in disable iff; every flop resets asynchronously
     /* verilator lint_off SYNCASYNCNET */
     input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the port's maximum payload size is read
+    // Only the port's maximum payload size and the stall limit are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  cal_cfg_t                     cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,12 +23,13 @@ module cal_tx
     input  logic         [          2:0] head_valid_i,
     input  egr_entry_t   [          2:0] head_i,
     output logic         [          2:0] pop_o,
+    input  peer_cancel_t [ NumSlots-1:0] peer_cancel_i,
+    output peer_sent_t                   peer_sent_o,
     output egr_data_rd_t                 data_rd_o,
     input  logic         [DataWidth-1:0] data_i,
     output tlp_beat_t                    link_tx_o,
     input  logic                         link_tx_ready_i,
-    output logic                         progress_o,
-    output logic                         waiting_o
+    output logic                         stall_o
 );
 
   localparam int unsigned NumClasses = 3;
@@ -41,6 +40,8 @@ module cal_tx
   localparam int unsigned HdrCreditWidth = 8;
   localparam int unsigned DataCreditWidth = 12;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam int unsigned FlightWidth = 3;  // TLPs started and not yet taken, at most 6
+  localparam int unsigned SlotSelWidth = $clog2(NumSlots);
 
   // CREDIT RULE
   // A TLP may go when (limit - (consumed + need)) mod 2^n <= 2^(n-1).
@@ -204,6 +205,19 @@ module cal_tx
     end
   end
 
+  // CANCELLED PEER COMPLETIONS
+  // A peer completion whose read was closed early is popped without being sent.
+  // The closure is seen here one cycle after the slot update stage made it, and
+  // a completion started in that cycle is reported as sent.
+  peer_ref_t cpl_peer;
+  peer_cancel_t cpl_record;
+  logic cpl_cancel;
+
+  assign cpl_peer = head_i[ClassCpl].peer;
+  assign cpl_record = peer_cancel_i[SlotSelWidth'(cpl_peer.slot)];
+  assign cpl_cancel = head_valid_i[ClassCpl] && cpl_peer.valid && (head_i[ClassCpl].orphan ||
+      (cpl_record.valid && (cpl_record.gen == cpl_peer.gen)));
+
   // OLDEST ELIGIBLE HEAD WITH CREDITS
   // A posted write passes an older request or completion only when that one
   // lacks credits, because the older one then drops out of the candidates.
@@ -218,14 +232,61 @@ module cal_tx
     return diff[EgrSeqWidth-1];
   endfunction
 
+  // SENIORITY
+  // The sequence compare only holds within 2048 TLPs. A head that has seen a
+  // TLP 1024 younger than itself at another head is marked senior and stays
+  // older than every later TLP until it leaves, however long it lacks credits.
+  // Every TLP is a head for at least one cycle, so the distance passes through
+  // that window before it could wrap.
+  logic [NumClasses-1:0] senior_q;
+  logic [NumClasses-1:0] senior_set;
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      senior_set[cls] = 1'b0;
+      for (int unsigned other = 0; other < NumClasses; other++) begin
+        logic [1:0] band;  // distance in quarters of the sequence range
+        band = 2'((head_i[other].seq - head_i[cls].seq) >> (EgrSeqWidth - 2));
+        if (other != cls && head_valid_i[cls] && head_valid_i[other] && (band == 2'b01)) begin
+          senior_set[cls] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      senior_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (discard || pop_o[cls] || !head_valid_i[cls]) begin
+          senior_q[cls] <= 1'b0;
+        end else if (senior_set[cls]) begin
+          senior_q[cls] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic head_older(logic [EgrSeqWidth-1:0] first_seq, logic first_senior,
+                                      logic [EgrSeqWidth-1:0] second_seq, logic second_senior);
+    if (first_senior != second_senior) begin
+      return first_senior;
+    end
+    return older(first_seq, second_seq);
+  endfunction
+
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       candidate[cls] = head_valid_i[cls] && head_i[cls].eligible && credit_ok[cls];
     end
+    candidate[ClassCpl] = candidate[ClassCpl] && !cpl_cancel;
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       choose[cls] = candidate[cls];
       for (int unsigned other = 0; other < NumClasses; other++) begin
-        if (other != cls && candidate[other] && !older(head_i[cls].seq, head_i[other].seq)) begin
+        if (other != cls && candidate[other] && !head_older(
+                head_i[cls].seq, senior_q[cls], head_i[other].seq, senior_q[other]
+            )) begin
           choose[cls] = 1'b0;
         end
       end
@@ -290,6 +351,7 @@ module cal_tx
   logic [BeatDwords-1:0] cmd_dw_valid;
   tlp_hdr_t cmd_hdr;
   logic [ShiftWidth-1:0] cmd_shift;
+  tlp_class_e cmd_cls;
   logic cmd_last;
 
   always_comb begin
@@ -302,6 +364,7 @@ module cal_tx
     cmd_dw_valid = '0;
     cmd_hdr = cmd_hdr_q;
     cmd_shift = cmd_shift_q;
+    cmd_cls = cmd_cls_q;
     cmd_last = 1'b0;
     if (!discard && busy_q && room) begin
       cmd_valid = 1'b1;
@@ -316,6 +379,7 @@ module cal_tx
       cmd_addr = start_addr;
       cmd_hdr = start_hdr;
       cmd_shift = start_shift;
+      cmd_cls = chosen;
       cmd_read = (start_dwords != '0);
       cmd_emit = !start_prefetch;
       cmd_sop = 1'b1;
@@ -383,9 +447,31 @@ module cal_tx
     end else if (start && cmd_last && tlp_last[chosen]) begin
       pop_o[chosen] = 1'b1;
     end
+    if (!discard && cpl_cancel && (pop_o == '0) && !(busy_q && (cmd_cls_q == ClassCpl))) begin
+      pop_o[ClassCpl] = 1'b1;
+    end
   end
 
-  assign data_rd_o.en   = cmd_valid && cmd_read;
+  // SENT PEER COMPLETIONS
+  peer_sent_t peer_sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_sent_q <= '0;
+    end else begin
+      peer_sent_q <= '0;
+      if (start && (chosen == ClassCpl) && cpl_peer.valid) begin
+        peer_sent_q.peer <= cpl_peer;
+        peer_sent_q.byte_count <= head_i[ClassCpl].hdr[1][ByteCountWidth-1:0];
+        peer_sent_q.lower_addr <= head_i[ClassCpl].hdr[2][6:0];
+        peer_sent_q.length <= head_i[ClassCpl].hdr[0][LengthWidth-1:0];
+      end
+    end
+  end
+
+  assign peer_sent_o = peer_sent_q;
+
+  assign data_rd_o.en = cmd_valid && cmd_read;
   assign data_rd_o.addr = cmd_addr;
 
   // CREDITS CONSUMED AND DESCRIPTOR PROGRESS
@@ -435,6 +521,7 @@ module cal_tx
   logic [BeatDwords-1:0] pipe_dw_valid_q;
   tlp_hdr_t pipe_hdr_q;
   logic [ShiftWidth-1:0] pipe_shift_q;
+  tlp_class_e pipe_cls_q;
   logic [DataWidth-1:0] prev_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -446,6 +533,7 @@ module cal_tx
       pipe_dw_valid_q <= '0;
       pipe_hdr_q <= '0;
       pipe_shift_q <= '0;
+      pipe_cls_q <= ClassPosted;
     end else begin
       pipe_emit_q <= cmd_valid && cmd_emit;
       pipe_read_q <= cmd_valid && cmd_read;
@@ -454,6 +542,7 @@ module cal_tx
       pipe_dw_valid_q <= cmd_dw_valid;
       pipe_hdr_q <= cmd_hdr;
       pipe_shift_q <= cmd_shift;
+      pipe_cls_q <= cmd_cls;
     end
   end
 
@@ -489,22 +578,30 @@ module cal_tx
   end
 
   // OUTPUT QUEUE
+  // Each beat carries its class so that the stall timers see which class sent.
+  typedef struct packed {
+    tlp_class_e cls;
+    tlp_beat_t  beat;
+  } out_entry_t;
+
   logic out_empty;
   logic out_full;
   logic out_pop;
-  tlp_beat_t out_head;
+  out_entry_t out_push;
+  out_entry_t out_head;
 
-  assign out_pop = !out_empty && link_tx_ready_i;
+  assign out_pop  = !out_empty && link_tx_ready_i;
+  assign out_push = '{cls: pipe_cls_q, beat: out_beat};
 
   cal_fifo #(
-      .Width($bits(tlp_beat_t)),
+      .Width($bits(out_entry_t)),
       .Depth(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (discard),
       .push_i     (pipe_emit_q && !discard),
-      .push_data_i(out_beat),
+      .push_data_i(out_push),
       .full_o     (out_full),
       .pop_i      (out_pop),
       .pop_data_o (out_head),
@@ -513,14 +610,62 @@ module cal_tx
   );
 
   always_comb begin
-    link_tx_o = out_head;
+    link_tx_o = out_head.beat;
     link_tx_o.valid = !out_empty;
   end
 
-  assign progress_o = out_pop && out_head.eop;
-  assign waiting_o  = !discard && ((|head_valid_i) || busy_q || pipe_emit_q || !out_empty);
+  // EGRESS STALL TIMERS
+  // A class holds a TLP from the time it is queued until its last beat is taken.
+  logic [NumClasses-1:0][FlightWidth-1:0] flight_q;
+  logic [NumClasses-1:0] class_sent;
+  logic [NumClasses-1:0] class_queued;
+  // The class vector is for debug and the stall report only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumClasses-1:0] stall_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+      class_sent[cls]   = out_pop && out_head.beat.eop && (out_head.cls == tlp_class_e'(cls));
+      class_queued[cls] = head_valid_i[cls] || (flight_q[cls] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else if (discard) begin
+      flight_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        flight_q[cls] <= flight_q[cls] + FlightWidth'(start && (chosen == tlp_class_e'(cls)))
+            - FlightWidth'(class_sent[cls]);
+      end
+    end
+  end
+
+  cal_tx_stall #(
+      .NumClasses(NumClasses),
+      .LimitWidth($bits(cfg_i.egress_stall_limit))
+  ) u_stall (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .active_i(!discard),
+      .limit_i (cfg_i.egress_stall_limit),
+      .queued_i(class_queued),
+      .sent_i  (class_sent),
+      .stall_o (stall_o),
+      .class_o (stall_class)
+  );
 
   // ASSERTIONS
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_flight_checks
+    `CAL_ASSERT(tx_flight_bound, flight_q[cls] <= FlightWidth'(OutDepth + 2))
+  end
+  `CAL_ASSERT(tx_peer_not_descriptor,
+              head_valid_i[ClassCpl] && cpl_peer.valid |-> !head_i[ClassCpl].read_cpl)
+  `CAL_ASSERT(tx_orphan_is_peer,
+              head_valid_i[ClassCpl] && head_i[ClassCpl].orphan |-> cpl_peer.valid)
   `CAL_ASSERT(tx_out_no_overflow, pipe_emit_q && !discard |-> !out_full)
   `CAL_ASSERT(tx_pop_valid, (pop_o & ~head_valid_i) == '0)
   `CAL_ASSERT(tx_one_pop, discard || $onehot0(pop_o))

@@ -10,6 +10,7 @@ module tb_tx;
   localparam int unsigned LatencyBudget = 3;  // push to first beat out, unloaded
   localparam int unsigned OneBeatRun = 32;  // one-beat writes pushed back to back
   localparam int unsigned FanInBound = 600;  // NP and Cpl wait under posted fan-in
+  localparam int unsigned StallLimit = 400;  // egress stall limit of the stall phases
 
   // Source indices of the testbench drivers
   localparam int unsigned OutbSource = NumPorts;
@@ -71,6 +72,9 @@ module tb_tx;
     bit cut_through;  // request from an ingress port
     int unsigned last_cycle;
     int unsigned id;
+    peer_ref_t peer;  // read slot of a peer completion
+    bit announced;  // the slot check's answer has reached the egress queues
+    bit cancelled;  // must never reach the link
   endclass
 
   function automatic int unsigned data_dwords(tlp_hdr_t hdr);
@@ -206,6 +210,7 @@ module tb_tx;
     tlp.hdr[2] = dw2;
     tlp.cls = ClassCpl;
     tlp.exempt = dw0.attr[1];
+    tlp.peer = '{valid: 1'b1, slot: SlotIdxWidth'(tlp.id), gen: PeerGenWidth'(tlp.id / 32)};
     fill_payload(tlp, length);
     return tlp;
   endfunction
@@ -316,7 +321,7 @@ module tb_tx;
     dw0.attr_ido = syn.attr[2];
     dw0.attr = syn.attr[1:0];
     dw1 = '0;
-    dw1.completer_id = {8'h00, 5'(dest), 3'h0};
+    dw1.completer_id = {cfg.port[dest].pri_bus, 5'(dest), 3'h0};
     dw1.status = syn.status;
     dw1.byte_count = syn.byte_count;
     dw2 = '0;
@@ -356,8 +361,11 @@ module tb_tx;
   fc_limit_t [NumPorts-1:0] fc_limit;
   tlp_beat_t [NumPorts-1:0] link_tx;
   logic [NumPorts-1:0] link_ready;
-  logic [NumPorts-1:0] progress;
-  logic [NumPorts-1:0] waiting;
+  logic [NumPorts-1:0] stall;
+  peer_cancel_t [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
+  peer_sent_t [NumPorts-1:0] peer_sent;
+  logic [NumPorts-1:0] peer_rsp_valid;
+  peer_cpl_rsp_t [NumPorts-1:0] peer_rsp;
 
   cal_order_egress #(
       .Build(Build)
@@ -369,6 +377,8 @@ module tb_tx;
       .ing_push_valid_i (ing_valid),
       .ing_push_ready_o (ing_ready),
       .ing_push_i       (ing_beat),
+      .peer_rsp_valid_i (peer_rsp_valid),
+      .peer_rsp_i       (peer_rsp),
       .outb_push_valid_i(outb_valid),
       .outb_push_ready_o(outb_ready),
       .outb_push_i      (outb_beat),
@@ -399,13 +409,43 @@ module tb_tx;
         .head_valid_i   (head_valid[port]),
         .head_i         (head[port]),
         .pop_o          (pop[port]),
+        .peer_cancel_i  (peer_cancel[port]),
+        .peer_sent_o    (peer_sent[port]),
         .data_rd_o      (data_rd[port]),
         .data_i         (data[port]),
         .link_tx_o      (link_tx[port]),
         .link_tx_ready_i(link_ready[port]),
-        .progress_o     (progress[port]),
-        .waiting_o      (waiting[port])
+        .stall_o        (stall[port])
     );
+  end
+
+  // SENT REPORTS
+  // Every peer completion started on a port is reported once, in start order.
+  peer_sent_t sent_reports[NumPorts][$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int port = 0; port < NumPorts; port++) begin
+        if (peer_sent[port].peer.valid) begin
+          sent_reports[port].push_back(peer_sent[port]);
+        end
+      end
+    end
+  end
+
+  // STALL MONITOR
+  int unsigned stall_count[NumPorts];
+  int unsigned stall_cycle[NumPorts];
+  logic [2:0] stall_classes[NumPorts];
+
+  for (genvar port = 0; port < NumPorts; port++) begin : gen_stall_mon
+    always @(posedge clk) begin
+      if (rst_n && stall[port]) begin
+        stall_count[port]++;
+        stall_cycle[port] = cycle;
+        stall_classes[port] = gen_tx[port].u_tx.stall_class;
+      end
+    end
   end
 
   // SOURCE DRIVERS
@@ -456,7 +496,7 @@ module tb_tx;
         parts[index].push_cycle = cycle;
         expected[tlp.dest][ClassCpl].push_back(parts[index]);
       end
-    end else begin
+    end else if (!tlp.cancelled) begin
       expected[tlp.dest][tlp.cls].push_back(tlp);
     end
     if (tlp.cls == ClassPosted) begin
@@ -506,8 +546,22 @@ module tb_tx;
             beat_index[driver]++;
           end
         end
-        // An ingress port never pauses inside a request once its start beat is taken
-        if (!drv_valid[driver] || drv_ready[driver]) begin
+        // A peer completion's slot reaches the egress queues with the slot check's
+        // answer, at least a cycle before the completion is pushed
+        if (driver < NumPorts) begin
+          peer_rsp_valid[driver] <= 1'b0;
+          peer_rsp[driver] <= '0;
+        end
+        if (driver < NumPorts && (!drv_valid[driver] || drv_ready[driver]) &&
+            send_queue[driver].size() != 0 && beat_index[driver] == 0 &&
+            send_queue[driver][0].peer.valid && !send_queue[driver][0].announced) begin
+          send_queue[driver][0].announced = 1'b1;
+          peer_rsp_valid[driver] <= 1'b1;
+          peer_rsp[driver] <= '{accept: 1'b1, last: 1'b0, peer: send_queue[driver][0].peer};
+          drv_valid[driver] <= 1'b0;
+          drv_beat[driver] <= '0;
+        end else if (!drv_valid[driver] || drv_ready[driver]) begin
+          // An ingress port never pauses inside a request once its start beat is taken
           if (send_queue[driver].size() != 0 && (pick(100) >= gap_percent || (driver < NumPorts
               && beat_index[driver] != 0 && send_queue[driver][0].cls != ClassCpl))) begin
             drv_valid[driver] <= 1'b1;
@@ -587,6 +641,23 @@ module tb_tx;
       return;
     end
     want = expected[port][cls].pop_front();
+    if (want.peer.valid) begin
+      if (sent_reports[port].size() == 0) begin
+        fail($sformatf("port %0d: peer completion id %0d sent without a sent report", port,
+                       want.id));
+      end else if (sent_reports[port][0] != '{
+              peer: want.peer,
+              byte_count: want.hdr[1][11:0],
+              lower_addr: want.hdr[2][6:0],
+              length: want.hdr[0][9:0]
+          }) begin
+        fail($sformatf("port %0d: sent report %p for peer completion id %0d", port,
+                       sent_reports[port][0], want.id));
+        void'(sent_reports[port].pop_front());
+      end else begin
+        void'(sent_reports[port].pop_front());
+      end
+    end
     if (rx_hdr[port] != want.hdr) begin
       fail($sformatf(
            "port %0d: %s header %h, expected %h (id %0d)",
@@ -836,10 +907,14 @@ module tb_tx;
     measure_wait = 1'b0;
     cfg = '0;
     ctl = '0;
+    peer_cancel = '0;
+    peer_rsp_valid = '0;
+    peer_rsp = '0;
     link_up = '1;
     for (int port = 0; port < NumPorts; port++) begin
       cfg.port[port].wrr_weight = 4'd1;
       cfg.port[port].mps = Mps256;
+      cfg.port[port].pri_bus = 8'(16 + 3 * port);
       mps_bytes[port] = 256;
       ready_percent[port] = 100;
       infinite[port] = '1;
@@ -1084,6 +1159,77 @@ module tb_tx;
     end
     $display("tb_tx: link down and flush dropped the queued TLPs, later traffic passed");
 
+    // R2-5: completions of a peer read closed early are popped unsent, in any
+    // position of the queue, while other completions and requests still leave
+    begin
+      tlp_c closed[$];
+      tlp_c orphan;
+      int unsigned reports_before;
+      infinite[3] = '0;
+      ready_percent[3] = 70;
+      credit_hold[3][ClassCpl] = 1'b1;
+      hdr_limit[3][ClassCpl] = hdr_used[3][ClassCpl];
+      for (int unsigned count = 0; count < 12; count++) begin
+        tlp_c tlp;
+        tlp = peer_completion(3, 1 + pick(16));
+        if (count % 3 != 1) begin
+          tlp.peer = '{valid: 1'b1, slot: 5'd9, gen: 3'd6};
+          closed.push_back(tlp);
+        end
+        send_queue[count % 2 == 0 ? 5 : 6].push_back(tlp);
+        if (count % 4 == 0) begin
+          send_queue[DrdFirst+3].push_back(descriptor(3, read_address(pick(64)), 1 + pick(200),
+                                                      1'b0));
+          send_queue[OutbSource].push_back(nonposted(3));
+        end
+      end
+      wait_sources(20000);
+      repeat (10) @(posedge clk);
+      // The read of slot 9 closes; none of its completions may be sent
+      foreach (closed[index]) begin
+        closed[index].cancelled = 1'b1;
+        for (int position = 0; position < expected[3][ClassCpl].size(); position++) begin
+          if (expected[3][ClassCpl][position] == closed[index]) begin
+            expected[3][ClassCpl].delete(position);
+            break;
+          end
+        end
+      end
+      peer_cancel[3][9] = '{valid: 1'b1, gen: 3'd6};
+      // A completion that arrives without its slot is an orphan and is dropped
+      orphan = peer_completion(3, 4);
+      orphan.announced = 1'b1;
+      orphan.cancelled = 1'b1;
+      send_queue[5].push_back(orphan);
+      // An earlier allocation of the same slot is not cancelled
+      begin
+        tlp_c other;
+        other = peer_completion(3, 2);
+        other.peer = '{valid: 1'b1, slot: 5'd9, gen: 3'd5};
+        send_queue[6].push_back(other);
+      end
+      reports_before = sent_reports[3].size();
+      repeat (50) @(posedge clk);
+      release_hold(3, ClassCpl);
+      hdr_limit[3][ClassCpl] += 40;
+      wait_drained(20000);
+      peer_cancel[3][9] = '0;
+      foreach (sent_reports[port]) begin
+        if (sent_reports[port].size() != 0) begin
+          fail($sformatf("port %0d: %0d sent reports without a completion on the link", port,
+                         sent_reports[port].size()));
+        end
+      end
+      $display("tb_tx: %0d completions of a closed read and an orphan were dropped unsent",
+               closed.size());
+    end
+
+    // The fan-in phase also checks that no class reports a stall while traffic moves
+    cfg.egress_stall_limit = 24'(StallLimit);
+    for (int port = 0; port < NumPorts; port++) begin
+      stall_count[port] = 0;
+    end
+
     // DR-2: posted fan-in into port 2 at several times its link rate (ready 60%), with reads and
     // completions for the same port still getting out
     gap_percent = 0;
@@ -1117,6 +1263,93 @@ module tb_tx;
         max_wait[ClassNonPosted], max_wait[ClassCpl]);
     if (max_wait[ClassNonPosted] > FanInBound || max_wait[ClassCpl] > FanInBound) begin
       fail($sformatf("request or completion waited over %0d cycles under fan-in", FanInBound));
+    end
+    for (int port = 0; port < NumPorts; port++) begin
+      if (stall_count[port] != 0) begin
+        fail($sformatf("port %0d reported an egress stall while its traffic moved", port));
+      end
+    end
+
+    // R2-3: the partner of port 6 withholds non-posted credits but takes posted writes.
+    // Only the non-posted timer runs out, StallLimit cycles after the request joined.
+    begin
+      tlp_c request;
+      int unsigned joined;
+      int unsigned writes_before;
+      ready_percent[6] = 100;
+      infinite[6] = '0;
+      credit_hold[6][ClassNonPosted] = 1'b1;
+      hdr_limit[6][ClassNonPosted] = hdr_used[6][ClassNonPosted];
+      request = nonposted(6);
+      send_queue[OutbSource].push_back(request);
+      while (send_queue[OutbSource].size() != 0) begin
+        @(posedge clk);
+      end
+      joined = request.push_cycle;
+      writes_before = sent[6];
+      for (int unsigned count = 0; count < StallLimit / 4; count++) begin
+        send_queue[count % 4].push_back(mem_write(6, 8));
+        repeat (4) @(posedge clk);
+      end
+      while (cycle < joined + StallLimit + 8) begin
+        @(posedge clk);
+      end
+      $display("tb_tx: withheld non-posted credits, stall reported %0d cycles after the %s",
+               int'(stall_cycle[6]) - int'(joined), "request joined", ", %0d writes sent",
+               sent[6] - writes_before);
+      if (stall_count[6] != 1 || stall_classes[6] != 3'b010) begin
+        fail($sformatf("port 6: %0d stall reports, classes %b, expected one non-posted",
+                       stall_count[6], stall_classes[6]));
+      end else if (stall_cycle[6] < joined + StallLimit || stall_cycle[6] > joined + StallLimit + 2)
+      begin
+        fail($sformatf("port 6: stall reported %0d cycles after the request joined, limit %0d",
+                       stall_cycle[6] - joined, StallLimit));
+      end
+      if (sent[6] - writes_before < StallLimit / 8) begin
+        fail("port 6: posted writes did not flow while non-posted credits were withheld");
+      end
+      release_hold(6, ClassNonPosted);
+      hdr_limit[6][ClassNonPosted] += 4;
+      wait_drained(20000);
+      for (int port = 0; port < NumPorts; port++) begin
+        if (port != 6 && stall_count[port] != 0) begin
+          fail($sformatf("port %0d reported an egress stall", port));
+        end
+      end
+    end
+    cfg.egress_stall_limit = '0;
+
+    // A request held for credits while more than 2048 younger writes pass it is
+    // still the oldest once its credits come
+    begin
+      tlp_c request;
+      int unsigned writes_at_release;
+      ready_percent[7] = 100;
+      infinite[7] = '0;
+      set_credits(7, 16, 256);
+      credit_hold[7][ClassNonPosted] = 1'b1;
+      hdr_limit[7][ClassNonPosted] = hdr_used[7][ClassNonPosted];
+      request = nonposted(7);
+      send_queue[OutbSource].push_back(request);
+      wait_sources(1000);
+      for (int unsigned count = 0; count < 2600; count++) begin
+        send_queue[count % 4].push_back(mem_write(7, 1));
+      end
+      while (posted_out[7] < request.stamp + 2300) begin
+        @(posedge clk);
+      end
+      writes_at_release = posted_out[7];
+      release_hold(7, ClassNonPosted);
+      hdr_limit[7][ClassNonPosted] += 1;
+      while (expected[7][ClassNonPosted].size() != 0) begin
+        @(posedge clk);
+      end
+      $display("tb_tx: request held past %0d younger writes left %0d writes after its credits",
+               writes_at_release - request.stamp, posted_out[7] - writes_at_release);
+      if (posted_out[7] - writes_at_release > 8) begin
+        fail("a request held past 2048 younger TLPs lost its place");
+      end
+      wait_drained(20000);
     end
 
     if (errors != 0) begin
