@@ -11,11 +11,13 @@ The table
 ---------
 
 The table was drawn with 30 rows, 15 in control logic and 15 in data logic,
-and holds 28 since ``m12`` and ``m27`` left it (see Survivors). It is
-committed as drawn, before any run. Afterwards only the ``status`` column
+and holds 27 since ``m09``, ``m12`` and ``m27`` left it (see Survivors and
+What was run). It is committed as drawn, before any run. Afterwards only the ``status`` column
 changes, when a survivor is proved equivalent or waived. A row leaves the
 table only when its mutant does not build or its line is gone from the RTL. A
-later draw only adds rows, with new ids.
+later draw only adds rows, with new ids. When a line moves unchanged into
+another file, as in a split of a module, the row's ``file`` column follows it
+and its ``line`` column stays as drawn.
 
 .. list-table::
    :header-rows: 1
@@ -414,6 +416,12 @@ What was run
   ``m24``, ``m26`` and ``m28`` killed, ``m27`` line gone. ``m01`` is killed
   by the slot state assertion ``alloc_to_free`` in ``cal_drd_slots``, the
   others by checks of the testbenches. The other rows were not run again.
+- After main brought changes to the drd, err, order, outb, rx and tx RTL,
+  every row's ``old`` text was looked up in its file. ``m09``
+  (``cal_order_fence.sv``) is gone, because the fence counters lost their
+  drop input, so the row has left the table. The line of ``m26`` moved
+  unchanged into the new ``rtl/rx/cal_rx_syn.sv``, and its ``file`` column
+  now names that file. Every other row's text is still once in its file.
 - Trial mutants, drawn with other seeds into ``build/``, were run on cdiv,
   p2pcam, tx, order, outb and rx to check the script, including a row that
   does not build, a row whose line is gone and a waived row. They are not in
