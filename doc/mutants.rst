@@ -422,6 +422,10 @@ What was run
   drop input, so the row has left the table. The line of ``m26`` moved
   unchanged into the new ``rtl/rx/cal_rx_syn.sv``, and its ``file`` column
   now names that file. Every other row's text is still once in its file.
+- ``run --ids m26 m01 m02`` after that merge, at ``90e4ffa``, with the rx
+  and drd tests run unchanged first (both passed): all three killed, ``m26``
+  in ``cal_rx_syn.sv``. The other rows of the changed units were not run
+  again.
 - Trial mutants, drawn with other seeds into ``build/``, were run on cdiv,
   p2pcam, tx, order, outb and rx to check the script, including a row that
   does not build, a row whose line is gone and a waived row. They are not in
