@@ -37,7 +37,7 @@ module cal_err
     input intx_update_t [NumPorts-1:0] intx_i,
     output logic [3:0] intx_o,
     input logic [NumPorts-1:0] tx_stall_i,
-    output event_t event_o,
+    output port_event_t [NumPorts-1:0] event_o,
     input regbus_req_t reg_req_i,
     output regbus_rsp_t reg_rsp_o,
     output logic irq_error_o,
