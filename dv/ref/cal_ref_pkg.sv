@@ -639,4 +639,20 @@ package cal_ref_pkg;
     endcase
   endfunction
 
+  // EVENT LOG TIMESTAMPS
+  // Cycle an event is stamped with, from the cycle of its port-visible cause. An error
+  // found on a received TLP is reported in the cycle after its last beat and its status
+  // bit is set two cycles after the report. An MSI is stamped in the cycle its doorbell
+  // AW is first offered.
+  localparam int unsigned RefRxReportDelay = 1;
+  localparam int unsigned RefStatusDelay = 2;
+
+  function automatic longint unsigned ref_error_event_cycle(longint unsigned last_beat);
+    return last_beat + RefRxReportDelay + RefStatusDelay;
+  endfunction
+
+  function automatic longint unsigned ref_msi_event_cycle(longint unsigned aw_offered);
+    return aw_offered;
+  endfunction
+
 endpackage

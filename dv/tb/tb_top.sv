@@ -305,6 +305,13 @@ module tb_top
   `include "test_intx.svh"
   `include "test_peer_timeout.svh"
   `include "test_tag_exhaust_linkdown.svh"
+  `include "cal_cpu_lib.svh"
+  `include "test_cpu_tags_per_port.svh"
+  `include "test_cpu_no_cross_block.svh"
+  `include "test_cpl_timeout_same_cycle.svh"
+  `include "test_cpl_timeout_range.svh"
+  `include "test_cpu_error_log.svh"
+  `include "test_event_burst.svh"
 
   string test_name;
   int unsigned seed;
@@ -360,6 +367,12 @@ module tb_top
       "test_intx": return 1'b1;
       "test_peer_timeout": return 1'b1;
       "test_tag_exhaust_linkdown": return 1'b1;
+      "test_cpu_tags_per_port": return 1'b1;
+      "test_cpu_no_cross_block": return 1'b1;
+      "test_cpl_timeout_same_cycle": return 1'b1;
+      "test_cpl_timeout_range": return 1'b1;
+      "test_cpu_error_log": return 1'b1;
+      "test_event_burst": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -401,6 +414,12 @@ module tb_top
   `CAL_TEST_PROCESS(test_intx)
   `CAL_TEST_PROCESS(test_peer_timeout)
   `CAL_TEST_PROCESS(test_tag_exhaust_linkdown)
+  `CAL_TEST_PROCESS(test_cpu_tags_per_port)
+  `CAL_TEST_PROCESS(test_cpu_no_cross_block)
+  `CAL_TEST_PROCESS(test_cpl_timeout_same_cycle)
+  `CAL_TEST_PROCESS(test_cpl_timeout_range)
+  `CAL_TEST_PROCESS(test_cpu_error_log)
+  `CAL_TEST_PROCESS(test_event_burst)
 
 
 endmodule
