@@ -235,6 +235,59 @@ Tests
      -
      - DR-6
      - DR-8
+   * - ``test_cpu_tags_per_port``
+     - One-dword MMIO reads to every port, as many as the port has tags,
+       eight AXI IDs per port. The device holds every completion until all
+       tags are out, then answers in a shuffled order.
+     - Every tag of every port is out at once with no tag value used
+       twice. Each read gets OKAY and its own dword, and R keeps AR order
+       per ID.
+     -
+   * - ``test_cpu_no_cross_block``
+     - The last port's device never answers. One-dword reads and one-beat
+       writes to every other port, one at a time, before and after the
+       CPU fills the silent port's tags and read queue (36 reads, 20 in the
+       small build). Link down then ends the silent port's reads.
+     - Read and write latency of every other port does not grow while the
+       silent port is full. Every read of the silent port gets one SLVERR
+       with all ones.
+     -
+   * - ``test_cpl_timeout_same_cycle``
+     - CPL_TIMEOUT of 200 ticks. A read answered early measures completion
+       to R, a read to the silent device measures the SLVERR time, and nine
+       reads leave at whole ticks after it. Each gets one completion whose
+       beat is placed from four cycles before the calibrated expiry to four
+       after.
+     - One R beat per read, data up to the expiry cycle and SLVERR after
+       it. Timeouts counted equal SLVERR answers plus the calibration read,
+       and each late completion is counted as unexpected. The log holds the
+       calibration read's header.
+     - Completion timeout
+   * - ``test_cpl_timeout_range``
+     - CPL_TIMEOUT of 200 and 1000 ticks, four silent reads on the first
+       and last port at different tick phases.
+     - SLVERR with all ones, no earlier than the programmed time after the
+       MemRd's first beat and within 1 us after it. One timeout counted per
+       read.
+     - Completion timeout
+   * - ``test_cpu_error_log``
+     - Device answers with UR and CA to an MMIO read and to a configuration
+       read, CRS to a configuration read, and not at all to one MMIO read.
+     - AXI answer as the CPU requests section gives it. ``ErrCplUr``,
+       ``ErrCplAbort`` and ``ErrCplTimeout`` counted once on the request's
+       port with the completion's or the request's header in the log. CRS
+       logs nothing, and no other counter moves.
+     -
+   * - ``test_event_burst``
+     - One MSI alone, then seven rounds in which every port sends an error
+       TLP whose last beat is in the same cycle and one MSI is timed to be
+       stamped in the cycle the errors are. Error types found by the
+       receive checks (ERR_COR, ERR_NONFATAL, poisoned, source validation).
+     - No event lost. Every entry matched by kind, port and detail, stamped
+       with the cycle the event log rule gives (error status set three
+       cycles after the last beat, MSI when its doorbell AW is offered),
+       and nanoseconds equal ``floor(cycles x 25 / 9)``.
+     -
 
 Not written yet
 ---------------
@@ -292,7 +345,8 @@ Known weaknesses of the environment
   completions themselves. The scoreboard leaves them out while
   ``cpu_path_test`` is set, and ``test_peer_timeout`` checks Completer
   Aborts itself.
-* A completion that arrives in the same cycle as its timeout's expiry is
-  not tested. The expiry cycle is not visible at the ports, and the sweep
-  of completion arrival times around it was not written.
+* The expiry cycle of a completion timeout is not visible at the ports.
+  ``test_cpl_timeout_same_cycle`` takes it from a calibration read and
+  assumes that R leaves as many cycles after the expiry as after a
+  completion that reaches its tag in that cycle.
 * ``test_egress_fanin`` (DR-2) is not written.
