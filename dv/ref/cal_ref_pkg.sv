@@ -655,4 +655,14 @@ package cal_ref_pkg;
     return aw_offered;
   endfunction
 
+  // Counter value in a cycle. The testbench names a cycle by the clock edge that ends
+  // it and the reset release by the edge at which rst_ni rises. The counter reads zero
+  // in the cycle that begins with the second edge after the release, which ends with
+  // the third.
+  localparam int unsigned RefCounterStart = 3;
+
+  function automatic bit [63:0] ref_counter(longint unsigned cycle_edge, longint unsigned release_edge);
+    return 64'(cycle_edge - release_edge - RefCounterStart);
+  endfunction
+
 endpackage

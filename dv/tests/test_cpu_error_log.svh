@@ -89,7 +89,7 @@ task automatic test_cpu_error_log();
   cpu_error_case(pa, 0, CplUr, 8'h01, 48'(peer_base(pa)) + 48'h100);
   cpu_error_case(pb, 0, CplCa, 8'h02, 48'(peer_base(pb)) + 48'h140);
   cpu_error_case(pb, 1, CplUr, 8'h03, ecam_addr(port_sec_bus(pb), 5'd0, 3'd0, 12'h004));
-  cpu_error_case(pa, 1, CplCa, 8'h04, ecam_addr(port_sec_bus(pa), 5'd1, 3'd0, 12'h008));
+  cpu_error_case(pa, 1, CplCa, 8'h04, ecam_addr(port_sec_bus(pa), 5'd0, 3'd0, 12'h008));
   cpu_error_case(pa, 1, CplCrs, 8'h05, ecam_addr(port_sec_bus(pa), 5'd0, 3'd0, 12'h000));
 
   // Completion timeout: logged with the request's header as it left the port

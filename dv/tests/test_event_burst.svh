@@ -46,7 +46,6 @@ task automatic test_event_burst();
   int unsigned spacing = 2 * NumPorts + 1 + 16;
   cal_event_exp_t expected[$];
   longint unsigned msi_latency;
-  longint signed stamp_base;     // event cycle count minus testbench cycle
   longint unsigned round_cycle;
   bit [31:0] status;
   bit [31:0] lost;
@@ -78,18 +77,16 @@ task automatic test_event_burst();
       cal_scoreboard_pkg::fail($sformatf("calibration MSI: event valid %0d kind %0d", valid, ev.kind));
       return;
     end
-    stamp_base = longint'(ev.cycles) - longint'(ref_msi_event_cycle(dbl_offer_cycle[msi_first]));
+    if (ev.cycles != ref_counter(ref_msi_event_cycle(dbl_offer_cycle[msi_first]), reset_cycle)) begin
+      cal_scoreboard_pkg::fail($sformatf("calibration MSI: stamped %0d cycles, expected %0d", ev.cycles,
+                                         ref_counter(ref_msi_event_cycle(dbl_offer_cycle[msi_first]), reset_cycle)));
+    end
     if (ev.ns != ref_ns(ev.cycles)) begin
       cal_scoreboard_pkg::fail($sformatf("calibration MSI: %0d cycles stamped %0d ns, expected %0d", ev.cycles,
                                          ev.ns, ref_ns(ev.cycles)));
     end
-    $display("event_burst: MSI AW offered %0d cycles after its last beat; stamp %0d, %0d cycles after reset",
-             msi_latency, ev.cycles, dbl_offer_cycle[msi_first] - reset_cycle);
-    // Timestamps count cycles from reset, which the synchronized release moves by a few cycles
-    if (stamp_base > 0 || stamp_base < -longint'(reset_cycle) - 4) begin
-      cal_scoreboard_pkg::fail($sformatf("calibration MSI: stamped %0d in cycle %0d, reset released in cycle %0d",
-                                         ev.cycles, dbl_offer_cycle[msi_first], reset_cycle));
-    end
+    $display("event_burst: MSI AW offered %0d cycles after its last beat, stamped %0d cycles", msi_latency,
+             ev.cycles);
   end
 
   // Rounds: an error from every port in one cycle, with one MSI stamped in that cycle
@@ -121,6 +118,7 @@ task automatic test_event_burst();
       expected.push_back('{EventError, p, 16'(err), ref_error_event_cycle(error_beat), 0});
     end
     while (cycle + 2 < error_beat) @(negedge clk);
+    if (cycle + 2 != error_beat) cal_scoreboard_pkg::fail($sformatf("round %0d: error TLPs placed late", r));
     for (int p = 0; p < NumPorts; p++) send(p, errs[p]);
     expected.push_back('{EventMsi, msi_port, 16'h0, 0, 0});
     round_cycle = error_beat + spacing;
@@ -161,10 +159,10 @@ task automatic test_event_burst();
       expected[i].found = 1;
       hit = 1;
       matched++;
-      if (longint'(ev.cycles) != longint'(expected[i].stamp) + stamp_base) begin
+      if (ev.cycles != ref_counter(expected[i].stamp, reset_cycle)) begin
         cal_scoreboard_pkg::fail($sformatf("event kind %0d port %0d detail %0d: stamped %0d cycles, expected %0d",
                                            ev.kind, ev.port, ev.detail, ev.cycles,
-                                           longint'(expected[i].stamp) + stamp_base));
+                                           ref_counter(expected[i].stamp, reset_cycle)));
       end
       break;
     end
