@@ -28,9 +28,9 @@ function automatic void own_req_clear();
   end
 endfunction
 
-// Index of the own request whose address matches, -1 when it has not left
+// Index of the latest own read whose address matches, -1 when none has left
 function automatic int own_req_find(int unsigned p, bit [63:0] addr);
-  foreach (own_req_hdr[p][i]) begin
+  for (int i = own_req_hdr[p].size() - 1; i >= 0; i--) begin
     if (ref_is_mem_read(own_req_hdr[p][i]) && ref_addr(own_req_hdr[p][i]) == {addr[63:2], 2'b00}) return i;
   end
   return -1;

@@ -20,7 +20,7 @@ task automatic cpl_timeout_phases(int unsigned ticks, bit [7:0] id_base);
   foreach (ports[j]) begin
     foreach (phases[i]) begin
       bit [7:0] id = id_base + 8'(4 * j + i);
-      bit [47:0] addr = 48'(peer_base(ports[j])) + 48'(32'h400 * (id - id_base) + 32'h40);
+      bit [47:0] addr = 48'(peer_base(ports[j])) + 48'(32'h400 * id + 32'h40);
       bit to;
       longint unsigned acc;
       while (cycle < start + 2 * TickCycles * (4 * j + i) + phases[i]) @(posedge clk);
