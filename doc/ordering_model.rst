@@ -279,3 +279,81 @@ test_order_egress_np_not_starved          Ports 1 and 2 stream peer writes to po
                                           its link rate while the CPU reads port 4 and port 4's   eligible with credits.
                                           device reads host memory.
 ========================================  ======================================================  ==========================================================
+
+The tests are in ``dv/tests/test_order_*.svh``, with shared monitors and
+waits in ``dv/tests/cal_order_lib.svh``. The table gives the finding or
+fault copy that each one covers and the builds it runs in. In the small
+build a test that names port 3 uses port 1, and one that names port 2 uses
+port 1.
+
+========================================  ==============================================  ======================
+test                                      finding or fault copy                           builds
+========================================  ==============================================  ======================
+test_order_msi_after_writes               msg_msi_no_fence, ingress_msi_no_fence          large, small
+test_order_egress_np_behind_posted        egress_no_stamp                                 large, small
+test_order_serial_wrap                    ingress_serial_compare                          large, small
+test_order_unsigned_wrap                  ingress_unsigned_compare                        large, small
+test_order_outstanding_limit              ingress_no_outstanding_limit                    large, small
+test_order_fence_met_then_held            ingress_serial_compare_held                     large, small
+test_order_cpl_fence_met_then_held        ingress_serial_compare_held (Cpl entry)         large, small
+test_order_stamp_passed                   ingress_stamp_not_sticky, bounded posted        large, small
+                                          passes
+test_order_egress_stamp_passed            egress_stamp_not_sticky                         large, small
+test_order_egress_np_not_starved          egress_posted_first                             large
+test_order_egress_long_hold               arrival order after a long hold (no copy)       large, small
+========================================  ==============================================  ======================
+
+Where the stimulus above leaves a choice, the tests make it as follows:
+
+* ``test_order_msi_after_writes`` runs two rounds of one RO and one strict
+  256-byte write per channel followed by an MSI. The first round uses the
+  latencies above. The second gives every channel its own B latency (360,
+  64, 290, 120, 220 and 170 cycles), the longest on the first channel
+  written, which is the corner case of an MSI behind writes fanned over
+  all six channels. At the doorbell AW the test compares every earlier
+  write with the memory models' contents and counts the Bs of each channel.
+* The read slot tests fill the slots with 64-byte reads to channel 1 whose
+  R data is held. The free slot is not visible at the ports, so the 100
+  cycles are counted from the first completion of a held read leaving the
+  port, by which time a slot is free.
+* ``test_order_stamp_passed`` sends its 200 later writes to a peer port.
+  Peer writes complete at issue, so they move the posted issue count and
+  no completion counter, and the test covers the stamp alone.
+  ``test_order_fence_met_then_held`` sends them to the read's channel.
+  No posted stall means that the last peer write leaves the target port
+  within 64 cycles of its last beat.
+* ``test_order_cpl_fence_met_then_held`` fills the egress Cpl queue's
+  1 KB of payload with the completions of two 512-byte host reads, so the
+  peer completion waits at its source and the peer read still finds a
+  read slot.
+* ``test_order_egress_np_not_starved`` paces port 4's TX at the link rate.
+  Eligibility is not visible at the ports, so the test counts, for each
+  read and completion, the posted writes sent ahead of it whose last beat
+  reached their ingress port more than 48 cycles after the read's AR
+  handshake at the CPU slave or the completion's last R beat. Those writes
+  are younger at the egress queue, and at most two may pass it. The test
+  also checks the fan-in bound of ``interface.rst``, 360 cycles from ready
+  to the start on the link.
+* ``test_order_egress_long_hold`` is not in the models, whose sequence
+  numbers are exact. Port 3 (port 1 in the small build) grants no NP
+  credits while the CPU read waits and 2,100 one-dword peer writes pass
+  it, which is more than a 12-bit arrival sequence can order. The credits
+  are then granted while 300 more writes queue behind the read, and at
+  most two of them may start on the link after the grant and ahead of
+  the read.
+
+``test_order_egress_long_hold`` fails in both builds and is marked known
+in ``dv/tests/list.txt``. After the grant the read waits behind every one
+of the 300 later writes, because the transmit unit's arrival sequence has
+wrapped while the read was held. The other ten tests pass in both
+simulators, in every build they run in.
+
+We ran five tests against a planted fault, applied to a copy of the RTL:
+row ``m09`` of ``dv/mutants/table.csv``, in which the fence's completed
+counter counts down. All five fail in the second simulator.
+``test_order_msi_after_writes`` fails on its own check, because the MSI
+never issues. The other four trip the fence's wrap assertion first, and
+three of them then also fail their own checks (writes or traffic that
+never drain).
+The other tests were not run against a fault, and no fault copy of the
+RTL matches the compare alternatives of the models.
