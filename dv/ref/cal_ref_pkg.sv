@@ -640,4 +640,30 @@ package cal_ref_pkg;
     endcase
   endfunction
 
+  // EVENT LOG TIMESTAMPS
+  // Cycle an event is stamped with, from the cycle of its port-visible cause. An error
+  // found on a received TLP is reported in the cycle after its last beat and its status
+  // bit is set two cycles after the report. An MSI is stamped in the cycle its doorbell
+  // AW is first offered.
+  localparam int unsigned RefRxReportDelay = 1;
+  localparam int unsigned RefStatusDelay = 2;
+
+  function automatic longint unsigned ref_error_event_cycle(longint unsigned last_beat);
+    return last_beat + RefRxReportDelay + RefStatusDelay;
+  endfunction
+
+  function automatic longint unsigned ref_msi_event_cycle(longint unsigned aw_offered);
+    return aw_offered;
+  endfunction
+
+  // Counter value in a cycle. The testbench names a cycle by the clock edge that ends
+  // it and the reset release by the edge at which rst_ni rises. The counter reads zero
+  // in the cycle that begins with the second edge after the release, which ends with
+  // the third.
+  localparam int unsigned RefCounterStart = 3;
+
+  function automatic bit [63:0] ref_counter(longint unsigned cycle_edge, longint unsigned release_edge);
+    return 64'(cycle_edge - release_edge - RefCounterStart);
+  endfunction
+
 endpackage

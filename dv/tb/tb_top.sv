@@ -313,6 +313,13 @@ module tb_top
   `include "test_egress_stall_np.svh"
   `include "test_contain_release_random.svh"
   `include "test_egress_fanin.svh"
+  `include "cal_cpu_lib.svh"
+  `include "test_cpu_tags_per_port.svh"
+  `include "test_cpu_no_cross_block.svh"
+  `include "test_cpl_timeout_same_cycle.svh"
+  `include "test_cpl_timeout_range.svh"
+  `include "test_cpu_error_log.svh"
+  `include "test_event_burst.svh"
   `include "cal_order_lib.svh"
   `include "test_order_msi_after_writes.svh"
   `include "test_order_egress_np_behind_posted.svh"
@@ -387,6 +394,12 @@ module tb_top
       "test_egress_stall_np": return 1'b1;
       "test_contain_release_random": return 1'b1;
       "test_egress_fanin": return 1'b1;
+      "test_cpu_tags_per_port": return 1'b1;
+      "test_cpu_no_cross_block": return 1'b1;
+      "test_cpl_timeout_same_cycle": return 1'b1;
+      "test_cpl_timeout_range": return 1'b1;
+      "test_cpu_error_log": return 1'b1;
+      "test_event_burst": return 1'b1;
       "test_order_msi_after_writes": return 1'b1;
       "test_order_egress_np_behind_posted": return 1'b1;
       "test_order_serial_wrap": return 1'b1;
@@ -446,6 +459,12 @@ module tb_top
   `CAL_TEST_PROCESS(test_egress_stall_np)
   `CAL_TEST_PROCESS(test_contain_release_random)
   `CAL_TEST_PROCESS(test_egress_fanin)
+  `CAL_TEST_PROCESS(test_cpu_tags_per_port)
+  `CAL_TEST_PROCESS(test_cpu_no_cross_block)
+  `CAL_TEST_PROCESS(test_cpl_timeout_same_cycle)
+  `CAL_TEST_PROCESS(test_cpl_timeout_range)
+  `CAL_TEST_PROCESS(test_cpu_error_log)
+  `CAL_TEST_PROCESS(test_event_burst)
   `CAL_TEST_PROCESS(test_order_msi_after_writes)
   `CAL_TEST_PROCESS(test_order_egress_np_behind_posted)
   `CAL_TEST_PROCESS(test_order_serial_wrap)
