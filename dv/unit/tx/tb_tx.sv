@@ -1332,8 +1332,9 @@ module tb_tx;
       request = nonposted(7);
       send_queue[OutbSource].push_back(request);
       wait_sources(1000);
+      ready_percent[7] = 50;
       for (int unsigned count = 0; count < 2600; count++) begin
-        send_queue[count % 4].push_back(mem_write(7, 1));
+        send_queue[0].push_back(mem_write(7, 1));
       end
       while (posted_out[7] < request.stamp + 2300) begin
         @(posedge clk);
