@@ -427,10 +427,10 @@ under ``make test`` with seed 1.
        to stall pulse
      - the limit, plus the report register
      - 401 cycles
-   * - posted writes sent after a request held past 2300 younger writes got
-       its credits
-     - one TLP in flight
-     - 2 writes
+   * - posted writes sent after a request held past 2300 younger writes of
+       one source got its credits (link ready 50% of cycles)
+     - the output FIFO and one TLP in flight
+     - 3 writes
 
 The exhaustive split sweep is not part of ``make test``. It was run by hand on
 the Verilator image of ``dv/unit/tx`` with ``+seed=7 +full_sweep`` and passed,
