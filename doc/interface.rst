@@ -367,6 +367,9 @@ These rules hold for every root port p, for the traffic that p receives.
   B, on every channel.
 * A completion of p without RO waits for every earlier posted write of p
   to complete. A completion with RO waits only until they are issued.
+* At most 127 writes of p to one host channel, and 127 MSIs of p, are
+  issued and still waiting for their B. A further write to that
+  destination waits until one of them completes.
 
 At each egress port q, TLPs from every source are kept in arrival order.
 A read or completion sent to q never passes a posted write that was queued
