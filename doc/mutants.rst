@@ -10,9 +10,10 @@ the product turns it on.
 The table
 ---------
 
-The table was drawn with 30 rows, 15 in control logic and 15 in data logic,
-and holds 27 since ``m09``, ``m12`` and ``m27`` left it (see Survivors and
-What was run). It is committed as drawn, before any run. Afterwards only the ``status`` column
+The table was drawn with 30 rows, 15 in control logic and 15 in data logic.
+``m09``, ``m12`` and ``m27`` left it (see Survivors and What was run), and a
+later draw added ``m31`` to ``m34``, two in control logic and two in data
+logic, so it holds 31. It is committed as drawn, before any run. Afterwards only the ``status`` column
 changes, when a survivor is proved equivalent or waived. A row leaves the
 table only when its mutant does not build or its line is gone from the RTL. A
 later draw only adds rows, with new ids. When a line moves unchanged into
@@ -430,5 +431,18 @@ What was run
   p2pcam, tx, order, outb and rx to check the script, including a row that
   does not build, a row whose line is gone and a waived row. They are not in
   the table.
-- ``make mutants`` has not been run through the top-level ``make ci``,
-  because the Makefile does not include ``dv/mutants/mutants.mk`` yet.
+- ``make mutants-draw MUTANT_ADD=--add MUTANT_COUNT=4`` at ``5ddbf6a``
+  (after the containment, CPU path and event log work): rows ``m31`` to
+  ``m34``, committed before they were run.
+- ``run --ids m31 m32 m33 m34`` on the tree of that commit, with the order
+  and outb tests run unchanged first (both passed): ``m31``, ``m32`` and
+  ``m34`` killed, ``m33`` survived.
+- ``m33`` defaults ``bus_port`` in ``cal_outb_decode`` to all ones instead
+  of zero. The value is read only when ``bus_found`` is set, and then the
+  loop has assigned it. The eqy proof of ``prove`` fails on that internal
+  net, because eqy matches it by name. ``prove --miter`` builds a miter of
+  the module's outputs instead and proves it with SAT, which applies
+  because the module holds no state: the outputs are equal. The same miter
+  finds the difference of ``m13`` (``bus_port`` stuck at zero inside the
+  loop), which was run once to check the method.
+- ``make mutants`` runs every row in ``make ci``.

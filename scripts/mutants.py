@@ -662,6 +662,9 @@ def prove(args):
             continue
         files = [f for f in test_files(os.path.basename(row["test"]))
                  if f.startswith("rtl/") and f.endswith(".sv")]
+        if args.miter:
+            results.append(prove_miter(row, gold, work, files, top.group(1), args))
+            continue
         script = ""
         for side, tree in (("gold", gold), ("gate", work)):
             script += "[%s]\nread_slang -D SYNTHESIS -I %s/rtl/common %s --top %s\n" % (
@@ -682,6 +685,32 @@ def prove(args):
         results.append(("PASS" if proved else "FAIL", "mutants/%s/equivalence" % row["id"], note))
     record(args, results)
     return 0 if results and all(state == "PASS" for state, _, _ in results) else 1
+
+
+def prove_miter(row, gold, work, files, top, args):
+    """Proves the outputs of a combinational module equal with a miter and SAT.
+
+    eqy also matches internal nets by name, so a fault on a net that no output
+    can see fails there although the module's outputs are equal."""
+    script = ""
+    for side, tree in (("gold", gold), ("gate", work)):
+        script += "read_slang -D SYNTHESIS -I %s/rtl/common %s --top %s\n" % (
+            tree, " ".join(os.path.join(tree, f) for f in files), top)
+        script += "prep -flatten -top %s\nrename %s %s\ndesign -stash %s\n" % (top, top, side, side)
+    script += "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+    script += "miter -equiv -flatten -make_outputs gold gate miter\nhierarchy -top miter\n"
+    script += "sat -verify -prove trigger 0 miter\n"
+    config = os.path.join(work, "miter.ys")
+    with open(config, "w") as out:
+        out.write(script)
+    log = os.path.join(work, "miter.log")
+    rc = run_command(["yosys", config], work, log, args.time_limit)
+    text = open(log, errors="replace").read()
+    proved = rc == 0 and "SAT proof finished - no model found: SUCCESS!" in text
+    has_flops = re.search(r"\$(a?dff|dffe|sdff)", text) is not None
+    note = "outputs equal by miter" if proved and not has_flops else (
+        "module holds state, the miter does not apply" if proved else "not proved")
+    return ("PASS" if proved and not has_flops else "FAIL", "mutants/%s/equivalence" % row["id"], note)
 
 
 def record(args, results):
@@ -729,6 +758,8 @@ def main():
     prove_args.add_argument("--rev", default="", help="copy rtl/ and dv/ from this commit")
     prove_args.add_argument("--jobs", type=int, default=3)
     prove_args.add_argument("--depth", type=int, default=2)
+    prove_args.add_argument("--miter", action="store_true",
+                            help="prove a combinational module's outputs equal by a miter")
     prove_args.add_argument("--time-limit", type=int, default=3600)
     prove_args.add_argument("--results", default=os.environ.get("RESULTS", ""))
     prove_args.add_argument("ids", nargs="+")

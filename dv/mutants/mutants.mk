@@ -24,7 +24,8 @@ mutants-draw:
 
 # Equivalence proofs of survivors, outside CI because each takes minutes
 MUTANT_IDS ?=
+MUTANT_PROVE_ARGS ?=
 .PHONY: mutants-prove
 mutants-prove:
-	python3 scripts/mutants.py --table $(MUTANT_TABLE) prove --jobs $(MUTANT_JOBS) \
+	python3 scripts/mutants.py --table $(MUTANT_TABLE) prove --jobs $(MUTANT_JOBS) $(MUTANT_PROVE_ARGS) \
 	  --results $(RESULTS) $(MUTANT_IDS)
