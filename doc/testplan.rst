@@ -295,8 +295,8 @@ Tests
      - Large build. Ports 0 and 1 stream 256-byte peer writes into port 2,
        whose transmit is paced at the link rate. A host read of port 2 and
        a CPU configuration read to its device are issued under that load.
-     - Both completions arrive, and their latency is printed. No bound is
-       stated in the specification yet, so the test fails on that.
+     - Both start on port 2's link within the specification's fan-in bound
+       of 360 cycles of being ready, and their latency is printed.
      - DR-2
 
    * - ``test_cpu_tags_per_port``
@@ -457,14 +457,10 @@ Known weaknesses of the environment
   sent by any test.
 * The link-disable delay counts from the cycle in which the trigger's last
   beat is on the link to the first cycle with ``link_disable_o`` high.
-* A completion that arrives in the same cycle as its timeout's expiry is
-  not tested. The expiry cycle is not visible at the ports, and the sweep
-  of completion arrival times around it was not written.
 * The expiry cycle of a completion timeout is not visible at the ports.
   ``test_cpl_timeout_same_cycle`` takes it from a calibration read and
   assumes that R leaves as many cycles after the expiry as after a
   completion that reaches its tag in that cycle.
-* ``test_egress_fanin`` (DR-2) is not written.
 * A free read slot is not visible at the ports. The read slot tests count
   their 100 cycles from the first completion of a held read leaving the
   port, which is no earlier than the slot freeing.
@@ -472,5 +468,7 @@ Known weaknesses of the environment
   a read or completion only when its last beat came in more than 48 cycles
   after the read or completion was ready. Writes inside that margin are
   not counted, so the check is looser than the rule by up to that margin.
-* The ordering tests were not run against fault copies of the RTL, so it
-  has not been shown that each one fails on the fault it was written for.
+* Of the ordering tests, only the five host-fence tests were run against a
+  fault copy of the RTL (the fence's completed counter counting down, in
+  the second simulator), and all five failed on it. It has not been shown
+  that each other test fails on the fault it was written for.
