@@ -58,11 +58,12 @@ run, and the fast corner has not been timed.
 Results
 -------
 
-All figures are from ``make synth``. The small build was measured last, with
-the per-port CPU path and the transmit stall timer in the RTL. Both large
-rows were measured before those two were added, and the row aimed at the
-full period also before the two unit changes listed further down. It is
-kept for comparison.
+All figures are from ``make synth``. The first two rows are the design as
+it stands (commit ``5ddbf6a``, with the per-port CPU path, the per-class
+stall timers and the lossless event log). The last two rows were measured
+earlier, before those were added, and the row aimed at the full period also
+before the two unit changes listed further down. They are kept for
+comparison.
 
 .. list-table::
    :header-rows: 1
@@ -75,14 +76,22 @@ kept for comparison.
      - Worst setup slack
      - Failing endpoints
    * - Small
-     - 579,192
-     - 136,822
-     - 103,847
+     - 580,296
+     - 136,894
+     - 103,919
      - 66 (56 ``fakeregfile_128x64``, 10 ``fakeregfile_64x64``),
        17,704 um\ :sup:`2`
-     - +221 ps
+     - +275 ps
      - 0
    * - Large
+     - 2,665,447
+     - 569,176
+     - 477,991
+     - 306 (304 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``),
+       84,116 um\ :sup:`2`
+     - -2,125 ps
+     - 5,000 or more (the report lists 5,000)
+   * - Large, earlier
      - 2,439,696
      - 494,211
      - 436,085
@@ -107,14 +116,44 @@ one.
 Failing paths
 -------------
 
-Neither build has a failing endpoint. The twenty worst paths of the large
-build (one for each pair of start and end registers) lie between +109 and +168 ps. All of them end in the egress
-queues, at the eligibility bits, the data space counters and the class
-counts. They start at the completion queue read pointer, or at the
-descriptor state of the transmit unit, and run through the transmit pop and
-the posted count. In the small build the worst paths start at
-``link_fc_limit_i`` and end in the egress queue heads and counts, from
-+221 ps.
+The small build has no failing endpoint. Its worst path runs from the
+round-robin pointer of a port's CPU read transactions to their offer
+register (+275 ps), and the next ones from ``link_fc_limit_i`` to the
+egress queue heads.
+
+The large build fails at 360 MHz on two units, both changed after the
+earlier large run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start to end
+     - Worst slack
+     - Path
+   * - CPU path to CPU path
+     - -2,125 ps
+     - round-robin pick over the 304 entries of the CPU write table, into
+       the B candidate registers (``u_outb.u_wr.rr_q`` to ``cand_id_q``), and
+       the write table valid bits into the same-ID order links
+   * - CPU path to CPU path
+     - -1,702 ps
+     - round-robin pick over a port's 36 read transactions, into its offer
+       register (``u_rdtxn.rr_q`` to ``offer_q``)
+   * - time base to time base
+     - -1,664 ps
+     - round-robin grant of the event log over its 17 waiting slots, into the
+       per-port error type registers (``u_log.u_arb.last_q`` to
+       ``error_types_q``)
+
+These need their picks split into two levels over registered group
+requests. That has not been done.
+
+In the earlier large run no endpoint failed. Its twenty worst paths (one
+for each pair of start and end registers) lay between +109 and +168 ps.
+All of them ended in the egress queues, at the eligibility bits, the data
+space counters and the class counts. They started at the completion queue
+read pointer, or at the descriptor state of the transmit unit, and ran
+through the transmit pop and the posted count.
 
 Aimed at the full period, the large build failed at the endpoints below,
 grouped by unit (start unit to end unit). Every one of them meets in the
@@ -204,7 +243,7 @@ Known issues
   instantiates the single-port wrapper, so no single-port macro is used.
 * A large-build run takes about half an hour on two threads of an idle
   machine.
-* The large build has not been synthesized with the per-port CPU path and
-  the transmit stall timer.
+* The large build misses 360 MHz by 2,125 ps on the CPU path and event
+  log picks listed under Failing paths.
 * The summary lists the worst paths from the 200 worst endpoints only, so
   where wide buses fill that list it shows fewer than twenty distinct paths.
