@@ -1379,6 +1379,53 @@ module tb_outb;
     end
   endtask
 
+  // Four reads per ID on every tag of a port, completions released in a shuffled order
+  task automatic phase_shuffled_ids();
+    int unsigned seen_before[NumPorts];
+    int unsigned start;
+    bit full;
+    hold_cpl = 1;
+    for (int p = 0; p < NumPorts; p++) begin
+      seen_before[p] = memrd_seen[p];
+    end
+    for (int i = 0; i < NumTags; i++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        cpu_read(100 + 8 * p + i % 8, p,
+                 mem_window(p) + 48'(PatternOffset) + 48'(128 * i + 4 * (i % 8)), 0, 2, KindMem,
+                 AxiRespOkay, '0);
+      end
+    end
+    start = cycle;
+    full = 0;
+    while (!full && cycle - start < 20000) begin
+      @(posedge clk);
+      full = 1;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (memrd_seen[p] - seen_before[p] < NumTags || cplq[p].size() < NumTags) begin
+          full = 0;
+        end
+      end
+    end
+    if (!full) begin
+      fail("shuffled IDs: not every port reached all its tags in flight at once");
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = cplq[p].size() - 1; i > 0; i--) begin
+        int j;
+        cpl_item_t swap;
+        j = int'(urand(i + 1));
+        swap = cplq[p][i];
+        cplq[p][i] = cplq[p][j];
+        cplq[p][j] = swap;
+      end
+    end
+    start = cycle;
+    hold_cpl = 0;
+    wait_idle(50000, "shuffled completions of reads sharing IDs");
+    $display("shuffled IDs: %0d reads on %0d IDs answered in order after %0d cycles",
+             NumTags * NumPorts, 8 * NumPorts, cycle - start);
+  endtask
+
   // A silent port with its tags and queue full does not delay other ports
   task automatic phase_no_blocking();
     int unsigned seen_before;
@@ -1608,6 +1655,7 @@ module tb_outb;
     phase_mmio_random(300);
     phase_posted_passes_reads();
     phase_all_tags();
+    phase_shuffled_ids();
     phase_no_blocking();
     phase_timeout(ShortTimeout, TickPeriod);
     phase_timeout(LongTimeout, TickPeriod);
