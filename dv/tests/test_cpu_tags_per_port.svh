@@ -83,7 +83,17 @@ task automatic test_cpu_tags_per_port();
     for (int i = 0; i < n; i++) dev_pending_due[i] = dev_edges;
   end
 
-  wait_cpu_r(ids, 20000, done);
+  // Every read of every ID answered, since each ID carries several reads
+  waited = 0;
+  done = 0;
+  while (!done && waited < 20000) begin
+    done = 1;
+    foreach (ids[i]) if (cpu_r_count(ids[i]) < exp_addr[ids[i]].size()) done = 0;
+    if (!done) begin
+      @(posedge clk);
+      waited++;
+    end
+  end
   if (!done) cal_scoreboard_pkg::fail("tag fill: R beats missing");
   wait_cycles(50);
 
