@@ -182,7 +182,7 @@ def parse():
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--compile-jobs", type=int, default=2)
     parser.add_argument("--top-compile-jobs", type=int, default=4)
-    parser.add_argument("--compile-timeout", type=int, default=1200)
+    parser.add_argument("--compile-timeout", type=int, default=2400)
     parser.add_argument("--run-timeout", type=int, default=900)
     return parser.parse_args()
 
