@@ -49,6 +49,7 @@ rtl/drd/cal_drd.sv
 rtl/outb/cal_outb_pkg.sv
 rtl/outb/cal_outb_decode.sv
 rtl/outb/cal_outb_idorder.sv
+rtl/outb/cal_outb_pick.sv
 rtl/outb/cal_outb_cpl.sv
 rtl/outb/cal_outb_rdtxn.sv
 rtl/outb/cal_outb_port.sv

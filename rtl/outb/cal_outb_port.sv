@@ -172,14 +172,19 @@ module cal_outb_port
       slot_free[s] = (state_q[s] == SlotFree) && !timeout_pending_q[s] &&
           !quarantine_q[0][s][gen_q[s]] && !quarantine_q[1][s][gen_q[s]];
     end
-    slot_avail = |slot_free;
-    alloc_idx  = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (slot_free[s]) begin
-        alloc_idx = SlotWidth'(s);
-      end
-    end
   end
+
+  cal_outb_pick #(
+      .NumReqs   (NumSlots),
+      .RoundRobin(1'b0)
+  ) u_slot_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (slot_free),
+      .take_i (issue_grant_i),
+      .valid_o(slot_avail),
+      .idx_o  (alloc_idx)
+  );
 
   // ISSUE
   // Configuration writes go first, because they are few and each holds a write response.
@@ -207,14 +212,19 @@ module cal_outb_port
     for (int unsigned s = 0; s < NumSlots; s++) begin
       write_done[s] = (state_q[s] == SlotDone) && write_q[s];
     end
-    write_done_any = |write_done;
-    write_done_idx = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (write_done[s]) begin
-        write_done_idx = SlotWidth'(s);
-      end
-    end
   end
+
+  cal_outb_pick #(
+      .NumReqs   (NumSlots),
+      .RoundRobin(1'b0)
+  ) u_write_done_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (write_done),
+      .take_i (wdone_ack_i && write_done_any),
+      .valid_o(write_done_any),
+      .idx_o  (write_done_idx)
+  );
 
   assign wdone_valid_o = write_done_any || cw_abort;
   assign wdone_txn_o = write_done_any ? txn_q[write_done_idx] : cw_head.txn;
@@ -407,16 +417,30 @@ module cal_outb_port
   tlp_hdr_t report_hdr_q;
   tlp_hdr_t header_rdata;
 
+  // The slot whose report is under way stays pending until the report is sent.
+  logic [NumSlots-1:0] report_wanted;
+  logic report_any;
+
   always_comb begin
-    report_pick = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (timeout_pending_q[s]) begin
-        report_pick = SlotWidth'(s);
-      end
+    report_wanted = timeout_pending_q;
+    if (report_busy_q) begin
+      report_wanted[report_slot_q] = 1'b0;
     end
   end
 
-  assign report_read = !report_busy_q && (timeout_pending_q != '0);
+  cal_outb_pick #(
+      .NumReqs   (NumSlots),
+      .RoundRobin(1'b0)
+  ) u_report_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (report_wanted),
+      .take_i (report_read),
+      .valid_o(report_any),
+      .idx_o  (report_pick)
+  );
+
+  assign report_read = !report_busy_q && report_any;
 
   cal_ram_1r1w #(
       .Width($bits(tlp_hdr_t)),

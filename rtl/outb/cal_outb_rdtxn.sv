@@ -68,16 +68,17 @@ module cal_outb_rdtxn
   logic free_any;
   logic [LocalWidth-1:0] free_idx;
 
-  always_comb begin
-    free_any = 1'b0;
-    free_idx = '0;
-    for (int t = NumTxns - 1; t >= 0; t--) begin
-      if (!valid_q[t]) begin
-        free_any = 1'b1;
-        free_idx = LocalWidth'(t);
-      end
-    end
-  end
+  cal_outb_pick #(
+      .NumReqs   (NumTxns),
+      .RoundRobin(1'b0)
+  ) u_free_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (~valid_q),
+      .take_i (push_i),
+      .valid_o(free_any),
+      .idx_o  (free_idx)
+  );
 
   // READ QUEUE
   queue_entry_t queue_in;
@@ -171,17 +172,11 @@ module cal_outb_rdtxn
   end
 
   // R OFFER
-  // The offer is registered. The transaction in the offer register and the one the R engine
-  // is returning are left out of the pick, so an offer never holds stale fields.
+  // The offer comes from registered group picks and is read from the table when the R engine
+  // takes it. The transaction that the R engine is returning is left out of the pick.
   logic [NumTxns-1:0] ready;
   logic pick_valid;
   logic [LocalWidth-1:0] pick_idx;
-  logic [LocalWidth-1:0] rr_q;
-  logic offer_valid_q;
-  logic [LocalWidth-1:0] offer_idx_q;
-  r_offer_t offer_q;
-  logic [CpuIdWidth-1:0] offer_id_q;
-  logic offer_load;
 
   always_comb begin
     for (int unsigned t = 0; t < NumTxns; t++) begin
@@ -192,61 +187,42 @@ module cal_outb_rdtxn
       end else begin
         src_ready = err_q[t] && !queued_q[t];
       end
-      held = (offer_valid_q && (offer_idx_q == LocalWidth'(t))) ||
-          (inflight_i && (inflight_idx_i == LocalIdxWidth'(t)));
+      held = inflight_i && (inflight_idx_i == LocalIdxWidth'(t));
       ready[t] = valid_q[t] && !has_pred_i[t] && src_ready && !held;
     end
   end
 
-  // Round robin from the entry after the last pick
+  cal_outb_pick #(
+      .NumReqs   (NumTxns),
+      .RoundRobin(1'b1)
+  ) u_offer_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ready),
+      .take_i (offer_take_i),
+      .valid_o(pick_valid),
+      .idx_o  (pick_idx)
+  );
+
   always_comb begin
-    pick_valid = 1'b0;
-    pick_idx   = '0;
-    for (int unsigned k = 1; k <= NumTxns; k++) begin
-      logic [LocalWidth-1:0] t;
-      t = LocalWidth'((32'(rr_q) + k) % NumTxns);
-      if (!pick_valid && ready[t]) begin
-        pick_valid = 1'b1;
-        pick_idx   = t;
-      end
+    offer_o = '0;
+    offer_o.txn = TxnIdxWidth'(TxnBase) + TxnIdxWidth'(pick_idx);
+    offer_o.local_idx = LocalIdxWidth'(pick_idx);
+    offer_o.cfg = cfg_q[pick_idx];
+    offer_o.addr = addr_q[pick_idx];
+    offer_o.size = size_q[pick_idx];
+    offer_o.beats = beats_q[pick_idx];
+    offer_o.from_slot = next_valid_q[pick_idx];
+    offer_o.slot = SlotFieldWidth'(next_slot_q[pick_idx]);
+    if (next_valid_q[pick_idx]) begin
+      offer_o.result = slot_result_i[next_slot_q[pick_idx]];
+    end else begin
+      offer_o.result = '{resp: AxiRespSlvErr, ones: 1'b1};
     end
   end
 
-  assign offer_load = !offer_valid_q || offer_take_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_valid_q <= 1'b0;
-      offer_idx_q <= '0;
-      offer_q <= '0;
-      offer_id_q <= '0;
-      rr_q <= '0;
-    end else if (offer_load) begin
-      offer_valid_q <= pick_valid;
-      offer_idx_q <= pick_idx;
-      offer_id_q <= id_q[pick_idx];
-      offer_q.txn <= TxnIdxWidth'(TxnBase) + TxnIdxWidth'(pick_idx);
-      offer_q.local_idx <= LocalIdxWidth'(pick_idx);
-      offer_q.cfg <= cfg_q[pick_idx];
-      offer_q.addr <= addr_q[pick_idx];
-      offer_q.size <= size_q[pick_idx];
-      offer_q.beats <= beats_q[pick_idx];
-      offer_q.from_slot <= next_valid_q[pick_idx];
-      offer_q.slot <= SlotFieldWidth'(next_slot_q[pick_idx]);
-      if (next_valid_q[pick_idx]) begin
-        offer_q.result <= slot_result_i[next_slot_q[pick_idx]];
-      end else begin
-        offer_q.result <= '{resp: AxiRespSlvErr, ones: 1'b1};
-      end
-      if (pick_valid) begin
-        rr_q <= pick_idx;
-      end
-    end
-  end
-
-  assign offer_valid_o = offer_valid_q;
-  assign offer_o = offer_q;
-  assign offer_id_o = offer_id_q;
+  assign offer_valid_o = pick_valid;
+  assign offer_id_o = id_q[pick_idx];
 
   assign free_o = done_i.valid && done_i.from_slot;
   assign free_slot_o = SlotWidth'(done_i.slot);
@@ -340,8 +316,7 @@ module cal_outb_rdtxn
   `CAL_ASSERT(rdtxn_grant_not_done,
               (chunk_grant_i && done_i.valid) |-> !done_i.last || (done_idx != grant_idx))
   `CAL_ASSERT(rdtxn_queue_no_overflow, !(push_i && queue_full))
-  `CAL_ASSERT(rdtxn_take_offered, offer_take_i |-> offer_valid_q)
-  `CAL_ASSERT(rdtxn_offer_stays_ready,
-              offer_valid_q |-> valid_q[offer_idx_q] && !has_pred_i[offer_idx_q])
+  `CAL_ASSERT(rdtxn_take_offered, offer_take_i |-> pick_valid)
+  `CAL_ASSERT(rdtxn_take_ready, offer_take_i |-> ready[pick_idx])
 
 endmodule

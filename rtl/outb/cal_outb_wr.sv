@@ -136,17 +136,21 @@ module cal_outb_wr
 
   logic free_any;
   logic [TxnIdxWidth-1:0] free_idx;
+  logic [TxnSelWidth-1:0] free_sel;
 
-  always_comb begin
-    free_any = 1'b0;
-    free_idx = '0;
-    for (int t = WrTxns - 1; t >= 0; t--) begin
-      if (!valid_q[t]) begin
-        free_any = 1'b1;
-        free_idx = TxnIdxWidth'(t);
-      end
-    end
-  end
+  cal_outb_pick #(
+      .NumReqs   (WrTxns),
+      .RoundRobin(1'b0)
+  ) u_free_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (~valid_q),
+      .take_i (dispatch),
+      .valid_o(free_any),
+      .idx_o  (free_sel)
+  );
+
+  assign free_idx = TxnIdxWidth'(free_sel);
 
   // Configuration writes to a port count against that port only: room in its queue is
   // reserved at AW, so W never waits for it.
@@ -356,75 +360,95 @@ module cal_outb_wr
   end
 
   // B RETURN
-  // The next answer is picked a cycle ahead into a candidate register, which the pick skips.
-  logic bvalid_q;
-  logic [CpuIdWidth-1:0] bid_q;
-  axi_resp_e bresp_q;
+  // The pick works on registered group requests, and the output queue takes a B without
+  // waiting for BREADY, so neither the pick nor the table sees BREADY.
+  localparam int unsigned BOutDepth = 2;
+
+  typedef struct packed {
+    logic [CpuIdWidth-1:0] id;
+    axi_resp_e             resp;
+  } b_item_t;
+
   logic [WrTxns-1:0] ready;
   logic pick_valid;
+  logic [TxnSelWidth-1:0] pick_sel;
   logic [TxnIdxWidth-1:0] pick_idx;
-  logic [TxnIdxWidth-1:0] rr_q;
-  logic cand_valid_q;
-  logic [TxnIdxWidth-1:0] cand_idx_q;
-  logic [CpuIdWidth-1:0] cand_id_q;
-  axi_resp_e cand_resp_q;
-  logic cand_load;
   logic b_load;
+  logic b_full;
+  logic b_empty;
+  b_item_t b_new;
+  b_item_t b_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(BOutDepth+1)-1:0] b_count;  // only the assertions read it
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int unsigned t = 0; t < WrTxns; t++) begin
-      ready[t] = valid_q[t] && done_q[t] && !has_pred[t] &&
-          !(cand_valid_q && (tsel(cand_idx_q) == TxnSelWidth'(t)));
-    end
-    pick_valid = 1'b0;
-    pick_idx   = '0;
-    for (int unsigned k = 0; k < WrTxns; k++) begin
-      logic [TxnIdxWidth-1:0] t;
-      t = TxnIdxWidth'((32'(rr_q) + k + 1) % WrTxns);
-      if (!pick_valid && ready[tsel(t)]) begin
-        pick_valid = 1'b1;
-        pick_idx   = t;
-      end
+      ready[t] = valid_q[t] && done_q[t] && !has_pred[t];
     end
   end
 
-  assign b_load = cand_valid_q && (!bvalid_q || cpu_bready_i);
-  assign cand_load = !cand_valid_q || b_load;
+  cal_outb_pick #(
+      .NumReqs   (WrTxns),
+      .RoundRobin(1'b1)
+  ) u_b_pick (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ready),
+      .take_i (b_load),
+      .valid_o(pick_valid),
+      .idx_o  (pick_sel)
+  );
+
+  assign pick_idx = TxnIdxWidth'(pick_sel);
+  assign b_load = pick_valid && !b_full;
+  assign b_new.id = id_q[pick_sel];
+  assign b_new.resp = resp_q[pick_sel];
+
+  cal_fifo #(
+      .Width($bits(b_item_t)),
+      .Depth(BOutDepth)
+  ) u_b_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .push_i     (b_load),
+      .push_data_i(b_new),
+      .full_o     (b_full),
+      .pop_i      (cpu_bvalid_o && cpu_bready_i),
+      .pop_data_o (b_head),
+      .empty_o    (b_empty),
+      .count_o    (b_count)
+  );
+
+  assign cpu_bvalid_o = !b_empty;
+  assign cpu_bid_o = b_head.id;
+  assign cpu_bresp_o = b_head.resp;
+
+  // The same-ID links and the budgets see an answered write a cycle after its B is queued.
+  logic retire_q;
+  logic [TxnIdxWidth-1:0] retire_idx_q;
+  logic [CpuIdWidth-1:0] retire_id_q;
+  logic retire_tagged_q;
+  logic [PortSelWidth-1:0] retire_port_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bvalid_q <= 1'b0;
-      bid_q <= '0;
-      bresp_q <= AxiRespOkay;
-      rr_q <= '0;
-      cand_valid_q <= 1'b0;
-      cand_idx_q <= '0;
-      cand_id_q <= '0;
-      cand_resp_q <= AxiRespOkay;
+      retire_q <= 1'b0;
+      retire_idx_q <= '0;
+      retire_id_q <= '0;
+      retire_tagged_q <= 1'b0;
+      retire_port_q <= '0;
     end else begin
-      if (cpu_bready_i) begin
-        bvalid_q <= 1'b0;
-      end
+      retire_q <= b_load;
       if (b_load) begin
-        bvalid_q <= 1'b1;
-        bid_q <= cand_id_q;
-        bresp_q <= cand_resp_q;
-      end
-      if (cand_load) begin
-        cand_valid_q <= pick_valid;
-        cand_idx_q <= pick_idx;
-        cand_id_q <= id_q[tsel(pick_idx)];
-        cand_resp_q <= resp_q[tsel(pick_idx)];
-        if (pick_valid) begin
-          rr_q <= pick_idx;
-        end
+        retire_idx_q <= pick_idx;
+        retire_id_q <= b_new.id;
+        retire_tagged_q <= tagged_q[pick_sel];
+        retire_port_q <= psel(port_q[pick_sel]);
       end
     end
   end
-
-  assign cpu_bvalid_o = bvalid_q;
-  assign cpu_bid_o = bid_q;
-  assign cpu_bresp_o = bresp_q;
 
   // TABLE UPDATE
   always_comb begin
@@ -453,7 +477,7 @@ module cal_outb_wr
     end
 
     if (b_load) begin
-      valid_d[tsel(cand_idx_q)] = 1'b0;
+      valid_d[pick_sel] = 1'b0;
     end
 
     if (dispatch) begin
@@ -486,13 +510,9 @@ module cal_outb_wr
 
   // Budgets
   // A configuration write whose port left normal before its W is answered without a TLP.
-  logic answer_tagged;
-  logic [PortSelWidth-1:0] answer_port;
   logic [PortSelWidth-1:0] cmd_port;
   logic cfg_dropped;
 
-  assign answer_tagged = tagged_q[tsel(cand_idx_q)];
-  assign answer_port = psel(port_q[tsel(cand_idx_q)]);
   assign cmd_port = psel(cmd.dec.port);
   assign cfg_dropped = cmd_pop && (cmd.dec.kind == DecCfgTlp) && !port_normal_i[cmd_port];
 
@@ -507,13 +527,13 @@ module cal_outb_wr
         logic remove;
         logic release_place;
         add = dispatch && new_tagged && (new_port == PortSelWidth'(p));
-        remove = b_load && answer_tagged && (answer_port == PortSelWidth'(p));
+        remove = retire_q && retire_tagged_q && (retire_port_q == PortSelWidth'(p));
         release_place = cw_pop_i[p] || (cfg_dropped && (cmd_port == PortSelWidth'(p)));
         port_live_q[p] <= port_live_q[p] + LiveWidth'(add) - LiveWidth'(remove);
         reserved_q[p]  <= reserved_q[p] + ReserveWidth'(add) - ReserveWidth'(release_place);
       end
       other_live_q <= other_live_q + OtherWidth'(dispatch && !new_tagged) -
-          OtherWidth'(b_load && !answer_tagged);
+          OtherWidth'(retire_q && !retire_tagged_q);
     end
   end
 
@@ -528,9 +548,9 @@ module cal_outb_wr
       .alloc_i     (dispatch),
       .alloc_id_i  (aw_id_q),
       .alloc_idx_i (free_idx),
-      .retire_i    (b_load),
-      .retire_id_i (cand_id_q),
-      .retire_idx_i(cand_idx_q),
+      .retire_i    (retire_q),
+      .retire_id_i (retire_id_q),
+      .retire_idx_i(retire_idx_q),
       .has_pred_o  (has_pred)
   );
 
@@ -562,14 +582,15 @@ module cal_outb_wr
   `CAL_ASSERT_HANDSHAKE(wr_b_handshake, cpu_bvalid_o, cpu_bready_i, {cpu_bid_o, cpu_bresp_o})
   `CAL_ASSERT(
       wr_no_lost_response,
-      (accepted_q - answered_q) == (table_count + CountWidth'(aw_valid_q) + CountWidth'(bvalid_q)))
+      (accepted_q - answered_q) == (table_count + CountWidth'(aw_valid_q) + CountWidth'(b_count)))
   `CAL_ASSERT(wr_done_once_con, wcon_done |-> valid_q[tsel(cmd.txn)] && !done_q[tsel(cmd.txn)])
   `CAL_ASSERT(wr_done_once_seg, seg_done_valid |-> valid_q[tsel(seg_done_txn)] && !done_q[tsel(
                                 seg_done_txn)])
   `CAL_ASSERT(wr_done_once_port, wdone_valid_i |-> valid_q[tsel(wdone_txn_i)] && !done_q[tsel(
                                  wdone_txn_i)])
-  `CAL_ASSERT(wr_cand_answerable, cand_valid_q |-> valid_q[tsel(cand_idx_q)] && done_q[tsel(
-                                  cand_idx_q)] && !has_pred[tsel(cand_idx_q)])
+  `CAL_ASSERT(wr_b_answerable,
+              b_load |-> valid_q[pick_sel] && done_q[pick_sel] && !has_pred[pick_sel])
+  `CAL_ASSERT(wr_retired_left, retire_q |-> !valid_q[tsel(retire_idx_q)])
   `CAL_ASSERT(wr_held_one, seg_beat_done |-> !held_valid_q || posted_sent_i)
   `CAL_ASSERT(wr_table_never_full, (aw_valid_q && room) |-> free_any)
   `CAL_ASSERT(wr_cw_reserved, (cw_push_o != '0) |-> !cw_full_i[psel(cmd.dec.port)])

@@ -7,6 +7,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/outb/cal_outb_pkg.sv
 rtl/outb/cal_outb_decode.sv
 rtl/outb/cal_outb_idorder.sv
+rtl/outb/cal_outb_pick.sv
 rtl/outb/cal_outb_cpl.sv
 rtl/outb/cal_outb_rdtxn.sv
 rtl/outb/cal_outb_port.sv

@@ -1426,6 +1426,137 @@ module tb_outb;
              NumTags * NumPorts, 8 * NumPorts, cycle - start);
   endtask
 
+  // Every place of the write table in use and completions released shuffled. Writes of IDs
+  // that wait on nothing are answered while the table is full, and every other ID answers
+  // in order, which the DECERR writes queued behind held configuration writes make visible.
+  task automatic phase_write_table();
+    localparam int unsigned Shared = 16;
+    localparam int unsigned Behind = 24;
+    localparam int unsigned Fresh = 8;
+    int unsigned start;
+    int held;
+    bit full;
+    bit fresh_done;
+    hold_cpl = 1;
+    b_stall_pct = 50;
+    cfg_status = CplSc;
+    for (int k = 0; k < NumTags + 2; k++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        cpu_cfg_write(150 + (k * NumPorts + p) % Shared, ecam_addr(sec_bus(p), 0, 0,
+                                                                   k * NumPorts + p),
+                      next_random()[31:0], 4'b1111, AxiRespOkay);
+      end
+      if (k < Behind) begin
+        cpu_write(150 + k % Shared, 0, UnclaimedAddr + 48'(32 * k), 0, 5, AxiRespDecErr, 0, 0);
+      end
+    end
+    held = (NumTags + 2) * NumPorts + Behind;
+    start = cycle;
+    full = 0;
+    while (!full && cycle - start < 20000) begin
+      @(posedge clk);
+      full = (aw_q.size() == 0) && (w_q.size() == 0);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (cplq[p].size() < NumTags) begin
+          full = 0;
+        end
+      end
+    end
+    if (!full) begin
+      fail("write table: configuration writes did not take every tag");
+    end
+    start = cycle;
+    for (int i = 0; i < Fresh; i++) begin
+      cpu_write(170 + i, i % NumPorts, window(i % NumPorts, 0) + 48'h50_0000 + 48'(64 * i), 0, 5,
+                AxiRespOkay, 0, 1);
+    end
+    fresh_done = 0;
+    while (!fresh_done && cycle - start < 3000) begin
+      @(posedge clk);
+      fresh_done = 1;
+      for (int i = 0; i < Fresh; i++) begin
+        if (bexp[170+i].size() != 0) begin
+          fresh_done = 0;
+        end
+      end
+    end
+    $display("write table full: writes of free IDs answered after %0d cycles", cycle - start);
+    if (!fresh_done) begin
+      fail("write table full: writes of IDs with nothing outstanding not answered");
+    end
+    if (writes_out != held) begin
+      fail($sformatf("write table full: %0d writes behind held ones answered early",
+                     held - writes_out));
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = cplq[p].size() - 1; i > 0; i--) begin
+        int j;
+        cpl_item_t swap;
+        j = int'(urand(i + 1));
+        swap = cplq[p][i];
+        cplq[p][i] = cplq[p][j];
+        cplq[p][j] = swap;
+      end
+    end
+    start = cycle;
+    hold_cpl = 0;
+    wait_idle(50000, "writes of a full write table");
+    $display("write table full: %0d writes on %0d IDs answered in order after %0d cycles", held,
+             Shared, cycle - start);
+    b_stall_pct = 20;
+    check_written();
+  endtask
+
+  // Reads of every port share eight IDs, with DECERR reads among them, and completions are
+  // released shuffled. R returns in order per ID although each port picks on its own.
+  task automatic phase_shared_read_ids();
+    int unsigned start;
+    bit full;
+    hold_cpl = 1;
+    r_stall_pct = 50;
+    for (int i = 0; i < NumTags; i++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        cpu_read(200 + (i + p) % 8, p,
+                 mem_window(p) + 48'(PatternOffset) + 48'(128 * i + 8 * p), urand(2), 2,
+                 KindMem, AxiRespOkay, '0);
+      end
+      if (i % 4 == 0) begin
+        cpu_read(200 + i % 8, 0, UnclaimedAddr + 48'(32 * i), 0, 5, KindOnes, AxiRespDecErr,
+                 '0);
+      end
+    end
+    start = cycle;
+    full = 0;
+    while (!full && cycle - start < 20000) begin
+      @(posedge clk);
+      full = 1;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (cplq[p].size() < NumTags) begin
+          full = 0;
+        end
+      end
+    end
+    if (!full) begin
+      fail("shared read IDs: not every port reached all its tags in flight at once");
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = cplq[p].size() - 1; i > 0; i--) begin
+        int j;
+        cpl_item_t swap;
+        j = int'(urand(i + 1));
+        swap = cplq[p][i];
+        cplq[p][i] = cplq[p][j];
+        cplq[p][j] = swap;
+      end
+    end
+    start = cycle;
+    hold_cpl = 0;
+    wait_idle(50000, "shuffled completions of reads sharing IDs across ports");
+    $display("shared read IDs: %0d reads on 8 IDs across %0d ports answered after %0d cycles",
+             NumTags * NumPorts + NumTags / 4, NumPorts, cycle - start);
+    r_stall_pct = 20;
+  endtask
+
   // A silent port with its tags and queue full does not delay other ports
   task automatic phase_no_blocking();
     int unsigned seen_before;
@@ -1656,6 +1787,8 @@ module tb_outb;
     phase_posted_passes_reads();
     phase_all_tags();
     phase_shuffled_ids();
+    phase_write_table();
+    phase_shared_read_ids();
     phase_no_blocking();
     phase_timeout(ShortTimeout, TickPeriod);
     phase_timeout(LongTimeout, TickPeriod);
