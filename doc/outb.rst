@@ -21,6 +21,9 @@ split into these modules:
      - AW register, write transaction table and budgets, W routing, B return
    * - ``cal_outb_idorder``
      - Same-ID chains, one instance each for reads and writes
+   * - ``cal_outb_pick``
+     - Two-level pick over a wide request vector, used for every pick of more
+       than 16 requesters
    * - ``cal_outb_wseg``
      - Cuts W beats into MemWr TLPs through a 16-row ring
    * - ``cal_outb_port``
@@ -117,7 +120,8 @@ Each port has ``build_tags`` slots (32, or 16 in the small build). A slot owns
 small one.
 
 * A request takes the lowest free slot whose current tag value is not
-  quarantined, at the moment the push arbiter grants it.
+  quarantined, as seen in the cycle before the push arbiter grants it. A slot
+  that frees up can be taken from the second cycle after.
 * A completion is matched by tag value only: the slot must be waiting and its
   generation must equal the tag's. The completer ID is never checked, so a
   completion from 0:0.0 completes normally.
@@ -154,8 +158,10 @@ instead.
 Each transaction keeps the chain of slots of its pieces (first slot, last
 slot, and a link per slot), so the R engine always returns the pieces in
 address order. Each port offers one ready transaction a cycle, picked by
-round robin, and the R engine picks among the ports and the immediate
-entries by round robin at chunk boundaries.
+round robin in two levels (see Picks), and the R engine picks among the
+ports and the immediate entries by round robin at chunk boundaries. The
+offer is read from the transaction table in the cycle the R engine takes
+it.
 
 Configuration writes are bounded per port as well. At AW a configuration
 write to port p reserves a place in the two-entry queue of p and counts
@@ -238,20 +244,69 @@ without a tag, and new requests to it get SLVERR at decode. Completions
 arriving from it are dropped. A MemWr already in the ring for that port is
 dropped at its first beat and its write answered with SLVERR.
 
-Timing
-------
+Picks
+-----
 
-Synthesis has not been run on this structure. These paths are the ones
-expected to be long at 360 MHz:
+No pick in the unit looks at more than 19 requesters in one cycle. Every
+pick over more than 16 goes through ``cal_outb_pick``, which splits the
+requests into groups of 16. Each group registers its own pick every cycle,
+and a second level picks among the registered group picks. The entry taken
+in a cycle is masked out of its group before the group registers, so a
+registered pick is never stale. This holds because every request listed
+below drops only when its own pick is taken, which the module asserts
+(``pick_still_requested``). A new request is therefore seen one cycle
+later than a single-level pick would see it.
 
-* the B pick, a round robin over the 304 write table entries into the
-  candidate register, and the free entry search over the same table,
-* the R pick, a round robin over nine registered offers into the R engine
-  registers, and each port's 36-entry pick into its offer register,
-* the tail table of each ``cal_outb_idorder``, a 256-way mux by AXI ID at
-  dispatch compared with the retiring index,
-* the slot choice of a port, a 32-way priority search that reads both
-  quarantine banks.
+.. list-table::
+   :header-rows: 1
+
+   * - Pick
+     - Requesters (large build)
+     - Levels
+     - Order
+   * - Free entry of the write table
+     - 304
+     - 19 groups of 16
+     - lowest first
+   * - B answer of the write table
+     - 304
+     - 19 groups of 16
+     - round robin at both levels
+   * - Free read transaction of a port
+     - 36
+     - 3 groups
+     - lowest first
+   * - R offer of a port
+     - 36
+     - 3 groups
+     - round robin at both levels
+   * - Slot of a port, configuration write answer, timeout report
+     - 32 each
+     - 2 groups
+     - lowest first
+
+The group registers stand where the offer register and the B candidate
+register used to be, so a read or write answers in the same number of
+cycles as before. Two more changes keep the B path short. A B goes into a
+two-entry output queue, so neither pick sees BREADY. The same-ID links and
+the write budgets see an answered write a cycle after its B is queued,
+which is safe because its table entry cannot be picked as free before the
+cycle after that.
+
+Picks of 16 or fewer requesters stay single level: the immediate entries
+of ``cal_outb_rd`` (16), the R engine over the ports and the immediate
+entries (9), the egress push arbiter (9) and the configuration write
+answers over the ports (8).
+
+Flop arrays
+~~~~~~~~~~~
+
+No flop array in the unit holds more than 4,096 bits. The largest are the
+write ring of ``cal_outb_wseg`` (16 rows of 256 bits, exactly 4,096), the
+request headers of each port (32 headers of 128 bits, 4,096 behind
+``cal_ram_1r1w``, which keeps that size in flops), the successor links of
+the read order chains (304 of 9 bits) and the IDs of the write table (304
+of 8 bits). The reassembly RAM of each port is a register-file macro.
 
 Verification
 ------------
