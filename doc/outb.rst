@@ -293,6 +293,9 @@ the write budgets see an answered write a cycle after its B is queued,
 which is safe because its table entry cannot be picked as free before the
 cycle after that.
 
+``make synth`` has not been run on this structure yet, so the CPU path
+figures in ``doc/synthesis.rst`` are those of the single-level picks.
+
 Picks of 16 or fewer requesters stay single level: the immediate entries
 of ``cal_outb_rd`` (16), the R engine over the ports and the immediate
 entries (9), the egress push arbiter (9) and the configuration write
@@ -350,19 +353,30 @@ expiry to the R beat count as 2 to 3 ticks of the result.
    * - Posted write passes reads waiting for tags
      - passes
    * - 32 single-dword reads on each of the 8 ports, completions held back
-     - all 256 MemRd issued 366 to 373 cycles after the first AR, every
+     - all 256 MemRd issued 363 to 375 cycles after the first AR, every
        port busy, all answered with the right data
+   * - Write table full: 34 configuration writes on every port with their
+       completions held, 24 DECERR writes queued behind them on the same 16
+       IDs, then 8 posted writes on other IDs. Completions then released in
+       a shuffled order, B stalled half the time
+     - the 8 posted writes answered 25 to 27 cycles after their AW while
+       the table is full and none of the 296 others. All 296 then answered
+       in order per ID
+   * - 32 reads on every port sharing 8 IDs across the ports, 8 DECERR reads
+       among them, completions held and released shuffled, R stalled half
+       the time
+     - all 264 answered in order per ID with the right data
    * - Port 2 silent with its 32 tags and 4 queue entries in use, then 40
        reads and writes to other ports one at a time
-     - longest answer 75 to 76 cycles (device delay up to 60 cycles),
+     - longest answer 72 to 74 cycles (device delay up to 60 cycles),
        36 timeouts reported
    * - Timeout at 200 ticks (50 us)
-     - R 18,055 to 18,057 cycles after the MemRd was taken (18,000 to
+     - R 18,054 to 18,056 cycles after the MemRd was taken (18,000 to
        18,360 allowed)
    * - Timeout at 1,000 ticks (250 us)
-     - R 90,073 to 90,076 cycles after (90,000 to 90,360 allowed)
+     - R 90,075 to 90,076 cycles after (90,000 to 90,360 allowed)
    * - Timeout at 256,000 ticks (64 ms), tick every 2 cycles
-     - R 512,006 to 512,008 cycles after, which is 256,003 to 256,004 ticks
+     - R 512,006 to 512,007 cycles after, which is 256,004 ticks
        (256,000 to 256,004 allowed)
    * - Completion in the last cycle before the expiry, in the expiry cycle,
        and one cycle after it
@@ -371,7 +385,7 @@ expiry to the R beat count as 2 to 3 ticks of the result.
        ``ErrUnexpCpl``
    * - Tags exhausted, then link down
      - port no longer busy one cycle after link down, every read answered
-       once, the last 233 cycles after link down (limit 360)
+       once, the last 232 to 240 cycles after link down (limit 360)
    * - Late completions for flushed tags, unexpected completion
      - reported with their headers, port keeps working
 
