@@ -254,8 +254,7 @@ and a second level picks among the registered group picks. The entry taken
 in a cycle is masked out of its group before the group registers, so a
 registered pick is never stale. This holds because every request listed
 below drops only when its own pick is taken, which the module asserts
-(``pick_still_requested``). A new request is therefore seen one cycle
-later than a single-level pick would see it.
+(``pick_still_requested``).
 
 .. list-table::
    :header-rows: 1
@@ -285,9 +284,13 @@ later than a single-level pick would see it.
      - 2 groups
      - lowest first
 
-The group registers stand where the offer register and the B candidate
-register used to be, so a read or write answers in the same number of
-cycles as before. Two more changes keep the B path short. A B goes into a
+For the R offer and the B answer, the group registers stand where the
+offer register and the B candidate register used to be, so reads and
+writes are answered in the same number of cycles as before. The other
+picks see a new request one cycle later than a single-level pick would. A
+freed slot or table entry can be taken from the second cycle after it
+frees up, and a configuration write is answered one cycle later. Two more
+changes keep the B path short. A B goes into a
 two-entry output queue, so neither pick sees BREADY. The same-ID links and
 the write budgets see an answered write a cycle after its B is queued,
 which is safe because its table entry cannot be picked as free before the
