@@ -106,6 +106,7 @@ module cal_order_egress_port
   logic [StampWidth-1:0] posted_sent_q;
   logic [StampWidth-1:0] posted_sent_d;
   logic [EgrSeqWidth-1:0] seq_q;
+  logic [EgrSeqWidth-1:0] seq_floor;
   logic [NumClasses-1:0][BeatCountWidth-1:0] freed_q;  // beats of last cycle's pops
 
   assign normal = (ctl_i.state == PortNormal);
@@ -330,6 +331,8 @@ module cal_order_egress_port
   // CLASS QUEUES
   logic [NumClasses-1:0] queue_push;
 
+  assign seq_floor = seq_q - EgrSeqWidth'(1 << (EgrSeqWidth - 2));
+
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       queue_push[cls] = enqueue && (cls_now == tlp_class_e'(cls));
@@ -348,6 +351,7 @@ module cal_order_egress_port
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
       .posted_sent_i(posted_sent_q),
+      .seq_floor_i  (seq_floor),
       .pop_i        (pop_i[ClassPosted]),
       .head_valid_o (head_valid_o[ClassPosted]),
       .head_o       (head_o[ClassPosted]),
@@ -367,6 +371,7 @@ module cal_order_egress_port
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
       .posted_sent_i(posted_sent_q),
+      .seq_floor_i  (seq_floor),
       .pop_i        (pop_i[ClassNonPosted]),
       .head_valid_o (head_valid_o[ClassNonPosted]),
       .head_o       (head_o[ClassNonPosted]),
@@ -386,6 +391,7 @@ module cal_order_egress_port
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
       .posted_sent_i(posted_sent_q),
+      .seq_floor_i  (seq_floor),
       .pop_i        (pop_i[ClassCpl]),
       .head_valid_o (head_valid_o[ClassCpl]),
       .head_o       (head_o[ClassCpl]),

@@ -7,23 +7,24 @@ module cal_order_egress_queue
     parameter int unsigned Depth = 16,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
-    input  logic                        clk_i,
+    input  logic                         clk_i,
     // Assertions sample rst_ni in disable iff; every flop resets asynchronously
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                        rst_ni,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                        flush_i,
-    input  logic                        push_i,
-    input  egr_entry_t                  push_entry_i,   // eligible is ignored
-    input  logic       [           7:0] push_beats_i,
-    input  logic       [StampWidth-1:0] push_stamp_i,
-    input  logic                        push_exempt_i,  // posted, or a completion with RO
-    input  logic       [StampWidth-1:0] posted_sent_i,  // posted pops up to the last cycle
-    input  logic                        pop_i,
-    output logic                        head_valid_o,
-    output egr_entry_t                  head_o,
-    output logic       [           7:0] head_beats_o,
-    output logic       [CountWidth-1:0] count_o
+    input  logic                         flush_i,
+    input  logic                         push_i,
+    input  egr_entry_t                   push_entry_i,   // eligible is ignored
+    input  logic       [            7:0] push_beats_i,
+    input  logic       [ StampWidth-1:0] push_stamp_i,
+    input  logic                         push_exempt_i,  // posted, or a completion with RO
+    input  logic       [ StampWidth-1:0] posted_sent_i,  // posted pops up to the last cycle
+    input  logic       [EgrSeqWidth-1:0] seq_floor_i,    // sequence 1024 TLPs before the next
+    input  logic                         pop_i,
+    output logic                         head_valid_o,
+    output egr_entry_t                   head_o,
+    output logic       [            7:0] head_beats_o,
+    output logic       [ CountWidth-1:0] count_o
 );
 
   localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
@@ -33,6 +34,7 @@ module cal_order_egress_queue
   logic [Depth-1:0][7:0] beats_q;
   logic [Depth-1:0][StampWidth-1:0] stamp_q;
   logic [Depth-1:0] eligible_q;
+  logic [Depth-1:0] aged_q;
   logic [PtrWidth-1:0] write_ptr_q;
   logic [PtrWidth-1:0] read_ptr_q;
   logic [CountWidth-1:0] count_q;
@@ -87,6 +89,27 @@ module cal_order_egress_queue
     end
   end
 
+  // AGE
+  // An entry that 1024 later TLPs have joined behind is shown to the transmit unit
+  // with the floor as its sequence. The sequence compare then never spans more than
+  // 1024, however long an entry waits, and aged entries tie as the oldest. The
+  // sequence moves by at most one a cycle, so the floor passes every entry's value.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aged_q <= '0;
+    end else if (flush_i) begin
+      aged_q <= '0;
+    end else begin
+      for (int unsigned index = 0; index < Depth; index++) begin
+        if (push_i && (write_ptr_q == PtrWidth'(index))) begin
+          aged_q[index] <= 1'b0;
+        end else if (entry_q[index].seq == seq_floor_i) begin
+          aged_q[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // HEAD
   // The head entry is kept in its own register, loaded from the entry behind it
   // or from the push, so that the transmit unit's choice starts from flops
@@ -114,6 +137,9 @@ module cal_order_egress_queue
   always_comb begin
     head_o = head_q;
     head_o.eligible = eligible_q[read_ptr_q];
+    if (aged_q[read_ptr_q]) begin
+      head_o.seq = seq_floor_i;
+    end
   end
 
   assign head_valid_o = (count_q != '0);
@@ -122,6 +148,7 @@ module cal_order_egress_queue
 
   `CAL_ASSERT(egr_queue_no_overflow, push_i |-> (count_q != CountWidth'(Depth)) || pop_i)
   `CAL_ASSERT(egr_queue_no_underflow, pop_i |-> head_valid_o)
+  `CAL_ASSERT(egr_queue_push_young, push_i |-> push_entry_i.seq != seq_floor_i)
   `CAL_ASSERT(
       egr_queue_head_copy,
       head_valid_o |-> (head_q == entry_q[read_ptr_q]) && (head_beats_q == beats_q[read_ptr_q]))

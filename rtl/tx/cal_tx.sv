@@ -232,46 +232,15 @@ module cal_tx
     return diff[EgrSeqWidth-1];
   endfunction
 
-  // SENIORITY
-  // The sequence compare only holds within 2048 TLPs. A head that has seen a
-  // TLP 1024 younger than itself at another head is marked senior and stays
-  // older than every later TLP until it leaves, however long it lacks credits.
-  // Every TLP is a head for at least one cycle, so the distance passes through
-  // that window before it could wrap.
-  logic [NumClasses-1:0] senior_q;
-  logic [NumClasses-1:0] senior_set;
-
-  always_comb begin
-    for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-      senior_set[cls] = 1'b0;
-      for (int unsigned other = 0; other < NumClasses; other++) begin
-        logic [1:0] band;  // distance in quarters of the sequence range
-        band = 2'((head_i[other].seq - head_i[cls].seq) >> (EgrSeqWidth - 2));
-        if (other != cls && head_valid_i[cls] && head_valid_i[other] && (band == 2'b01)) begin
-          senior_set[cls] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      senior_q <= '0;
-    end else begin
-      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        if (discard || pop_o[cls] || !head_valid_i[cls]) begin
-          senior_q[cls] <= 1'b0;
-        end else if (senior_set[cls]) begin
-          senior_q[cls] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  function automatic logic head_older(logic [EgrSeqWidth-1:0] first_seq, logic first_senior,
-                                      logic [EgrSeqWidth-1:0] second_seq, logic second_senior);
-    if (first_senior != second_senior) begin
-      return first_senior;
+  // AGE ORDER
+  // The egress queues show a head that 1024 later TLPs have joined behind with the
+  // same floor sequence, so two such heads tie. The tie goes to the higher class,
+  // which never lets a request or completion pass an older posted write because
+  // it is eligible only once every older posted write has left.
+  function automatic logic head_older(logic [EgrSeqWidth-1:0] first_seq, tlp_class_e first_cls,
+                                      logic [EgrSeqWidth-1:0] second_seq, tlp_class_e second_cls);
+    if (first_seq == second_seq) begin
+      return first_cls > second_cls;
     end
     return older(first_seq, second_seq);
   endfunction
@@ -285,7 +254,7 @@ module cal_tx
       choose[cls] = candidate[cls];
       for (int unsigned other = 0; other < NumClasses; other++) begin
         if (other != cls && candidate[other] && !head_older(
-                head_i[cls].seq, senior_q[cls], head_i[other].seq, senior_q[other]
+                head_i[cls].seq, tlp_class_e'(cls), head_i[other].seq, tlp_class_e'(other)
             )) begin
           choose[cls] = 1'b0;
         end
@@ -669,6 +638,7 @@ module cal_tx
   `CAL_ASSERT(tx_out_no_overflow, pipe_emit_q && !discard |-> !out_full)
   `CAL_ASSERT(tx_pop_valid, (pop_o & ~head_valid_i) == '0)
   `CAL_ASSERT(tx_one_pop, discard || $onehot0(pop_o))
+  `CAL_ASSERT(tx_choice_onehot, $onehot0(choose) && ((candidate != '0) == choose_valid))
   `CAL_ASSERT(
       tx_desc_size,
       head_valid_i[ClassCpl] && head_i[ClassCpl].read_cpl |-> head_i[ClassCpl].hdr[0][LengthWidth-1:0] <= LengthWidth'(128))

@@ -1353,6 +1353,39 @@ module tb_tx;
       wait_drained(20000);
     end
 
+    // The same for a host read completion held for completion credits
+    begin
+      tlp_c completion;
+      int unsigned writes_at_release;
+      ready_percent[5] = 100;
+      infinite[5] = '0;
+      set_credits(5, 16, 256);
+      credit_hold[5][ClassCpl] = 1'b1;
+      hdr_limit[5][ClassCpl] = hdr_used[5][ClassCpl];
+      completion = descriptor(5, read_address(0), 64, 1'b0);
+      send_queue[DrdFirst+5].push_back(completion);
+      wait_sources(1000);
+      ready_percent[5] = 50;
+      for (int unsigned count = 0; count < 2600; count++) begin
+        send_queue[1].push_back(mem_write(5, 1));
+      end
+      while (posted_out[5] < completion.stamp + 2300) begin
+        @(posedge clk);
+      end
+      writes_at_release = posted_out[5];
+      release_hold(5, ClassCpl);
+      hdr_limit[5][ClassCpl] += 1;
+      while (expected[5][ClassCpl].size() != 0) begin
+        @(posedge clk);
+      end
+      $display("tb_tx: completion held past %0d younger writes left %0d writes after its credits",
+               writes_at_release - completion.stamp, posted_out[5] - writes_at_release);
+      if (posted_out[5] - writes_at_release > 8) begin
+        fail("a completion held past 2048 younger TLPs lost its place");
+      end
+      wait_drained(20000);
+    end
+
     if (errors != 0) begin
       $fatal(1, "tb_tx: %0d errors", errors);
     end
