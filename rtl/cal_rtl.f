@@ -61,6 +61,7 @@ rtl/err/cal_err_port.sv
 rtl/err/cal_err_event.sv
 rtl/err/cal_err_syn.sv
 rtl/err/cal_err.sv
+rtl/time/cal_time_log_arb.sv
 rtl/time/cal_time_log.sv
 rtl/time/cal_time.sv
 rtl/regs/cal_regs_type1.sv

@@ -101,7 +101,8 @@ module cal_time_log
   end
 
   // ARBITER
-  // Weight zero gives plain round robin, one entry a cycle while the RAM has room.
+  // The error slots and the state and MSI slots are picked in two groups that
+  // take turns, one entry a cycle while the RAM has room.
   logic [CountWidth-1:0] count_q;
   logic [CountWidth-1:0] count_d;
   logic ram_full_q;  // registered, to keep the count compare off the grant path
@@ -114,14 +115,13 @@ module cal_time_log
 
   assign ram_write = grant_valid && !ram_full_q;
 
-  cal_wrr_arb #(
-      .NumReq     (NumSources),
-      .WeightWidth(1)
+  cal_time_log_arb #(
+      .NumReq (NumSources),
+      .SplitAt(StateBase)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (slot_pending),
-      .weight_i     ('0),
       .advance_i    (ram_write),
       .grant_o      (grant),
       .grant_idx_o  (grant_idx),
