@@ -1,6 +1,19 @@
 // A CPU read held for NP credits while more than 2,047 younger peer writes pass it,
 // then granted while writes still queue behind it. From the grant on it is the oldest
-// eligible TLP with credits, so at most two posted writes may be offered ahead of it.
+// eligible TLP with credits, so only the beats already in the transmit unit's output
+// FIFO and read stage may go ahead of it: the specification's bound of 5 beats.
+localparam int unsigned EgressHoldBeats = 5;
+
+// Beats taken on a port's link after the grant and ahead of the held TLP at index held
+function automatic int unsigned egress_beats_after_grant(int unsigned port, int held, longint unsigned granted);
+  int unsigned beats = 0;
+  for (int i = 0; i < held; i++) begin
+    cal_tlp t = link_tx_rec[port][i];
+    if (t.cycle >= granted) beats += (t.data.size() > 8) ? (t.data.size() + 7) / 8 : 1;
+  end
+  return beats;
+endfunction
+
 task automatic test_order_egress_long_hold();
   localparam int unsigned Passing = 2100;
   localparam int unsigned After = 300;
@@ -15,6 +28,7 @@ task automatic test_order_egress_long_hold();
   int read_at;
   int unsigned per_source;
   int unsigned ahead = 0;
+  int unsigned beats;
   if (NumPorts > 3) begin
     sources.push_back(1);
     sources.push_back(2);
@@ -82,11 +96,12 @@ task automatic test_order_egress_long_hold();
         $display("egress_long_hold: write offered at %0d after the grant", link_tx_rec[target][i].offered);
       end
     end
-    $display("egress_long_hold: %0d writes before the grant at %0d, read sent at %0d after %0d more writes",
-             read_at - ahead, granted, link_tx_rec[target][read_at].cycle, ahead);
-    if (ahead > 2) begin
-      cal_scoreboard_pkg::fail($sformatf("egress_long_hold: %0d posted writes started ahead of the granted read, limit 2",
-                                         ahead));
+    beats = egress_beats_after_grant(target, read_at, granted);
+    $display("egress_long_hold: %0d writes before the grant at %0d, read sent at %0d after %0d more writes, %0d beats",
+             read_at - ahead, granted, link_tx_rec[target][read_at].cycle, ahead, beats);
+    if (beats > EgressHoldBeats) begin
+      cal_scoreboard_pkg::fail($sformatf("egress_long_hold: %0d beats taken ahead of the granted read, limit %0d",
+                                         beats, EgressHoldBeats));
     end
   end
   check_credits_returned();

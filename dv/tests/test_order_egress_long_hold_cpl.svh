@@ -1,19 +1,5 @@
 // A host read completion held at an egress port for completion credits while more than
-// 2,047 younger peer writes pass it, then granted while writes still queue behind it.
-// The specification's bound: once the credits show, it starts after at most this many
-// further beats have been taken by the link.
-localparam int unsigned EgressHoldBeats = 5;
-
-// Beats taken on a port's link after the grant and ahead of the held TLP at index held
-function automatic int unsigned egress_beats_after_grant(int unsigned port, int held, longint unsigned granted);
-  int unsigned beats = 0;
-  for (int i = 0; i < held; i++) begin
-    cal_tlp t = link_tx_rec[port][i];
-    if (t.cycle >= granted) beats += (t.data.size() > 8) ? (t.data.size() + 7) / 8 : 1;
-  end
-  return beats;
-endfunction
-
+// 2,047 younger peer writes pass it, then granted while writes still queue behind it
 task automatic test_order_egress_long_hold_cpl();
   localparam int unsigned Passing = 2100;
   localparam int unsigned After = 300;
