@@ -101,8 +101,7 @@ module cal_time_log
   end
 
   // ARBITER
-  // The error slots and the state and MSI slots are picked in two groups that
-  // take turns, one entry a cycle while the RAM has room.
+  // Plain round robin, one entry a cycle while the RAM has room.
   logic [CountWidth-1:0] count_q;
   logic [CountWidth-1:0] count_d;
   logic ram_full_q;  // registered, to keep the count compare off the grant path
@@ -116,8 +115,8 @@ module cal_time_log
   assign ram_write = grant_valid && !ram_full_q;
 
   cal_time_log_arb #(
-      .NumReq (NumSources),
-      .SplitAt(StateBase)
+      .NumReq   (NumSources),
+      .GroupSize(9)
   ) u_arb (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

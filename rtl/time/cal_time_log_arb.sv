@@ -1,11 +1,12 @@
-// Round robin of the event log slots in two groups, so that no pick spans every slot.
+// Round robin of the event log slots, picked in groups so that no priority chain spans every slot.
 `include "cal_assert.svh"
 
 module cal_time_log_arb #(
     parameter int unsigned NumReq = 17,
-    parameter int unsigned SplitAt = 8,  // first request of the second group
+    parameter int unsigned GroupSize = 9,
     localparam int unsigned IdxWidth = (NumReq > 1) ? $clog2(NumReq) : 1,
-    localparam int unsigned LowSize = SplitAt
+    localparam int unsigned NumGroups = (NumReq + GroupSize - 1) / GroupSize,
+    localparam int unsigned PadWidth = NumGroups * GroupSize
 ) (
     input  logic                clk_i,
     input  logic                rst_ni,
@@ -16,57 +17,66 @@ module cal_time_log_arb #(
     output logic                grant_valid_o
 );
 
-  // BIT HELPERS
-  function automatic logic [NumReq-1:0] lower_any(logic [NumReq-1:0] bits);
-    logic [NumReq-1:0] below;
-    below[0] = 1'b0;
-    for (int unsigned index = 1; index < NumReq; index++) begin
-      below[index] = below[index-1] | bits[index-1];
+  // FIRST SET BIT
+  // Found within each group and then among the groups, which gives the same
+  // answer as one chain over every request.
+  function automatic logic [GroupSize-1:0] group_first(logic [GroupSize-1:0] bits);
+    logic [GroupSize-1:0] first;
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned index = 0; index < GroupSize; index++) begin
+      first[index] = bits[index] && !seen;
+      seen = seen || bits[index];
     end
-    return below;
+    return first;
+  endfunction
+
+  function automatic logic [NumGroups-1:0] which_group(logic [NumGroups-1:0] any);
+    logic [NumGroups-1:0] first;
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      first[group] = any[group] && !seen;
+      seen = seen || any[group];
+    end
+    return first;
   endfunction
 
   function automatic logic [NumReq-1:0] lowest_one(logic [NumReq-1:0] bits);
-    return bits & ~lower_any(bits);
+    logic [ PadWidth-1:0] padded;
+    logic [NumGroups-1:0] any;
+    logic [NumGroups-1:0] chosen;
+    // The padding of the last group is never granted
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [ PadWidth-1:0] first;
+    /* verilator lint_on UNUSEDSIGNAL */
+    padded = PadWidth'(bits);
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      any[group] = (padded[group*GroupSize+:GroupSize] != '0);
+    end
+    chosen = which_group(any);
+    first  = '0;
+    for (int unsigned group = 0; group < NumGroups; group++) begin
+      if (chosen[group]) begin
+        first[group*GroupSize+:GroupSize] = group_first(padded[group*GroupSize+:GroupSize]);
+      end
+    end
+    return first[NumReq-1:0];
   endfunction
 
-  // GROUP PICKS
-  // Each group keeps a registered mask of the requests after its last winner.
-  // The masks hold zeros outside their own group.
-  logic [NumReq-1:0] low_bits;
-  logic [NumReq-1:0] high_bits;
-  logic [NumReq-1:0] low_after_q;
-  logic [NumReq-1:0] high_after_q;
-  logic [NumReq-1:0] low_req;
-  logic [NumReq-1:0] high_req;
-  logic [NumReq-1:0] low_pick;
-  logic [NumReq-1:0] high_pick;
-  logic low_valid;
-  logic high_valid;
+  // PICK
+  // The pointer is kept as a mask of the requests after the last winner, so
+  // no index is decoded on the way to the grant.
+  logic [NumReq-1:0] after_q;
+  logic [NumReq-1:0] later_req;
+  logic [NumReq-1:0] later_first;
+  logic [NumReq-1:0] any_first;
 
-  assign low_bits = NumReq'((1 << LowSize) - 1);
-  assign high_bits = ~low_bits;
-  assign low_req = req_i & low_bits;
-  assign high_req = req_i & high_bits;
-  assign low_valid = (low_req != '0);
-  assign high_valid = (high_req != '0);
-
-  always_comb begin
-    logic [NumReq-1:0] low_later;
-    logic [NumReq-1:0] high_later;
-    low_later  = low_req & low_after_q;
-    high_later = high_req & high_after_q;
-    low_pick   = lowest_one((low_later != '0) ? low_later : low_req);
-    high_pick  = lowest_one((high_later != '0) ? high_later : high_req);
-  end
-
-  // GROUP TURN
-  logic high_turn_q;  // the high group goes first when both request
-  logic take_high;
-
-  assign take_high = high_valid && (!low_valid || high_turn_q);
-  assign grant_o = take_high ? high_pick : low_pick;
-  assign grant_valid_o = low_valid || high_valid;
+  assign later_req = req_i & after_q;
+  assign later_first = lowest_one(later_req);
+  assign any_first = lowest_one(req_i);
+  assign grant_o = (later_req != '0) ? later_first : any_first;
+  assign grant_valid_o = (req_i != '0);
 
   always_comb begin
     grant_idx_o = '0;
@@ -77,18 +87,24 @@ module cal_time_log_arb #(
     end
   end
 
+  // POINTER
+  // Reset as if request 0 had won last
+  logic [NumReq-1:0] after_d;
+
+  always_comb begin
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned index = 0; index < NumReq; index++) begin
+      after_d[index] = seen;
+      seen = seen || grant_o[index];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      low_after_q  <= '0;
-      high_after_q <= '0;
-      high_turn_q  <= 1'b0;
+      after_q <= ~NumReq'(1);
     end else if (advance_i && grant_valid_o) begin
-      high_turn_q <= !take_high;
-      if (take_high) begin
-        high_after_q <= ~lower_any(high_pick) & ~high_pick & high_bits;
-      end else begin
-        low_after_q <= ~lower_any(low_pick) & ~low_pick & low_bits;
-      end
+      after_q <= after_d;
     end
   end
 
