@@ -598,6 +598,7 @@ module tb_tx;
   bit [5:0] infinite[NumPorts];
   bit credit_hold[NumPorts][3];
   int unsigned ready_percent[NumPorts];
+  int unsigned ready_period[NumPorts];  // nonzero: ready in one cycle of every this many
   int unsigned hold_hdr_return[NumPorts][3];
   int unsigned hold_data_return[NumPorts][3];
 
@@ -782,7 +783,11 @@ module tb_tx;
             check_tlp(port);
           end
         end
-        link_ready[port] <= pick(100) < ready_percent[port];
+        if (ready_period[port] != 0) begin
+          link_ready[port] <= (cycle % ready_period[port]) == 0;
+        end else begin
+          link_ready[port] <= pick(100) < ready_percent[port];
+        end
       end
     end
   end
@@ -1353,7 +1358,8 @@ module tb_tx;
       wait_drained(20000);
     end
 
-    // The same for a host read completion held for completion credits
+    // The same for a host read completion held for completion credits, with
+    // the link ready in one cycle of three, so that every write head waits
     begin
       tlp_c completion;
       int unsigned writes_at_release;
@@ -1365,7 +1371,7 @@ module tb_tx;
       completion = descriptor(5, read_address(0), 64, 1'b0);
       send_queue[DrdFirst+5].push_back(completion);
       wait_sources(1000);
-      ready_percent[5] = 50;
+      ready_period[5] = 3;
       for (int unsigned count = 0; count < 2600; count++) begin
         send_queue[1].push_back(mem_write(5, 1));
       end
@@ -1383,6 +1389,7 @@ module tb_tx;
       if (posted_out[5] - writes_at_release > 8) begin
         fail("a completion held past 2048 younger TLPs lost its place");
       end
+      ready_period[5] = 0;
       wait_drained(20000);
     end
 
