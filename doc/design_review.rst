@@ -164,3 +164,22 @@ and the test or run that covers it. A test marked "not yet written" is in
        AW behind a read.
      - ``tb_outb`` unit test (a posted write passes reads that wait for
        tags)
+   * - EGR-1
+     - Found by ``test_order_egress_long_hold`` in the small build. A read
+       held for NP credits at an egress port while more than 2,047 younger
+       posted writes pass it is sent after all of them once its credits
+       come. Past 2,048 the held read's sequence looks 1024 to 2047
+       younger than the write heads, so each write head that waited a
+       cycle for the link was marked senior too and won the wrapped
+       compare. With TX at half the link rate every write head waits.
+     - high
+     - Every queue entry is marked aged once 1024 later TLPs have joined
+       the port behind it, and an aged head is shown with the floor
+       sequence, so the compare never spans more than 1024. Aged heads tie
+       and the higher class wins. The held head starts within 5 beats of
+       its credits.
+     - ``tb_tx`` unit test (a request and a completion held past 2300
+       writes, the completion with the link ready one cycle in three);
+       top-level ``test_order_egress_long_hold``,
+       ``test_order_egress_long_hold_cpl``,
+       ``test_order_egress_long_hold_sources``

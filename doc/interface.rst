@@ -377,6 +377,12 @@ for q before it (a completion with RO set is exempt). The transmit unit
 sends the oldest eligible TLP that has credits, so a posted write passes
 an older read or completion only while that one lacks credits.
 
+A read or completion keeps its place however many posted writes pass it
+while it waits for credits. Once the credits it needs show at
+``link_fc_limit_i[q]``, it starts on ``link_tx_o[q]`` after at most 5
+further beats have been taken by the link on q, plus the rest of a TLP
+already being sent.
+
 Posted fan-in into a port therefore delays its reads and completions by a
 bounded amount. Take a host read completion (ready when the last R beat of
 its read has been accepted) or a CPU request to port q (ready at its AXI

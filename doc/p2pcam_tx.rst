@@ -223,12 +223,23 @@ or completion only when that one lacks credits or is still waiting for its
 stamp, and a stream of posted writes cannot starve the other classes. At most
 one TLP is started a cycle.
 
-``seq`` orders TLPs less than 2048 apart. A head that waits while a TLP 1024
-younger than itself is at another head is marked senior and counts as older
-than every head that is not senior until it leaves. Every TLP is a head for
-at least a cycle, so the distance passes through that window before it could
-wrap, and a request held for credits behind thousands of posted writes keeps
-its place.
+``seq`` orders TLPs less than 2048 apart, and a TLP can wait for credits
+while any number of others pass it. Each queue entry therefore has an aged
+bit, set once 1024 later TLPs have joined the port's queues behind it. The
+sequence moves by at most one a cycle, so every entry sees the floor
+(``seq`` of the next TLP less 1024) pass its own value, and the bit is set
+by an equality compare like the stamp bit. An aged head is shown to the
+transmit unit with the floor as its ``seq``, so the heads it compares are
+never more than 1024 apart and an aged head is older than every head that
+is not. Two aged heads tie, and the tie goes to the higher class
+(completion, then request, then posted). This never lets a request or a
+completion without RO pass an older posted write, because such a head is
+eligible only after every older posted write has left.
+
+Once the credits of a held head show, it is the oldest candidate, so it
+starts as soon as the TLP in progress has ended and the output FIFO has
+room. At most 5 beats (the output FIFO and the read stage) leave ahead of
+it, however long it waited.
 
 Once queued, a TLP therefore starts after at most the TLPs queued ahead of
 it in arrival order. Under posted fan-in these are the posted entries queued
@@ -388,8 +399,9 @@ Two unit tests cover these units. Both run in Verilator and in the simulator.
        whose partner withholds non-posted credits while it takes posted
        writes reports one non-posted stall, 400 to 402 cycles after the
        request joined, and no stall is reported under posted fan-in; a
-       request held for credits past 2300 younger writes leaves within 8
-       writes of its credits
+       request held for NP credits and a host read completion held for Cpl
+       credits past 2300 younger writes each leave within 8 writes of
+       their credits
 
 Not covered by these tests: a link down or flush that strikes in the middle of
 a TLP being pushed or sent, the weighted arbitration ratios, and the cycle
@@ -434,10 +446,15 @@ under ``make test`` with seed 1.
        one source got its credits (link ready 50% of cycles)
      - the output FIFO and one TLP in flight
      - 3 writes
+   * - posted writes sent after a host read completion held past 2300
+       younger writes of one source got its credits (link ready one cycle
+       in three)
+     - the output FIFO and one TLP in flight
+     - 3 writes
 
 The exhaustive split sweep is not part of ``make test``. It was run by hand on
 the Verilator image of ``dv/unit/tx`` with ``+seed=7 +full_sweep`` and passed,
 checking 522,752 read descriptors (every length from 1 byte to 512 at every
 lower address from 0 to 127, on ports with MPS 128, 256 and 512 bytes) and
 992,770 completions. It has not been rerun since the cancelled completions,
-the seniority mark and the registered stamp compare were added.
+the age order of the heads and the registered stamp compare were added.

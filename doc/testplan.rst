@@ -422,9 +422,25 @@ Tests
        2,100 one-dword peer writes pass it, with TX paced at the link rate
        (half of it in the small build). Credits granted while 300 more
        writes queue.
-     - At most two writes are first offered on the link after the credits
-       show at the block's input and ahead of the read. CPU read answered.
-     -
+     - At most 5 beats are taken by the link after the credits show at the
+       block's input and ahead of the read. CPU read answered.
+     - EGR-1
+   * - ``test_order_egress_long_hold_cpl``
+     - Port 3 (port 1 small) grants no Cpl credits while its own 64-byte
+       host read's completion waits and 2,100 one-dword peer writes from
+       one port pass it, with TX paced at half the link rate. Credits
+       granted while 300 more writes queue.
+     - At most 5 beats are taken by the link after the credits show at the
+       block's input and ahead of the completion.
+     - EGR-1
+   * - ``test_order_egress_long_hold_sources``
+     - Large build. Port 3 grants no NP credits while a CPU read waits and
+       2,100 one-dword peer writes from the seven other ports pass it, with
+       TX paced at half the link rate. Credits granted while 350 more
+       writes queue.
+     - At most 5 beats are taken by the link after the credits show at the
+       block's input and ahead of the read. CPU read answered.
+     - EGR-1
 Not written yet
 ---------------
 
