@@ -236,10 +236,11 @@ is not. Two aged heads tie, and the tie goes to the higher class
 completion without RO pass an older posted write, because such a head is
 eligible only after every older posted write has left.
 
-Once the credits of a held head show, it is the oldest candidate, so it
-starts as soon as the TLP in progress has ended and the output FIFO has
-room. At most 5 beats (the output FIFO and the read stage) leave ahead of
-it, however long it waited.
+Once the credits of a held head show, every posted write that passed it
+is younger, so it starts as soon as the TLP in progress has ended and the
+output FIFO has room. At most 5 beats (the output FIFO and the read stage)
+leave ahead of it, however long it waited, unless an aged head of a higher
+class also waits and goes first.
 
 Once queued, a TLP therefore starts after at most the TLPs queued ahead of
 it in arrival order. Under posted fan-in these are the posted entries queued
