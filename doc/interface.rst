@@ -379,9 +379,10 @@ an older read or completion only while that one lacks credits.
 
 A read or completion keeps its place however many posted writes pass it
 while it waits for credits. Once the credits it needs show at
-``link_fc_limit_i[q]``, it starts on ``link_tx_o[q]`` after at most 5
-further beats have been taken by the link on q, plus the rest of a TLP
-already being sent.
+``link_fc_limit_i[q]``, it starts on ``link_tx_o[q]`` after the rest of a
+TLP already being sent and at most 5 further beats taken by the link on q.
+A read and a completion that have both waited while more than 1,024 later
+TLPs joined q's queues may leave in either order.
 
 Posted fan-in into a port therefore delays its reads and completions by a
 bounded amount. Take a host read completion (ready when the last R beat of
