@@ -310,6 +310,8 @@ module tb_top
   `include "test_contain_drained_time.svh"
   `include "test_contain_split_read.svh"
   `include "test_contain_queued_cpl.svh"
+  `include "test_contain_route_read.svh"
+  `include "test_peer_late_cpl.svh"
   `include "test_egress_stall_np.svh"
   `include "test_contain_release_random.svh"
   `include "test_egress_fanin.svh"
@@ -391,6 +393,8 @@ module tb_top
       "test_contain_drained_time": return 1'b1;
       "test_contain_split_read": return 1'b1;
       "test_contain_queued_cpl": return 1'b1;
+      "test_contain_route_read": return 1'b1;
+      "test_peer_late_cpl": return 1'b1;
       "test_egress_stall_np": return 1'b1;
       "test_contain_release_random": return 1'b1;
       "test_egress_fanin": return 1'b1;
@@ -456,6 +460,8 @@ module tb_top
   `CAL_TEST_PROCESS(test_contain_drained_time)
   `CAL_TEST_PROCESS(test_contain_split_read)
   `CAL_TEST_PROCESS(test_contain_queued_cpl)
+  `CAL_TEST_PROCESS(test_contain_route_read)
+  `CAL_TEST_PROCESS(test_peer_late_cpl)
   `CAL_TEST_PROCESS(test_egress_stall_np)
   `CAL_TEST_PROCESS(test_contain_release_random)
   `CAL_TEST_PROCESS(test_egress_fanin)
