@@ -165,6 +165,7 @@ module cal_top
   logic          [NumPorts-1:0]                              peer_rsp_valid;
   peer_cpl_rsp_t [NumPorts-1:0]                              peer_rsp;
   peer_sent_t    [NumPorts-1:0]                              peer_sent;
+  peer_push_t    [NumPorts-1:0]                              peer_push;
   peer_cancel_t  [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
   logic          [NumPorts-1:0]                              drd_push_valid;
   logic          [NumPorts-1:0]                              drd_push_ready;
@@ -398,7 +399,8 @@ module cal_top
       .rx_np_skip_i     (rx_np_skip),
       .rx_np_held_o     (rx_np_held),
       .ingress_busy_o   (order_ingress_busy),
-      .egress_busy_o    (egress_busy)
+      .egress_busy_o    (egress_busy),
+      .peer_push_o      (peer_push)
   );
 
   // HOST WRITES
@@ -460,6 +462,7 @@ module cal_top
       .peer_chk_i      (peer_chk),
       .peer_rsp_valid_o(peer_rsp_valid),
       .peer_rsp_o      (peer_rsp),
+      .peer_push_i     (peer_push),
       .peer_sent_i     (peer_sent),
       .peer_cancel_o   (peer_cancel),
       .mem_arvalid_o   (mem_arvalid_o),

@@ -23,6 +23,7 @@ module cal_drd
     input  peer_cpl_chk_t [   NumPorts-1:0]                 peer_chk_i,
     output logic          [   NumPorts-1:0]                 peer_rsp_valid_o,
     output peer_cpl_rsp_t [   NumPorts-1:0]                 peer_rsp_o,
+    input  peer_push_t    [   NumPorts-1:0]                 peer_push_i,
     input  peer_sent_t    [   NumPorts-1:0]                 peer_sent_i,
     output peer_cancel_t  [   NumPorts-1:0][  NumSlots-1:0] peer_cancel_o,
     output logic          [NumChannels-1:0]                 mem_arvalid_o,
@@ -116,12 +117,14 @@ module cal_drd
       .now_next_i           (now_next),
       .quarantine_deadline_i(deadline_new),
       .flush_i              (flush),
+      .discard_i            (discard),
       .alloc_i              (alloc),
       .issue_i              (issue),
       .land_i               (land),
       .start_i              (start),
       .done_i               (done),
       .peer_i               (peer),
+      .push_i               (peer_push_i),
       .sent_i               (peer_sent_i),
       .syn_load_i           (syn_load),
       .slot_o               (slot),
@@ -161,7 +164,8 @@ module cal_drd
     assign req = rd_req_i[p];
 
     for (genvar s = 0; s < NumSlots; s++) begin : gen_scan
-      assign free_slots[s] = (slot[p][s].state == SlotFree);
+      assign free_slots[s] = (slot[p][s].state == SlotFree) && (slot[p][s].inflight == '0) &&
+          (slot[p][s].queued == '0);
       assign clean_slots[s] = free_slots[s] && !quarantine[p][s].valid;
       assign quarantine_hits[s] = quarantine[p][s].valid &&
           (quarantine[p][s].requester_id == req.requester_id) &&
@@ -433,12 +437,12 @@ module cal_drd
   assign peer_rsp_o = rsp_q;
 
   // CANCELLED READS
-  // The quarantine record of a slot closed early names the allocation whose
-  // completions the requester's transmit unit must drop.
+  // A slot closed early is not reused while any of its completions is still in
+  // transit, so its mark holds until the last of them has been dropped.
   for (genvar p = 0; p < NumPorts; p++) begin : gen_cancel
     for (genvar s = 0; s < NumSlots; s++) begin : gen_slot
-      assign peer_cancel_o[p][s].valid = quarantine[p][s].valid;
-      assign peer_cancel_o[p][s].gen   = quarantine[p][s].gen;
+      assign peer_cancel_o[p][s].valid = slot[p][s].cancel;
+      assign peer_cancel_o[p][s].gen   = slot[p][s].gen;
     end
   end
 

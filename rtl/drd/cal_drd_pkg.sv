@@ -13,6 +13,8 @@ package cal_drd_pkg;
   localparam int unsigned MaxReadDwords = MaxReadBytes / 4;
   localparam int unsigned RingMacroDepth = 128;
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned InflightWidth = 4;  // accepted peer completions not yet queued
+  localparam int unsigned QueuedWidth = 5;  // peer completions in the requester's egress queue
 
   // Completion RAM depth of one channel in beats: the block's share of
   // ports x slots x 512 B, rounded up to whole macro rows.
@@ -61,6 +63,9 @@ package cal_drd_pkg;
     logic [TimeoutWidth-1:0]   deadline;
     cpl_status_e               status;
     err_type_e                 err;
+    logic                      cancel;        // closed early, queued completions are dropped
+    logic [InflightWidth-1:0]  inflight;      // accepted, not yet in the egress queue
+    logic [QueuedWidth-1:0]    queued;        // in the egress queue, not yet popped
   } slot_t;
 
   typedef struct packed {
@@ -68,7 +73,6 @@ package cal_drd_pkg;
     pcie_id_t                requester_id;
     logic [7:0]              tag;
     logic [PortIdxWidth-1:0] target;
-    logic [PeerGenWidth-1:0] gen;           // allocation of the slot that was closed
     logic [TimeoutWidth-1:0] deadline;
   } quarantine_t;
 

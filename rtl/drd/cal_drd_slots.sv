@@ -15,17 +15,21 @@ module cal_drd_slots
     input  logic        [TimeoutWidth-1:0]               now_next_i,
     input  logic        [TimeoutWidth-1:0]               quarantine_deadline_i,
     input  logic        [    NumPorts-1:0]               flush_i,
+    input  logic        [    NumPorts-1:0]               discard_i,
     input  alloc_evt_t  [    NumPorts-1:0]               alloc_i,
     input  issue_evt_t  [ NumChannels-1:0]               issue_i,
     input  land_evt_t   [ NumChannels-1:0]               land_i,
     input  start_evt_t  [ NumChannels-1:0]               start_i,
     input  slot_ref_t   [ NumChannels-1:0]               done_i,
     input  peer_evt_t   [    NumPorts-1:0]               peer_i,
+    input  peer_push_t  [    NumPorts-1:0]               push_i,
     input  peer_sent_t  [    NumPorts-1:0]               sent_i,
     input  slot_ref_t                                    syn_load_i,
     output slot_t       [    NumPorts-1:0][NumSlots-1:0] slot_o,
     output quarantine_t [    NumPorts-1:0][NumSlots-1:0] quarantine_o
 );
+
+  localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
   slot_t [NumPorts-1:0][NumSlots-1:0] slot_q;
   slot_t [NumPorts-1:0][NumSlots-1:0] slot_d;
@@ -57,7 +61,10 @@ module cal_drd_slots
         logic syn_hit;
         logic tick_hit;
         logic sent_hit;
+        logic push_hit;
+        logic pop_hit;
         logic target_flush;
+        logic close;
         issue_evt_t issue_sel;
         land_evt_t land_sel;
         start_evt_t start_sel;
@@ -136,11 +143,18 @@ module cal_drd_slots
         sent_hit = sent_i[p].peer.valid && (sent_i[p].peer.slot == SlotIdxWidth'(s)) &&
             (sent_i[p].peer.gen == cur.gen);
         target_flush = 1'b0;
+        push_hit = 1'b0;
         for (int unsigned q = 0; q < NumPorts; q++) begin
           if (flush_i[q] && (cur.target == PortIdxWidth'(q))) begin
             target_flush = 1'b1;
           end
+          if (push_i[q].peer.valid && (push_i[q].port == PortIdxWidth'(p)) &&
+              (push_i[q].peer.slot == SlotIdxWidth'(s))) begin
+            push_hit = 1'b1;
+          end
         end
+        pop_hit = sent_i[p].popped.valid && (sent_i[p].popped.slot == SlotIdxWidth'(s));
+        close   = 1'b0;
 
         // Quarantine expiry
         if (quarantine_q[p][s].valid && tick_i && (quarantine_q[p][s].deadline == now_next_i)) begin
@@ -152,11 +166,18 @@ module cal_drd_slots
             if (alloc_hit) begin
               nxt = alloc_i[p].init;
               nxt.gen = cur.gen + 1'b1;
-              // A record as old as the count's wrap would cancel the new read's
-              // completions, so it ends here.
-              if (quarantine_q[p][s].gen == nxt.gen) begin
-                quarantine_d[p][s].valid = 1'b0;
-              end
+            end else if (!cur.cancel && (cur.inflight != '0) && target_flush && !flush_i[p]) begin
+              // A read whose last completion was accepted but is dropped by the
+              // target's flush before it reached the egress queue
+              close = 1'b1;
+              nxt.state = SlotClosing;
+              nxt.status = CplUr;
+              nxt.err = ErrNone;
+            end else if (sent_hit) begin
+              nxt.unsent = sent_i[p].byte_count -
+                  carried_bytes(sent_i[p].length, sent_i[p].lower_addr[1:0]);
+              nxt.unsent_addr = sent_i[p].lower_addr +
+                  7'(carried_bytes(sent_i[p].length, sent_i[p].lower_addr[1:0]));
             end
           end
 
@@ -225,12 +246,7 @@ module cal_drd_slots
                 nxt.expired = cur.expired || tick_hit;
               end
             end else if (flush_i[p] || target_flush || cur.expired || tick_hit) begin
-              quarantine_d[p][s].valid = 1'b1;
-              quarantine_d[p][s].requester_id = cur.requester_id;
-              quarantine_d[p][s].tag = cur.tag;
-              quarantine_d[p][s].target = cur.target;
-              quarantine_d[p][s].gen = cur.gen;
-              quarantine_d[p][s].deadline = quarantine_deadline_i;
+              close = 1'b1;
               if (flush_i[p]) begin
                 nxt.state = SlotFree;
               end else if (target_flush) begin
@@ -266,6 +282,38 @@ module cal_drd_slots
 
           default: nxt.state = SlotFree;
         endcase
+
+        // Early closure: quarantine and cancel
+        if (close) begin
+          nxt.cancel = 1'b1;
+          quarantine_d[p][s].valid = 1'b1;
+          quarantine_d[p][s].requester_id = cur.requester_id;
+          quarantine_d[p][s].tag = cur.tag;
+          quarantine_d[p][s].target = cur.target;
+          quarantine_d[p][s].deadline = quarantine_deadline_i;
+        end
+
+        // Completions in transit
+        // A slot is reused only when none of its completions is left between the
+        // check and the requester's link, so a cancellation holds however long
+        // they wait. The requester's own flush drops them all, and the target's
+        // flush drops those not yet in the egress queue.
+        if (discard_i[p]) begin
+          nxt.inflight = '0;
+          nxt.queued   = '0;
+        end else if (!alloc_hit) begin
+          nxt.inflight = cur.inflight + InflightWidth'(peer_hit);
+          if (push_hit && (cur.inflight != '0)) begin
+            nxt.inflight = nxt.inflight - 1'b1;
+          end
+          if (target_flush) begin
+            nxt.inflight = '0;
+          end
+          nxt.queued = cur.queued + QueuedWidth'(push_hit);
+          if (pop_hit && (nxt.queued != '0)) begin
+            nxt.queued = nxt.queued - 1'b1;
+          end
+        end
 
         slot_d[p][s] = nxt;
       end
@@ -311,6 +359,31 @@ module cal_drd_slots
     `CAL_ASSERT(sent_to_live,
                 sent_i[p].peer.valid && (slot_q[p][sent_i[p].peer.slot].gen == sent_i[p].peer.gen)
                 |-> slot_q[p][sent_i[p].peer.slot].state != SlotSyn)
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_transit_checks
+    for (genvar s = 0; s < NumSlots; s++) begin : gen_slot
+      `CAL_ASSERT(inflight_no_wrap, !(&slot_q[p][s].inflight))
+      `CAL_ASSERT(queued_no_wrap, !(&slot_q[p][s].queued))
+      `CAL_ASSERT(alloc_idle,
+                  alloc_i[p].valid && (alloc_i[p].slot == SlotIdxWidth'(s)) |->
+                  (slot_q[p][s].inflight == '0) && (slot_q[p][s].queued == '0))
+    end
+  end
+
+  for (genvar q = 0; q < NumPorts; q++) begin : gen_push_checks
+    // Only the state, count and allocation of the named slot are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    slot_t pushed;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign pushed = slot_q[PortSelWidth'(push_i[q].port)][push_i[q].peer.slot];
+
+    // A completion joining the egress queue of an open read was counted at its check
+    `CAL_ASSERT(push_counted,
+                push_i[q].peer.valid && (32'(push_i[q].port) < NumPorts) &&
+                !discard_i[PortSelWidth'(push_i[q].port)] && (pushed.state == SlotPeer) |->
+                (pushed.inflight != '0) && (pushed.gen == push_i[q].peer.gen))
   end
 
   `CAL_ASSERT(syn_to_pending,

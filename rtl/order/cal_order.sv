@@ -63,7 +63,8 @@ module cal_order
     input egr_data_rd_t [NumPorts-1:0] egr_rd_i,
     output logic [NumPorts-1:0][DataWidth-1:0] egr_data_o,
     output logic [NumPorts-1:0] ingress_busy_o,  // an issue by or to the port is open
-    output logic [NumPorts-1:0] egress_busy_o
+    output logic [NumPorts-1:0] egress_busy_o,
+    output peer_push_t [NumPorts-1:0] peer_push_o  // an accepted peer completion starts into egress
 );
 
   // INGRESS PORTS
@@ -172,7 +173,8 @@ module cal_order
       .egr_pop_i        (egr_pop_i),
       .egr_rd_i         (egr_rd_i),
       .egr_data_o       (egr_data_o),
-      .port_busy_o      (egress_busy_o)
+      .port_busy_o      (egress_busy_o),
+      .peer_push_o      (peer_push_o)
   );
 
   // ASSERTIONS

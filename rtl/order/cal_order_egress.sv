@@ -36,7 +36,8 @@ module cal_order_egress
     input  logic          [NumPorts-1:0][          2:0] egr_pop_i,
     input  egr_data_rd_t  [NumPorts-1:0]                egr_rd_i,
     output logic          [NumPorts-1:0][DataWidth-1:0] egr_data_o,
-    output logic          [NumPorts-1:0]                port_busy_o
+    output logic          [NumPorts-1:0]                port_busy_o,
+    output peer_push_t    [NumPorts-1:0]                peer_push_o
 );
 
   localparam int unsigned NumSources = NumPorts + 3;
@@ -149,6 +150,9 @@ module cal_order_egress
         .empty_o    (ref_empty[source]),
         .count_o    (ref_count_unused)
     );
+
+    assign peer_push_o[source].port = ing_push_i[source].dest_port;
+    assign peer_push_o[source].peer = ref_pop[source] ? ref_head[source] : '0;
 
     `CAL_ASSERT(egr_ref_no_overflow, ref_push[source] |-> !ref_full[source] || ctl_i[source].flush)
     `CAL_ASSERT(egr_ref_accepted, ref_push[source] |-> peer_rsp_i[source].peer.valid)

@@ -481,13 +481,21 @@ package cal_pkg;
     logic [PeerGenWidth-1:0] gen;
   } peer_cancel_t;
 
-  // A peer completion that the transmit unit started, for the read's sent count
+  // A peer completion that the transmit unit started, for the read's sent count,
+  // and one that left the queue, sent or cancelled
   typedef struct packed {
     peer_ref_t                 peer;
     logic [ByteCountWidth-1:0] byte_count;
     logic [6:0]                lower_addr;
     logic [LengthWidth-1:0]    length;
+    peer_ref_t                 popped;
   } peer_sent_t;
+
+  // An accepted peer completion starting into its requester's egress queue
+  typedef struct packed {
+    logic [PortIdxWidth-1:0] port;  // requester
+    peer_ref_t               peer;
+  } peer_push_t;
 
   // EGRESS PUSH
   // One beat of a TLP pushed into an egress port's queues. hdr is valid at sop.

@@ -466,6 +466,10 @@ module cal_tx
         peer_sent_q.lower_addr <= head_i[ClassCpl].hdr[2][6:0];
         peer_sent_q.length <= head_i[ClassCpl].hdr[0][LengthWidth-1:0];
       end
+      if (pop_o[ClassCpl] && head_valid_i[ClassCpl] && cpl_peer.valid &&
+          !head_i[ClassCpl].orphan) begin
+        peer_sent_q.popped <= cpl_peer;
+      end
     end
   end
 

@@ -82,7 +82,9 @@ module tb_drd;
   peer_cpl_chk_t [NumPorts-1:0] peer_chk;
   logic [NumPorts-1:0] peer_rsp_valid;
   peer_cpl_rsp_t [NumPorts-1:0] peer_rsp;
-  peer_sent_t [NumPorts-1:0] peer_sent;
+  peer_sent_t [NumPorts-1:0] peer_sent;  // start reports, driven by the phases
+  peer_sent_t [NumPorts-1:0] peer_sent_dut;  // with the egress model's pop reports
+  peer_push_t [NumPorts-1:0] peer_push;
   peer_cancel_t [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
   logic [NumChannels-1:0] arvalid;
   logic [NumChannels-1:0] arready;
@@ -116,7 +118,8 @@ module tb_drd;
       .peer_chk_i      (peer_chk),
       .peer_rsp_valid_o(peer_rsp_valid),
       .peer_rsp_o      (peer_rsp),
-      .peer_sent_i     (peer_sent),
+      .peer_push_i     (peer_push),
+      .peer_sent_i     (peer_sent_dut),
       .peer_cancel_o   (peer_cancel),
       .mem_arvalid_o   (arvalid),
       .mem_arready_i   (arready),
@@ -589,6 +592,73 @@ module tb_drd;
     end
   end
 
+  // EGRESS QUEUE MODEL
+  // Every accepted completion starts into its requester's egress queue two
+  // cycles after its answer and leaves it six cycles later, unless a phase holds
+  // the pushes of its target or the pops of its requester. A target flush drops
+  // the completions not yet pushed, a requester that is not normal all of them.
+  typedef struct {
+    peer_ref_t   peer;
+    int unsigned port;
+    int unsigned at;
+  } transit_t;
+
+  transit_t push_wait[NumPorts][$];  // per target
+  transit_t pop_wait[NumPorts][$];  // per requester
+  bit push_hold[NumPorts];
+  bit pop_hold[NumPorts];
+  peer_ref_t [NumPorts-1:0] popped;
+
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      peer_sent_dut[p] = peer_sent[p];
+      peer_sent_dut[p].popped = popped[p];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peer_push <= '0;
+      popped <= '0;
+      for (int p = 0; p < NumPorts; p++) begin
+        push_wait[p].delete();
+        pop_wait[p].delete();
+        push_hold[p] = 1'b0;
+        pop_hold[p] = 1'b0;
+      end
+    end else begin
+      for (int q = 0; q < NumPorts; q++) begin
+        peer_push[q] <= '0;
+        if (ctl[q].flush) begin
+          push_wait[q].delete();
+        end else if (!push_hold[q] && push_wait[q].size() != 0 && push_wait[q][0].at <= cycle) begin
+          transit_t entry;
+          entry = push_wait[q].pop_front();
+          peer_push[q] <= '{port: PortIdxWidth'(entry.port), peer: entry.peer};
+          entry.at = cycle + 6;
+          pop_wait[entry.port].push_back(entry);
+        end
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        popped[p] <= '0;
+        if (ctl[p].flush || ctl[p].state != PortNormal) begin
+          pop_wait[p].delete();
+        end else if (!pop_hold[p] && pop_wait[p].size() != 0 && pop_wait[p][0].at <= cycle) begin
+          popped[p] <= pop_wait[p].pop_front().peer;
+        end
+      end
+    end
+  end
+
+  function automatic bit transit_empty();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (push_wait[p].size() != 0 || pop_wait[p].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // PEER COMPLETION DRIVERS
   peer_cpl_chk_t chk_q  [NumPorts][$];
   peer_cpl_rsp_t rsp_exp[NumPorts][$];
@@ -619,6 +689,7 @@ module tb_drd;
             want = rsp_exp[q].pop_front();
             if (peer_rsp[q].accept) begin
               last_ref[peer_chk_port[q]] = peer_rsp[q].peer;
+              push_wait[q].push_back('{peer: peer_rsp[q].peer, port: peer_chk_port[q], at: cycle + 2});
               if (!peer_rsp[q].peer.valid) begin
                 fail($sformatf("port %0d: accepted completion without a slot", q));
               end
@@ -879,6 +950,8 @@ module tb_drd;
     run_requester_flush();
     run_early_close();
     run_quarantined_slots();
+    run_late_cancel();
+    run_dropped_last();
     check_report_headers();
 
     if (errors != 0) begin
@@ -980,7 +1053,8 @@ module tb_drd;
         peer: peer,
         byte_count: 12'(byte_count),
         lower_addr: lower_addr,
-        length: 10'(dwords)
+        length: 10'(dwords),
+        popped: '0
     };
     @(posedge clk);
     peer_sent[port] <= '0;
@@ -1088,6 +1162,74 @@ module tb_drd;
       queue_random_read(3, urand(NumChannels), 512);
     end
     wait_idle("after release");
+  endtask
+
+  // A COMPLETION QUEUED LONGER THAN THE QUARANTINE
+  // The requester's queue stops with an accepted completion of a timed-out read
+  // in it. The cancellation must outlast the quarantine, the slot must stay out
+  // of reuse while the completion waits, and be free again once it has left.
+  task automatic run_late_cancel();
+    localparam int unsigned Requester = 7;
+    localparam int unsigned Target = 1;
+    peer_ref_t stale;
+    peer_ref_t fresh;
+    int unsigned period;
+    period = TimeoutTicks * TickPeriod;
+    pop_hold[Requester] = 1'b1;
+    queue_peer_read(Requester, Target, 250, 48'h0000_0aaa_0000, 128);
+    wait_cycles(10);
+    queue_chk(Target, Requester, 250, 16, 1'b1, 1'b0);
+    wait_cycles(6);
+    stale = last_ref[Requester];
+    expect_syn(Requester, 250, CplCa, 128, 7'h00, cycle + period - 2 * TickPeriod,
+               cycle + period + 2 * TickPeriod + 10);
+    err_expected[ErrCplTimeout]++;
+    wait_idle("timeout with a queued completion");
+    wait_cycles(2 * period);
+    check_cancel(Requester, stale, 1'b1, "completion queued past the quarantine");
+
+    // The same triple opens again, in another slot
+    queue_peer_read(Requester, Target, 250, 48'h0000_0aaa_0000, 64);
+    wait_cycles(10);
+    queue_chk(Target, Requester, 250, 16, 1'b1, 1'b1);
+    wait_cycles(6);
+    fresh = last_ref[Requester];
+    if (fresh.slot == stale.slot) begin
+      fail("a slot was reused while a completion of it was queued");
+    end
+    check_cancel(Requester, stale, 1'b1, "after a new read with the same tag");
+    check_cancel(Requester, fresh, 1'b0, "the new read");
+    pop_hold[Requester] = 1'b0;
+    while (!transit_empty()) @(posedge clk);
+    wait_cycles(4);
+    if (u_dut.slot[Requester][stale.slot].queued != '0 ||
+        u_dut.slot[Requester][stale.slot].inflight != '0) begin
+      fail("the slot of the cancelled completion is still held after it left");
+    end
+    wait_idle("late cancellation");
+    $display("late cancellation: a completion queued for three timeout periods stayed cancelled");
+  endtask
+
+  // A LAST COMPLETION DROPPED BY THE TARGET'S FLUSH
+  // The read is closed by its last completion, which the target's flush then
+  // drops before it reaches the egress queue. The requester gets a UR instead.
+  task automatic run_dropped_last();
+    localparam int unsigned Requester = 7;
+    localparam int unsigned Target = 1;
+    push_hold[Target] = 1'b1;
+    queue_peer_read(Requester, Target, 251, 48'h0000_0aaa_1000, 64);
+    wait_cycles(10);
+    queue_chk(Target, Requester, 251, 16, 1'b1, 1'b1);
+    wait_cycles(6);
+    expect_syn(Requester, 251, CplUr, 64, 7'h00, cycle, cycle + 40);
+    @(posedge clk);
+    ctl[Target] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[Target] <= '{state: PortContained, flush: 1'b0};
+    wait_cycles(30);
+    ctl[Target] <= '{state: PortNormal, flush: 1'b0};
+    push_hold[Target] = 1'b0;
+    wait_idle("last completion dropped by the target flush");
   endtask
 
   // HEADER FLAG OF ERROR REPORTS
