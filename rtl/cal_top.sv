@@ -209,6 +209,7 @@ module cal_top
   logic          [NumPorts-1:0]                              rx_np_held;
   logic          [NumPorts-1:0][               MaxPorts-1:0] rx_busy_to;
   logic          [NumPorts-1:0]                              rx_busy;
+  logic          [NumPorts-1:0][               MaxPorts-1:0] route_busy_to;
   logic          [NumPorts-1:0]                              order_ingress_busy;
   logic          [NumPorts-1:0]                              ingress_busy;
   logic          [NumPorts-1:0]                              egress_busy;
@@ -220,7 +221,8 @@ module cal_top
     ingress_busy = order_ingress_busy | rx_busy;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       port_down[port] = (port_ctl[port].state != PortNormal);
-      ingress_busy = ingress_busy | rx_busy_to[port][NumPorts-1:0];
+      ingress_busy = ingress_busy | rx_busy_to[port][NumPorts-1:0] |
+          route_busy_to[port][NumPorts-1:0];
     end
   end
 
@@ -285,7 +287,8 @@ module cal_top
         .cam_req_o       (cam_req[port]),
         .cam_gnt_i       (cam_gnt[port]),
         .cam_rsp_i       (cam_rsp[port]),
-        .cam_version_i   (cam_version)
+        .cam_version_i   (cam_version),
+        .busy_to_o       (route_busy_to[port])
     );
 
     cal_cdiv_chan #(

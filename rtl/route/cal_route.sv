@@ -33,7 +33,9 @@ module cal_route
     // verilator lint_off UNUSEDSIGNAL
     input  cam_rsp_t                      cam_rsp_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                          cam_version_i
+    input  logic                          cam_version_i,
+    // A non-posted request to the port is in the pipeline
+    output logic          [ MaxPorts-1:0] busy_to_o
 );
 
   localparam int unsigned Entries = 4;
@@ -57,12 +59,13 @@ module cal_route
   end
 
   // DECODE
-  route_key_t                 key;
-  logic       [         63:0] address;
-  logic       [PageWidth-1:0] page;
-  logic                       need_cam;  // peer window, decided by the CAM or the cache
-  route_t                     decode_route;  // result of every other outcome
-  logic                       host_route;
+  route_key_t                    key;
+  logic       [            63:0] address;
+  logic       [   PageWidth-1:0] page;
+  logic                          need_cam;  // peer window, decided by the CAM or the cache
+  route_t                        decode_route;  // result of every other outcome
+  logic                          host_route;
+  logic       [PortIdxWidth-1:0] window_port;  // owner of the peer window hit
 
   always_comb begin
     tlp_hdr_t hdr;
@@ -104,6 +107,7 @@ module cal_route
               ((own_cfg.pref_base <= own_cfg.pref_limit) &&
                (address[63:20] >= own_cfg.pref_base) && (address[63:20] <= own_cfg.pref_limit));
     peer_hit = 1'b0;
+    window_port = '0;
     for (int port = 0; port < NumPorts; port++) begin
       if (port != PortIndex) begin
         if ((address[63:32] == '0) &&
@@ -111,11 +115,13 @@ module cal_route
             (address[31:20] >= cfg_i.port[port].mem_base) &&
             (address[31:20] <= cfg_i.port[port].mem_limit)) begin
           peer_hit = 1'b1;
+          window_port = PortIdxWidth'(port);
         end
         if ((cfg_i.port[port].pref_base <= cfg_i.port[port].pref_limit) &&
             (address[63:20] >= cfg_i.port[port].pref_base) &&
             (address[63:20] <= cfg_i.port[port].pref_limit)) begin
           peer_hit = 1'b1;
+          window_port = PortIdxWidth'(port);
         end
       end
     end
@@ -419,6 +425,32 @@ module cal_route
     if (div_quot_valid_i && div_pending_q[1]) begin
       entry_q[div_entry_q[1]].route.chan_addr <= {div_quot_i, entry_q[div_entry_q[1]].offset};
       entry_q[div_entry_q[1]].quot_wait <= 1'b0;
+    end
+  end
+
+  // REQUESTS IN FLIGHT PER TARGET
+  // A read between the take and the write-back is in neither the receive
+  // queue's busy flags nor the target's, so the route reports it. While the
+  // CAM answer is awaited the owner of the window hit stands in for the target.
+  logic [Entries-1:0][PortIdxWidth-1:0] window_q;
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      window_q[tail_q] <= window_port;
+    end
+  end
+
+  always_comb begin
+    busy_to_o = '0;
+    for (int entry = 0; entry < Entries; entry++) begin
+      if (entry_valid_q[entry] && !entry_q[entry].ghost &&
+          (entry_q[entry].cls == ClassNonPosted)) begin
+        if (entry_q[entry].cam_wait) begin
+          busy_to_o[window_q[entry]] = 1'b1;
+        end else if (entry_q[entry].route.dest == RoutePeer) begin
+          busy_to_o[entry_q[entry].route.egress_port] = 1'b1;
+        end
+      end
     end
   end
 
