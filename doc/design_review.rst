@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. A second reading of the
-plan against the requirements added cases R2-1 to R2-6. Every case below was
-shown on the plan. The table keeps the failing case, its severity, the fix
+plan against the requirements added cases R2-1 to R2-6. Every case up to
+R2-6 was shown on the plan, and R3-1 and R3-2 were found in the design. The table keeps the failing case, its severity, the fix
 and the test or run that covers it. A test marked "not yet written" is in
 ``testplan.rst`` and in the known-issues list of the README.
 
@@ -164,3 +164,26 @@ and the test or run that covers it. A test marked "not yet written" is in
        AW behind a read.
      - ``tb_outb`` unit test (a posted write passes reads that wait for
        tags)
+   * - R3-1
+     - A peer read times out while one of its completions waits in the
+       requester's egress queue behind a stalled link. The cancellation
+       record expires after one timeout period, or is replaced when the slot
+       is reused. The requester, which got its Completer Abort, reuses the
+       tag, and the old completion is then sent and taken as the new read's
+       data.
+     - high
+     - Every slot counts its accepted completions until they enter the
+       egress queue and until the transmit unit pops them, and is not
+       allocated again before both counts are zero. The cancel mark lives in
+       the slot until then.
+     - ``tb_drd`` unit test (late cancellation, dropped last completion);
+       top-level ``test_peer_late_cpl``
+   * - R3-2
+     - A read for a contained port is taken by the route pipeline around the
+       flush. Between the take and the write-back no busy flag names its
+       target, so the port is drained before the read is answered.
+     - medium
+     - The route reports every non-posted request in its pipeline as busy
+       for its target, or for the owner of the window hit while the CAM
+       answer is awaited.
+     - top-level ``test_contain_route_read``

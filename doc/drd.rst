@@ -27,9 +27,10 @@ Each port has 32 slots (16 in the small build), and a host read uses
 ARID = {port, slot}. A slot holds the request fields needed for the
 completion header (requester ID, tag, TC, attributes, length, byte count
 and lower address), its channel, RAM base and landed-beat count, and, for
-a peer read, the target port and a deadline. ``rd_req_ready_o`` is high
-while the port has a free slot, and a read from a port that is not normal
-is taken and dropped without a slot.
+a peer read, the target port, a deadline and two counts of its completions
+in transit (see Completions in transit). ``rd_req_ready_o`` is high while
+the port has a free slot whose counts are zero, and a read from a port that
+is not normal is taken and dropped without a slot.
 
 .. list-table:: Slot states
    :header-rows: 1
@@ -37,7 +38,7 @@ is taken and dropped without a slot.
    * - State
      - Meaning
    * - Free
-     - Available to ``rd_req``
+     - Available to ``rd_req`` once no completion of the slot is in transit
    * - Wait
      - Host read queued for AR issue, in arrival order per port
    * - Issued
@@ -209,38 +210,79 @@ next cycle if bytes are still owed.
 * Flush of the requester port: the slot closes without a completion.
 
 Accepted is not the same as sent. An accepted completion can still wait in
-the requester's egress queue when the read is closed early, and it is then
-cancelled there (see Quarantine). The transmit unit of the requester port
-reports every peer completion it starts on ``peer_sent_i`` (slot,
-allocation count, byte count, lower address and length), one cycle later.
+the target's ingress or the requester's egress queue when the read is
+closed early, and it is then cancelled (see Completions in transit). The
+transmit unit of the requester port reports every peer completion it
+starts on ``peer_sent_i`` (slot, allocation count, byte count, lower address
+and length), one cycle later.
 The slot keeps the byte count and lower address of the first byte not yet
 sent from these reports, and the synthesized completion uses them, so it
 covers every byte that the requester has not seen. An early closure moves
 the slot to Closing for one cycle before Syn, because the transmit unit can
 start a completion in the cycle of closure, before the closure reaches it.
 
+Completions in transit
+~~~~~~~~~~~~~~~~~~~~~~
+
+An accepted completion passes two places before it leaves: the target's
+ingress, until its first beat enters the requester's egress queue, and
+that queue, until the transmit unit pops it. Each slot counts its
+completions in both places:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count
+     - Up
+     - Down
+   * - ``inflight`` (4 bits)
+     - Accepted in the slot update stage
+     - ``peer_push_i[q]`` names the slot: the egress unit took the
+       completion's first beat from target q. Cleared when q is flushed,
+       because q's ingress drops the accepted completions it has not started
+       to push.
+   * - ``queued`` (5 bits)
+     - ``peer_push_i[q]`` names the slot
+     - ``peer_sent_i[p].popped`` names the slot: the transmit unit popped the
+       completion, sent or cancelled, one cycle earlier
+
+Both counts are cleared, and the events ignored, while the requester is not
+normal, because its egress queue and transmit unit drop everything then.
+A completion pushed without a slot reference (an orphan of a flushed target)
+is not counted and is cancelled by the transmit unit on its own flag.
+
+A slot is allocated only when it is free and both counts are zero. So at
+most one allocation of a slot has completions in transit at any time, and a
+completion can never be taken for a later read in the same slot, however
+long it waits.
+
+A peer read closed early (timeout or flush) sets the slot's cancel bit.
+``peer_cancel_o[p][s]`` gives that bit and the slot's allocation count to the
+transmit unit of port p, which pops a queued completion of slot s with that
+count without sending it. The bit is cleared at the next allocation, which
+cannot come before the last completion has been popped.
+
+A read whose last completion was accepted is free, but still counted. If its
+target is flushed while ``inflight`` is not zero, those completions are
+dropped at the target, so the slot closes as if it were open: Closing, then
+a UR for the bytes not yet sent, and the cancel bit set.
+
 Quarantine
 ~~~~~~~~~~
 
 After a timeout or a flush closes a peer slot, its (requester ID, tag,
-target) and allocation count are quarantined for one timeout period. While
-quarantined:
+target) are quarantined for one timeout period, against the device rather
+than the block. While quarantined:
 
 * A late completion for that triple finds no open slot and is dropped, even
   when a new read with the same tag has opened a slot to another target.
 * A new peer read with the same triple is answered at once with a Completer
   Abort for its full byte count, and no slot is opened. This avoids
-  a late completion from the old read being taken as the new read's data.
-
-* Completions of that allocation still queued at the requester's egress
-  port are cancelled. ``peer_cancel_o[p][s]`` gives the record's valid bit
-  and allocation count to the transmit unit of port p, which pops a queued
-  completion of slot s with that count without sending it.
+  a late completion from the device being taken as the new read's data.
 
 The record is kept beside the slot that was closed, and free slots without a
-live record are allocated first. A record whose allocation count comes round
-again at a new allocation of its slot is cleared, so that it never cancels
-the new read's completions.
+live record are allocated first. The cancellation of completions already
+accepted does not depend on the record.
 
 Containment
 -----------
@@ -278,7 +320,15 @@ that the slot named by every accepted answer is the same for one read and
 changes its allocation count on reuse, that a read closed normally leaves no
 cancel record and one closed early does, and that the synthesized UR and
 Completer Abort start at the first unsent byte, with a sent report that
-arrives in the cycle after a target flush still counted.
+arrives in the cycle after a target flush still counted. A model of the
+egress queue pushes every accepted completion two cycles after its answer
+and pops it six cycles later, unless a phase holds it. The late cancellation
+phase holds the requester's queue for three timeout periods after a timeout
+and checks that the cancel bit stays set, that a new read with the same
+triple takes another slot, and that the slot is released once the
+completion has been popped. The dropped-last phase holds the target's
+pushes, accepts a read's only completion and flushes the target, and
+expects a UR for the whole read.
 
 ``make test`` runs it in Verilator for the seeds listed in
 ``dv/unit/drd/seeds``, and ``make test-alt`` runs it in the simulator. By
@@ -332,12 +382,16 @@ Known weaknesses
   smaller reads that keep fitting.
 * A quarantine record lives beside its slot. If every free slot of a port
   has a live record, a slot is reused, and a timeout or flush of the new
-  read within the old record's period replaces the old record early. The
-  old read's completions still queued are then no longer cancelled.
-* A completion that waits in the requester's egress queue for longer than
-  one timeout period after its read closed early is no longer cancelled,
-  because its record has expired. Only a partner that takes completions
-  slower than that while still taking some, so that the egress stall timer
-  never fires, can cause it.
+  read within the old record's period replaces the old record early. A new
+  read with the old triple is then no longer refused, and a completion that
+  the device sends that late could be taken as its data. Completions that
+  the block has already accepted stay cancelled.
+* A slot with completions in transit cannot be allocated, so a requester
+  whose egress queue is stalled with peer completions in it has fewer read
+  slots until the queue moves or the port is flushed.
+* A requester that is flushed clears its counts. A completion that the
+  target's ingress still holds for it and pushes after the requester is
+  normal again is counted then, but is not cancelled if its slot has been
+  allocated again meanwhile.
 * The read-out start path (landed queue head, slot table, port grant and
   header build) is combinational in one cycle and has not been timed.

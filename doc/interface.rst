@@ -446,9 +446,10 @@ When port q is contained:
 * The port moves from normal to contained to drained. It is drained once
   every request to or from it is closed: every CPU request to q is
   answered, every peer read that targets q or was opened by q is closed,
-  every queued request of another port for q is answered, q's posted TLPs
-  committed before the trigger have been issued, and q's egress queues are
-  empty. There is no fixed drain time.
+  every queued request of another port for q is answered (including one
+  that was still being routed at the flush), q's posted TLPs committed
+  before the trigger have been issued, and q's egress queues are empty.
+  There is no fixed drain time.
 * Software releases a drained port and ``link_disable_o[q]`` drops in the
   next cycle. If ``link_up_i[q]`` is high when the release is written, the
   port is normal in that next cycle and a CPU request to q is accepted
@@ -485,9 +486,12 @@ enabled ``link_disable_o`` rises 2 to 4 cycles later.
 
 When a peer read is closed early (containment or link down of its target,
 or a timeout), any of its completions still queued at the requester's
-egress port are cancelled, and one completion (UR for containment or link
-down, Completer Abort for a timeout) covers every byte not yet sent. The
-requester sees no data of that read after it. After a timeout or flush, the
+egress port are cancelled, however long they wait there, and one
+completion (UR for containment or link down, Completer Abort for a
+timeout) covers every byte not yet sent. The requester sees no data of that
+read after it. A read whose last completion was taken from the target but
+had not reached the requester's egress queue when the target was flushed
+is closed in the same way. After a timeout or flush, the
 read's requester ID, tag and target are quarantined for one timeout
 period. A late completion that matches them is dropped as unexpected, and
 a new peer read that matches them is answered with a Completer Abort.

@@ -267,6 +267,26 @@ Tests
      - No completion of the read leaves after the trigger, one UR covers
        every byte not sent, within 360 cycles of the trigger.
      - R2-5
+   * - ``test_contain_route_read``
+     - A peer read of port 0 for the last port reaches port 0's route in
+       each cycle from 6 before to 6 after the last port's malformed
+       trigger, one read per containment and release.
+     - Each read gets exactly one UR for its 64 bytes and leaves no port
+       once the link disable is up. For a read that entered the route no
+       later than the flush, the error unit takes its UR before the port is
+       drained. The flush, the route take, the hand-off and the drained
+       state are sampled inside the design.
+     - R3-2
+   * - ``test_peer_late_cpl``
+     - Port 0's partner withholds completion credits. Port 0 reads 64 bytes
+       of host memory and 128 bytes of port 1, whose device sends the first
+       64 bytes and then nothing. After the timeout and a further period,
+       port 0 reads port 1 again with the same tag, and the device answers
+       it in full. The credits come back after about two timeout periods.
+     - The stale first completion never reaches port 0. The first read gets
+       one Completer Abort for 128 bytes, the second its completion, the
+       host read one completion, in that order for the reused tag.
+     - R3-1
    * - ``test_egress_stall_np``
      - ``EGRESS_STALL_LIMIT`` of 200. The target's partner withholds
        non-posted credits while peer writes to it flow, with four peer
