@@ -83,7 +83,11 @@ allocation count, which the egress queues attach to the completion when the
 ingress port pushes it. ``cal_tx`` reports each peer completion it starts on
 ``peer_sent`` and pops, unsent, the completions of a read that
 ``peer_cancel`` marks as closed early. Only accepted completions are
-forwarded.
+forwarded. The egress queues report on ``peer_push`` each accepted
+completion whose first beat they take, and ``peer_sent`` also names each
+completion that ``cal_tx`` pops, sent or cancelled. ``cal_drd`` allocates a
+slot again only when every completion it accepted for the slot has been
+popped or dropped by a flush.
 Completions for the root port's own requester ID go to ``cal_outb`` on
 ``cpu_cpl`` as a stream of ``egr_beat_t`` beats.
 
