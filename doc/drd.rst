@@ -271,8 +271,8 @@ Quarantine
 ~~~~~~~~~~
 
 After a timeout or a flush closes a peer slot, its (requester ID, tag,
-target) are quarantined for one timeout period, against the device rather
-than the block. While quarantined:
+target) triple is quarantined for one timeout period, against completions
+that the device sends late. While quarantined:
 
 * A late completion for that triple finds no open slot and is dropped, even
   when a new read with the same tag has opened a slot to another target.
