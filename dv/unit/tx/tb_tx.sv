@@ -426,8 +426,12 @@ module tb_tx;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int port = 0; port < NumPorts; port++) begin
+        // The pop report is not checked here
         if (peer_sent[port].peer.valid) begin
-          sent_reports[port].push_back(peer_sent[port]);
+          peer_sent_t report;
+          report = peer_sent[port];
+          report.popped = '0;
+          sent_reports[port].push_back(report);
         end
       end
     end
@@ -649,7 +653,8 @@ module tb_tx;
               peer: want.peer,
               byte_count: want.hdr[1][11:0],
               lower_addr: want.hdr[2][6:0],
-              length: want.hdr[0][9:0]
+              length: want.hdr[0][9:0],
+              popped: '0
           }) begin
         fail($sformatf("port %0d: sent report %p for peer completion id %0d", port,
                        sent_reports[port][0], want.id));
