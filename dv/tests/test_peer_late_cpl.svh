@@ -1,7 +1,7 @@
 // A peer completion of a timed-out read waits at the requester's egress port for
-// more than two timeout periods while the requester reuses the tag for a new read
-// to the same target. The stale completion must never leave, and each read gets
-// exactly one answer.
+// more than one timeout period after the timeout, past the end of the read's
+// quarantine, and the requester reuses the tag for a new read to the same target.
+// The stale completion must never leave, and each read gets exactly one answer.
 task automatic test_peer_late_cpl();
   int unsigned requester = 0;
   int unsigned target = 1;
