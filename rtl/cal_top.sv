@@ -165,6 +165,7 @@ module cal_top
   logic          [NumPorts-1:0]                              peer_rsp_valid;
   peer_cpl_rsp_t [NumPorts-1:0]                              peer_rsp;
   peer_sent_t    [NumPorts-1:0]                              peer_sent;
+  peer_push_t    [NumPorts-1:0]                              peer_push;
   peer_cancel_t  [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
   logic          [NumPorts-1:0]                              drd_push_valid;
   logic          [NumPorts-1:0]                              drd_push_ready;
@@ -208,6 +209,7 @@ module cal_top
   logic          [NumPorts-1:0]                              rx_np_held;
   logic          [NumPorts-1:0][               MaxPorts-1:0] rx_busy_to;
   logic          [NumPorts-1:0]                              rx_busy;
+  logic          [NumPorts-1:0][               MaxPorts-1:0] route_busy_to;
   logic          [NumPorts-1:0]                              order_ingress_busy;
   logic          [NumPorts-1:0]                              ingress_busy;
   logic          [NumPorts-1:0]                              egress_busy;
@@ -219,7 +221,8 @@ module cal_top
     ingress_busy = order_ingress_busy | rx_busy;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       port_down[port] = (port_ctl[port].state != PortNormal);
-      ingress_busy = ingress_busy | rx_busy_to[port][NumPorts-1:0];
+      ingress_busy = ingress_busy | rx_busy_to[port][NumPorts-1:0] |
+          route_busy_to[port][NumPorts-1:0];
     end
   end
 
@@ -284,7 +287,8 @@ module cal_top
         .cam_req_o       (cam_req[port]),
         .cam_gnt_i       (cam_gnt[port]),
         .cam_rsp_i       (cam_rsp[port]),
-        .cam_version_i   (cam_version)
+        .cam_version_i   (cam_version),
+        .busy_to_o       (route_busy_to[port])
     );
 
     cal_cdiv_chan #(
@@ -398,7 +402,8 @@ module cal_top
       .rx_np_skip_i     (rx_np_skip),
       .rx_np_held_o     (rx_np_held),
       .ingress_busy_o   (order_ingress_busy),
-      .egress_busy_o    (egress_busy)
+      .egress_busy_o    (egress_busy),
+      .peer_push_o      (peer_push)
   );
 
   // HOST WRITES
@@ -460,6 +465,7 @@ module cal_top
       .peer_chk_i      (peer_chk),
       .peer_rsp_valid_o(peer_rsp_valid),
       .peer_rsp_o      (peer_rsp),
+      .peer_push_i     (peer_push),
       .peer_sent_i     (peer_sent),
       .peer_cancel_o   (peer_cancel),
       .mem_arvalid_o   (mem_arvalid_o),
