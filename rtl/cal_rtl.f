@@ -6,6 +6,7 @@ rtl/common/cal_skid.sv
 rtl/common/cal_rst_sync.sv
 rtl/common/cal_wrr_arb.sv
 rtl/common/cal_ram_1r1w.sv
+rtl/common/cal_ram_1r1w_stream.sv
 rtl/common/cal_ram_1rw.sv
 rtl/cdiv/cal_cdiv_lut_pkg.sv
 rtl/cdiv/cal_cdiv_digit_residue.sv

@@ -252,7 +252,6 @@ module cal_rx
   logic [NumClasses-1:0] class_empty;
   logic [ClassCodes-1:0][RxSlotWidth-1:0] write_slot;
   logic [ClassCodes-1:0][RxSlotWidth-1:0] take_slot;
-  tlp_hdr_t [ClassCodes-1:0] take_hdr;
   logic [NumClasses-1:0][1:0] class_inuse;
   logic [NumClasses-1:0][RxDataPtrWidth-1:0] data_write_ptr;
   logic [StampWidth-1:0] posted_count_q;
@@ -261,7 +260,7 @@ module cal_rx
   logic commit_clear;
   // Only the posted queue holds popped slots until their release
   // verilator lint_off UNUSEDSIGNAL
-  tlp_hdr_t [NumClasses-1:0] release_hdr;
+  logic [NumClasses-1:0][11:0] release_credits;
   logic [NumClasses-1:0] class_released;
   // verilator lint_on UNUSEDSIGNAL
   logic wb_apply;
@@ -307,15 +306,15 @@ module cal_rx
         .alloc_i           (class_alloc[cls]),
         .alloc_hdr_i       (beat_q.hdr),
         .alloc_data_ptr_i  (data_write_ptr[cls]),
+        .alloc_stamp_i     (posted_count_q),
+        .alloc_credits_i   (parse_q.data_credits),
         .commit_i          (class_commit[cls]),
-        .commit_stamp_i    (posted_count_q),
         .commit_clear_i    (commit_clear),
         .cancel_i          (class_cancel[cls]),
         .cancel_taken_o    (class_cancel_taken[cls]),
         .write_slot_o      (write_slot_narrow),
         .take_i            (class_take[cls]),
         .take_slot_o       (take_slot_narrow),
-        .take_hdr_o        (take_hdr[cls]),
         .wb_valid_i        (class_wb[cls]),
         .wb_slot_i         (route_wb_i.slot[SlotWidth-1:0]),
         .wb_route_i        (route_wb_i.route),
@@ -328,7 +327,7 @@ module cal_rx
         .posted_pop_i      (pop_i[ClassPosted]),
         .posted_pops_i     (posted_pops_q),
         .posted_pops_next_i(posted_pops_next_q),
-        .release_hdr_o     (release_hdr[cls]),
+        .release_credits_o (release_credits[cls]),
         .released_o        (class_released[cls]),
         .port_down_i       (port_down_i),
         .head_held_i       (np_held_i),
@@ -348,7 +347,6 @@ module cal_rx
   assign class_cancel_taken[ClassCodes-1] = 1'b0;
   assign write_slot[ClassCodes-1] = '0;
   assign take_slot[ClassCodes-1] = '0;
-  assign take_hdr[ClassCodes-1] = '0;
 
   assign np_head_doom_o = class_head_doom[ClassNonPosted];
   assign np_head_skip_o = class_head_skip[ClassNonPosted];
@@ -387,6 +385,7 @@ module cal_rx
   logic order_unpush;
   logic arrival_offer;
   tlp_class_e offer_cls;
+  tlp_hdr_t order_hdr;
   logic take;
   logic cancel_taken;
 
@@ -410,7 +409,7 @@ module cal_rx
   assign route_valid_o = (!order_empty || arrival_offer) && !inflight_full;
   assign route_req_o.cls = offer_cls;
   assign route_req_o.slot = order_empty ? write_slot[offer_cls] : take_slot[offer_cls];
-  assign route_req_o.hdr = order_empty ? beat_q.hdr : take_hdr[offer_cls];
+  assign route_req_o.hdr = order_empty ? beat_q.hdr : order_hdr;
 
   assign take = route_valid_o && route_ready_i;
   assign class_take = take ? (NumClasses'(1) << offer_cls) : '0;
@@ -444,6 +443,22 @@ module cal_rx
       order_q[order_tail_q] <= parse_q.cls;
     end
   end
+
+  // The headers waiting for the route pipeline sit in a register file in
+  // arrival order, so the route side needs no read port of the class queues.
+  cal_ram_1r1w_stream #(
+      .Width($bits(tlp_hdr_t)),
+      .Depth(OrderDepth)
+  ) u_order_hdr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (order_push),
+      .waddr_i(order_tail_q),
+      .wdata_i(beat_q.hdr),
+      .slot_i (order_head_q),
+      .step_i (order_pop),
+      .rdata_o(order_hdr)
+  );
 
   // IN-FLIGHT ROUTE REQUESTS
   assign void_match_push = cancel && cancel_taken && (offer_cls == info.cls) &&
@@ -595,25 +610,25 @@ module cal_rx
 
   // CREDITS
   cal_rx_credit u_credit (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .init_i        (init_pulse),
-      .normal_up_i   (normal_up),
-      .take_i        (sop_accept && !sop_overflow),
-      .take_cls_i    (parse_q.cls),
-      .take_credits_i(parse_q.data_credits),
-      .eop_i         (eop && !overflow_now),
-      .eop_commit_i  (commit),
-      .eop_cls_i     (info.cls),
-      .eop_credits_i (info.data_credits),
-      .p_release_i   (p_release_i),
-      .release_hdr_i (release_hdr[ClassPosted]),
-      .pop_i         (pop_i),
-      .cpl_head_hdr_i(head_o[ClassCpl].hdr),
-      .syn_release_i (syn_release),
-      .hdr_free_o    (hdr_free),
-      .data_free_o   (data_free),
-      .fc_return_o   (fc_return_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .init_i           (init_pulse),
+      .normal_up_i      (normal_up),
+      .take_i           (sop_accept && !sop_overflow),
+      .take_cls_i       (parse_q.cls),
+      .take_credits_i   (parse_q.data_credits),
+      .eop_i            (eop && !overflow_now),
+      .eop_commit_i     (commit),
+      .eop_cls_i        (info.cls),
+      .eop_credits_i    (info.data_credits),
+      .p_release_i      (p_release_i),
+      .release_credits_i(release_credits[ClassPosted]),
+      .pop_i            (pop_i),
+      .cpl_head_hdr_i   (head_o[ClassCpl].hdr),
+      .syn_release_i    (syn_release),
+      .hdr_free_o       (hdr_free),
+      .data_free_o      (data_free),
+      .fc_return_o      (fc_return_o)
   );
 
   // OPEN ENTRIES
@@ -632,6 +647,8 @@ module cal_rx
   `CAL_ASSERT(rx_empty_no_head, (class_empty & head_valid_o) == '0)
   `CAL_ASSERT(rx_release_popped, p_release_i |-> !class_released[ClassPosted])
   `CAL_ASSERT(rx_release_before_init, init_pulse |-> class_released[ClassPosted])
+  // Queue entries take their stamp at sop, which is the stamp at the last beat
+  `CAL_ASSERT(rx_stamp_stable, cur_alloc_q |-> $stable(posted_count_q))
   `CAL_ASSERT(rx_pops_behind_commits,
               32'(StampWidth'(posted_count_q - posted_pops_q)) <= RxPostedHdrs)
   `CAL_ASSERT_KNOWN(rx_err_known, err_o.valid)

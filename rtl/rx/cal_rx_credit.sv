@@ -9,17 +9,17 @@ module cal_rx_credit
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
-    input  logic                              init_i,          // port enters normal, link up
+    input  logic                              init_i,             // port enters normal, link up
     input  logic                              normal_up_i,
-    input  logic                              take_i,          // a TLP starts within credits
+    input  logic                              take_i,             // a TLP starts within credits
     input  tlp_class_e                        take_cls_i,
     input  logic       [          11:0]       take_credits_i,
-    input  logic                              eop_i,           // last beat of a TLP in credits
+    input  logic                              eop_i,              // last beat of a TLP in credits
     input  logic                              eop_commit_i,
     input  tlp_class_e                        eop_cls_i,
     input  logic       [          11:0]       eop_credits_i,
     input  logic                              p_release_i,
-    input  tlp_hdr_t                          release_hdr_i,
+    input  logic       [          11:0]       release_credits_i,
     // A posted pop returns nothing, its credits wait for the release
     // verilator lint_off UNUSEDSIGNAL
     input  logic       [           2:0]       pop_i,
@@ -60,7 +60,7 @@ module cal_rx_credit
   logic [11:0] posted_release_credits;
   logic [11:0] cpl_head_credits;
 
-  assign posted_release_credits = (payload_dwords(release_hdr_i) + 12'd3) >> 2;
+  assign posted_release_credits = release_credits_i;
   assign cpl_head_credits = (payload_dwords(cpl_head_hdr_i) + 12'd3) >> 2;
 
   always_comb begin

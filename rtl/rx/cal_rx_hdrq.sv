@@ -1,4 +1,4 @@
-// Header queue of one receive class, in flops for one write and two reads a cycle.
+// Header queue of one receive class, with its entries in register files and the compared fields in flops.
 `include "cal_assert.svh"
 
 module cal_rx_hdrq
@@ -17,8 +17,12 @@ module cal_rx_hdrq
     input  logic                          alloc_i,
     input  tlp_hdr_t                      alloc_hdr_i,
     input  logic     [RxDataPtrWidth-1:0] alloc_data_ptr_i,
+    input  logic     [    StampWidth-1:0] alloc_stamp_i,
+    // Payload credits, kept only where popped slots wait for their release
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic     [              11:0] alloc_credits_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                          commit_i,
-    input  logic     [    StampWidth-1:0] commit_stamp_i,
     // No earlier posted entry is left. The posted queue ignores it.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                          commit_clear_i,
@@ -28,12 +32,11 @@ module cal_rx_hdrq
     output logic     [     SlotWidth-1:0] write_slot_o,
 
     // ROUTE
-    input  logic                     take_i,
-    output logic     [SlotWidth-1:0] take_slot_o,
-    output tlp_hdr_t                 take_hdr_o,
-    input  logic                     wb_valid_i,
-    input  logic     [SlotWidth-1:0] wb_slot_i,
-    input  route_t                   wb_route_i,
+    input  logic                   take_i,
+    output logic   [SlotWidth-1:0] take_slot_o,
+    input  logic                   wb_valid_i,
+    input  logic   [SlotWidth-1:0] wb_slot_i,
+    input  route_t                 wb_route_i,
 
     // ISSUE
     output logic            head_valid_o,
@@ -45,13 +48,13 @@ module cal_rx_hdrq
     // POSTED RELEASE AND ORDER STAMPS
     // Only the instances that hold slots or track stamps read these
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                      release_i,
-    input  logic                      posted_pop_i,
-    input  logic     [StampWidth-1:0] posted_pops_i,
-    input  logic     [StampWidth-1:0] posted_pops_next_i,  // posted_pops_i + 1
+    input  logic                  release_i,
+    input  logic                  posted_pop_i,
+    input  logic [StampWidth-1:0] posted_pops_i,
+    input  logic [StampWidth-1:0] posted_pops_next_i,  // posted_pops_i + 1
     /* verilator lint_on UNUSEDSIGNAL */
-    output tlp_hdr_t                  release_hdr_o,
-    output logic                      released_o,          // every popped slot has been released
+    output logic [          11:0] release_credits_o,   // payload credits of the released slot
+    output logic                  released_o,          // every popped slot has been released
 
     // PEER TARGETS THAT LEFT NORMAL
     // Only the non-posted instance reads these
@@ -118,11 +121,67 @@ module cal_rx_hdrq
     end
   end
 
-  // ENTRY STORAGE
-  tlp_hdr_t [Depth-1:0] hdr_q;
-  route_t [Depth-1:0] route_result_q;
-  logic [Depth-1:0][RxDataPtrWidth-1:0] data_ptr_q;
-  logic [Depth-1:0][StampWidth-1:0] stamp_q;
+  // ENTRY BODY
+  typedef struct packed {
+    tlp_hdr_t                  hdr;
+    logic [RxDataPtrWidth-1:0] data_ptr;
+    logic [StampWidth-1:0]     stamp;
+  } body_t;
+
+  // Dwords 0 and 1 and address bits 6:2, all that a UR completion needs
+  typedef struct packed {
+    logic [31:0] dw0;
+    logic [31:0] dw1;
+    logic [6:2]  low_address;
+  } answer_t;
+
+  body_t  alloc_body;
+  body_t  head_body;
+  route_t head_route;
+
+  always_comb begin
+    alloc_body.hdr = alloc_hdr_i;
+    alloc_body.data_ptr = alloc_data_ptr_i;
+    alloc_body.stamp = alloc_stamp_i;
+  end
+
+  cal_ram_1r1w_stream #(
+      .Width($bits(body_t)),
+      .Depth(Depth)
+  ) u_body (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (alloc_i),
+      .waddr_i(write_slot),
+      .wdata_i(alloc_body),
+      .slot_i (read_slot),
+      .step_i (pop_i),
+      .rdata_o(head_body)
+  );
+
+  // ROUTE WRITE-BACK
+  cal_ram_1r1w_stream #(
+      .Width($bits(route_t)),
+      .Depth(Depth)
+  ) u_route (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (wb_valid_i),
+      .waddr_i(wb_slot_i),
+      .wdata_i(wb_route_i),
+      .slot_i (read_slot),
+      .step_i (pop_i),
+      .rdata_o(head_route)
+  );
+
+  // CAM version of every routed entry
+  logic [Depth-1:0] version_q;
+
+  always_ff @(posedge clk_i) begin
+    if (wb_valid_i) begin
+      version_q[wb_slot_i] <= wb_route_i.cam_version;
+    end
+  end
 
   // RELEASE POINTER
   logic free_valid;
@@ -150,7 +209,25 @@ module cal_rx_hdrq
   end
 
   assign released_o = (release_ptr == read_q);
-  assign release_hdr_o = hdr_q[free_slot];
+
+  // Payload credits of every slot, so that a release needs no read of the header
+  if (HoldUntilRelease) begin : gen_credits
+    localparam int unsigned SlotCreditWidth = 9;  // 4 KB of payload is 256 credits
+
+    logic [Depth-1:0][SlotCreditWidth-1:0] credits_q;
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_i) begin
+        credits_q[write_slot] <= SlotCreditWidth'(alloc_credits_i);
+      end
+    end
+
+    assign release_credits_o = 12'(credits_q[free_slot]);
+
+    `CAL_ASSERT(hdrq_credits_fit, alloc_i |-> (alloc_credits_i <= 12'd256))
+  end else begin : gen_no_credits
+    assign release_credits_o = '0;
+  end
 
   // SLOT STATE
   logic [Depth-1:0] live_q;  // allocated and not yet freed or cancelled
@@ -195,6 +272,14 @@ module cal_rx_hdrq
   logic [Depth-1:0] clear_q;
 
   if (TrackPosted) begin : gen_clear
+    logic [Depth-1:0][StampWidth-1:0] stamp_q;
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_i) begin
+        stamp_q[write_slot] <= alloc_stamp_i;
+      end
+    end
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         clear_q <= '0;
@@ -213,22 +298,6 @@ module cal_rx_hdrq
     assign clear_q = '0;
   end
 
-  // ENTRY WRITES
-  always_ff @(posedge clk_i) begin
-    if (alloc_i) begin
-      hdr_q[write_slot] <= alloc_hdr_i;
-      data_ptr_q[write_slot] <= alloc_data_ptr_i;
-    end
-    if (commit_i) begin
-      stamp_q[write_slot] <= commit_stamp_i;
-    end
-    if (wb_valid_i) begin
-      route_result_q[wb_slot_i] <= wb_route_i;
-    end
-  end
-
-  assign take_hdr_o = hdr_q[route_slot];
-
   // HEAD
   // A write-back to the head slot is passed straight through to the issue logic.
   logic head_wb;
@@ -238,10 +307,10 @@ module cal_rx_hdrq
 
   always_comb begin
     head_o = '0;
-    head_o.hdr = hdr_q[read_slot];
-    head_o.route = routed_q[read_slot] ? route_result_q[read_slot] : wb_route_i;
-    head_o.data_ptr = data_ptr_q[read_slot];
-    head_o.p_stamp = stamp_q[read_slot];
+    head_o.hdr = head_body.hdr;
+    head_o.route = routed_q[read_slot] ? head_route : wb_route_i;
+    head_o.data_ptr = head_body.data_ptr;
+    head_o.p_stamp = head_body.stamp;
     head_o.posted_clear = clear_q[read_slot];
   end
 
@@ -250,7 +319,7 @@ module cal_rx_hdrq
     inuse_o = '0;
     for (int slot = 0; slot < Depth; slot++) begin
       if (live_q[slot] && routed_q[slot]) begin
-        inuse_o[route_result_q[slot].cam_version] = 1'b1;
+        inuse_o[version_q[slot]] = 1'b1;
       end
     end
     if (wb_valid_i) begin
@@ -274,16 +343,41 @@ module cal_rx_hdrq
     logic [SlotWidth-1:0] doom_slot_q;
     logic doom_pick_valid;
     logic [SlotWidth-1:0] doom_pick;
+    logic [Depth-1:0] peer_q;
+    logic [Depth-1:0][PortIdxWidth-1:0] egress_port_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wb_valid_i) begin
+        peer_q[wb_slot_i] <= (wb_route_i.dest == RoutePeer);
+        egress_port_q[wb_slot_i] <= wb_route_i.egress_port;
+      end
+    end
+
+    // Header fields of the UR completion of every entry. The answer reads them
+    // by slot at any time, which a register file port shared with the head
+    // could not serve.
+    answer_t [Depth-1:0] answer_q;
+    answer_t doom_answer;
+
+    always_ff @(posedge clk_i) begin
+      if (alloc_i) begin
+        answer_q[write_slot].dw0 <= alloc_hdr_i[0];
+        answer_q[write_slot].dw1 <= alloc_hdr_i[1];
+        answer_q[write_slot].low_address <= hdr_is_4dw(
+            alloc_hdr_i
+        ) ? alloc_hdr_i[3][6:2] : alloc_hdr_i[2][6:2];
+      end
+    end
 
     always_comb begin
       busy_to_o = '0;
       for (int slot = 0; slot < Depth; slot++) begin
         logic peer;
-        peer = committed_q[slot] && routed_q[slot] && (route_result_q[slot].dest == RoutePeer);
-        doom_hit[slot] = peer && port_down_i[route_result_q[slot].egress_port] &&
+        peer = committed_q[slot] && routed_q[slot] && peer_q[slot];
+        doom_hit[slot] = peer && port_down_i[egress_port_q[slot]] &&
             !(head_held_i && (SlotWidth'(slot) == read_slot));
         if (peer && !answered_q[slot]) begin
-          busy_to_o[route_result_q[slot].egress_port] = 1'b1;
+          busy_to_o[egress_port_q[slot]] = 1'b1;
         end
       end
     end
@@ -325,9 +419,18 @@ module cal_rx_hdrq
     end
 
     assign doom_valid_o = doom_offer_q;
-    assign doom_hdr_o   = hdr_q[doom_slot_q];
-    assign head_doom_o  = doom_q[read_slot];
-    assign head_skip_o  = answered_q[read_slot];
+    assign doom_answer  = answer_q[doom_slot_q];
+
+    always_comb begin
+      doom_hdr_o = '0;
+      doom_hdr_o[0] = doom_answer.dw0;
+      doom_hdr_o[1] = doom_answer.dw1;
+      doom_hdr_o[2][6:2] = doom_answer.low_address;
+      doom_hdr_o[3][6:2] = doom_answer.low_address;
+    end
+
+    assign head_doom_o = doom_q[read_slot];
+    assign head_skip_o = answered_q[read_slot];
 
     `CAL_ASSERT(hdrq_doom_not_popped, pop_i |-> !doom_q[read_slot] || answered_q[read_slot])
     `CAL_ASSERT(hdrq_doom_offer_live,
@@ -346,6 +449,7 @@ module cal_rx_hdrq
   `CAL_ASSERT(hdrq_commit_live, commit_i |-> (live_q[write_slot] || alloc_i))
   `CAL_ASSERT(hdrq_take_live, take_i |-> (live_q[route_slot] || alloc_i))
   `CAL_ASSERT(hdrq_wb_live, wb_valid_i |-> live_q[wb_slot_i] && !routed_q[wb_slot_i])
+  `CAL_ASSERT_KNOWN(hdrq_head_known, head_o.hdr, head_valid_o)
   `CAL_ASSERT(hdrq_not_full, commit_i |-> ((write_q - read_q) < (SlotWidth + 1)'(Depth)))
   if (HoldUntilRelease) begin : gen_release_assert
     `CAL_ASSERT(hdrq_release_popped, release_i |-> !released_o)
@@ -358,7 +462,7 @@ module cal_rx_hdrq
   if (TrackPosted) begin : gen_clear_assert
     for (genvar slot = 0; slot < Depth; slot++) begin : gen_slot
       logic [StampWidth-1:0] ahead;
-      assign ahead = stamp_q[slot] - posted_pops_i;
+      assign ahead = gen_clear.stamp_q[slot] - posted_pops_i;
       `CAL_ASSERT(
           hdrq_stamp_ahead,
           committed_q[slot] && !clear_q[slot] |-> (ahead != '0) && (32'(ahead) <= RxPostedHdrs))

@@ -3,6 +3,7 @@ rtl/pkg/cal_pkg.sv
 rtl/rx/cal_rx_pkg.sv
 rtl/common/cal_fifo.sv
 rtl/common/cal_ram_1r1w.sv
+rtl/common/cal_ram_1r1w_stream.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/cdiv/cal_cdiv_lut_pkg.sv
