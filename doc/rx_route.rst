@@ -10,18 +10,22 @@ pair in ``cal_pkg`` is used as it stands.
 
 The files are:
 
-========================== ==================================================
-File                       Contents
-========================== ==================================================
-``rtl/rx/cal_rx_pkg.sv``   parse record, route cache and result entry types
-``rtl/rx/cal_rx_parse.sv`` header decode and header-only checks
-``rtl/rx/cal_rx_hdrq.sv``  header queue of one class, in flops, with the peer
-                           target compare of the non-posted queue
-``rtl/rx/cal_rx_syn.sv``   UR completion requests and their queue
-``rtl/rx/cal_rx_credit.sv`` credit counters and the credit return
-``rtl/rx/cal_rx.sv``       input register, checks, route order, data RAMs
-``rtl/route/cal_route.sv`` window decode, CAM request, route result buffer
-========================== ==================================================
+===================================== ==================================================
+File                                  Contents
+===================================== ==================================================
+``rtl/rx/cal_rx_pkg.sv``              parse record, route cache and result entry types
+``rtl/rx/cal_rx_parse.sv``            header decode and header-only checks
+``rtl/rx/cal_rx_hdrq.sv``             header queue of one class, entries in register
+                                      files, with the peer target compare of the
+                                      non-posted queue
+``rtl/rx/cal_rx_syn.sv``              UR completion requests and their queue
+``rtl/rx/cal_rx_credit.sv``           credit counters and the credit return
+``rtl/rx/cal_rx.sv``                  input register, checks, route order and its header
+                                      file, data RAMs
+``rtl/common/cal_ram_1r1w_stream.sv`` register file read at a queue pointer, with a head
+                                      register
+``rtl/route/cal_route.sv``            window decode, CAM request, route result buffer
+===================================== ==================================================
 
 Pipeline and latency
 --------------------
@@ -57,11 +61,78 @@ credits.
 Queues
 ------
 
-Each class has a header queue in flops, because it needs one write (at sop)
-and two reads (the route backlog and the issue head) in a cycle. A slot is
-written at sop, taken by the route pipeline, committed at the last beat and
-popped by the issue logic. The head of a class is valid when the oldest slot
-is both committed and routed.
+A slot is written at sop, taken by the route pipeline, committed at the last
+beat and popped by the issue logic. The head of a class is valid when the
+oldest slot is both committed and routed.
+
+The entries are kept in 1R1W register files behind ``cal_ram_1r1w``, which
+puts an array of more than 4,096 bits into the PDK's register-file macros.
+Only the fields that a compare over every entry needs stay in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Written
+     - Read
+     - Kept in
+   * - Body: header, ``data_ptr``, stamp
+     - sop
+     - issue head, through a head register
+     - register file, 145 bits wide
+   * - Route result
+     - write-back
+     - issue head, through a head register
+     - register file, 63 bits wide
+   * - Route backlog headers (one file a port, in ``cal_rx``)
+     - sop, unless taken at once
+     - route pipeline, oldest first
+     - register file, 128 x 128
+   * - Live, committed and routed bits
+     - sop, last beat, pop
+     - every entry
+     - flops
+   * - CAM version
+     - write-back
+     - every entry (``cam_inuse_o``)
+     - flops
+   * - Stamp and posted clear bit (NP and Cpl)
+     - sop, posted pops
+     - every entry
+     - flops
+   * - Peer bit, egress port, doomed and answered bits (NP)
+     - write-back, compare
+     - every entry (target compare)
+     - flops
+   * - UR completion fields (NP)
+     - sop
+     - the entry offered for an answer
+     - flops, 69 bits
+   * - Payload credits (posted)
+     - sop
+     - the entry released
+     - flops, 9 bits
+
+A register file is read one cycle after its address, so each read side
+follows its pointer with ``cal_ram_1r1w_stream``. The register file always
+reads the entry after the pointer. A pop finds the next entry in the read
+register, and without a pop the current entry waits in a head register. A
+write to the entry that is shown next is taken into the head register
+directly, because a read of the same cycle returns the old contents. The
+queue head is therefore available in the cycle after its sop, as from flops,
+and a pop in every cycle is served. The route write-back to the head slot
+still reaches ``head_o`` in the same cycle, past the register file.
+
+The route pipeline takes headers in arrival order across the classes, so
+their copy for the route side is one file per port, indexed by the position
+in the route backlog, with one write and one read port. The issue heads of
+the three classes are read in the same cycle and each class has its own
+body file.
+
+The UR answer of a doomed non-posted entry can be needed for any slot while
+the head is read, so the fields it needs (dwords 0 and 1 and address bits
+6:2) are kept in flops. The posted release needs only the payload credits of
+its slot, which are kept in flops as well.
 
 ========== ======= =========== =============================================
 Class      Headers Data beats  Notes
@@ -87,7 +158,7 @@ Header credits are held as well, so that popped and queued posted entries
 together never exceed the 64 headers that the data RAM size assumes. The
 release reads the slot's header to find the data credits it frees.
 
-The route backlog is a FIFO of the classes of headers not yet taken, 128
+The route backlog is a FIFO of the classes and headers not yet taken, 128
 deep, with a per-class route pointer. A small FIFO of route requests in
 flight (8 entries) matches write-backs to slots. When a TLP whose route was
 already taken is cancelled at its last beat (length error or flush), its
@@ -97,7 +168,8 @@ the cancel is let through, because the cancel clears the slot's routed bit at
 the same edge and the slot is never committed.
 
 ``p_stamp`` of a non-posted or completion entry is the count, modulo 256, of
-posted commits before it. Each queued non-posted and completion entry also
+posted commits before it. It is written at sop, because no posted TLP can
+commit while another TLP is in reception (assertion ``rx_stamp_stable``). Each queued non-posted and completion entry also
 keeps a sticky ``posted_clear`` bit. It is set at commit when every posted
 entry committed before has been popped, or later by the pop that brings the
 count of posted pops to the stamp. Pops move by one a cycle and an entry is
@@ -302,7 +374,9 @@ After every phase the testbench waits for the queues to drain and checks that
 the partner holds exactly the initial credits again. At the end it checks
 one release for each posted commit.
 
-The test passed in Verilator 5 with assertions on for seeds 1 to 7. In the
+The test passed in Verilator 5 with assertions on for seeds 1 to 7, and in
+the second simulator for seeds 1 and 2, with the queue entries in register
+files. The head latencies above are from that run. In the
 target-left-normal phase both reads were answered 4 to 7 cycles after the
 port left normal, with the completion consumer ready 70% of the time
 (``make test``, unit/rx). With the posted credits returned at the pop
@@ -318,8 +392,10 @@ Known weaknesses:
   compare, CAM request and grant, then the take in ``cal_rx``) and the
   route write-back through the queue head and the issue pop into the credit
   counters are the deepest logic of the two units.
-* The header queues and route results are in flops, about 27,000 bits a
-  port. Headers in duplicated 1R1W RAMs would save most of that area.
+* The non-posted and completion body files are 32 x 145 bits and use three
+  64 x 64 macros each, half of every macro unused.
+* The route result files stay in flops, because 64 x 63 bits is below the
+  macro limit of the wrapper.
 * Released credits leave through a register, one cycle after the pop, the
   release or the last beat.
 * The release of the oldest popped posted entry holds the releases of every

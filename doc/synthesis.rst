@@ -230,6 +230,91 @@ Changes made for timing
   shortens the write-back at the start of the path from the route unit
   through the receive queue head and the issue pop into the credit counters.
 
+Arrays over the macro limit
+---------------------------
+
+We list every flop array of more than 4,096 bits, with entries and width from
+the parameters of each build and the instances counted through the
+hierarchy. Arrays of exactly 4,096 bits are listed too, because they sit at
+the limit. The list was taken from the elaborated design of both builds
+(every variable of array type), leaving out combinational arrays and the
+macro simulation models. Figures give the large build first, then the small
+one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Array
+     - Entries x bits
+     - Instances
+     - Total bits
+     - Kept in
+     - Reason
+   * - ``rtl/rx/cal_rx_hdrq.sv``
+     - ``hdr_q``, posted
+     - 64 x 128
+     - 8 / 2
+     - 65,536 / 16,384
+     - register file
+     - moved, with ``data_ptr`` and the stamp, to a 64 x 145 body file
+   * - ``rtl/rx/cal_rx_hdrq.sv``
+     - ``hdr_q``, non-posted and completion
+     - 32 x 128
+     - 16 / 4
+     - 65,536 / 16,384
+     - register file
+     - moved, with ``data_ptr`` and the stamp, to a 32 x 145 body file
+   * - ``rtl/rx/cal_rx_hdrq.sv``
+     - ``route_result_q``, posted
+     - 64 x 63
+     - 8 / 2
+     - 32,256 / 8,064
+     - flops
+     - behind the wrapper in its own file, which stays in flops below the
+       limit. The CAM version, peer bit and egress port of each entry stay
+       in flops for the compares
+   * - ``rtl/rx/cal_rx.sv``
+     - route backlog headers (new, replaces the route read of ``hdr_q``)
+     - 128 x 128
+     - 8 / 2
+     - 131,072 / 32,768
+     - register file
+     - one write and one read in arrival order
+   * - ``rtl/drd/cal_drd_slots.sv``
+     - ``slot_q``
+     - 256 x 154 / 32 x 154
+     - 1 / 1
+     - 39,424 / 4,928
+     - flops
+     - owned elsewhere, not converted here
+   * - ``rtl/drd/cal_drd_slots.sv``
+     - ``quarantine_q``
+     - 256 x 51 (small build 32 x 51, below the limit)
+     - 1 / 1
+     - 13,056 / 1,632
+     - flops
+     - owned elsewhere, not converted here
+   * - ``rtl/p2pcam/cal_p2pcam.sv``
+     - ``shadow_q``, ``active_q``
+     - 64 x 110 each (small build 16 x 110, below the limit)
+     - 1 / 1 each
+     - 14,080 / 3,520
+     - flops
+     - owned elsewhere, not converted here. Every entry is compared in
+       parallel
+   * - ``rtl/outb/cal_outb_wseg.sv``
+     - ``ring_q``
+     - 16 x 256
+     - 1 / 1
+     - 4,096 / 4,096
+     - flops
+     - at the limit, owned elsewhere, not converted here
+
+No array in ``rtl/dwr``, ``rtl/regs`` or the ingress side of ``rtl/order``
+exceeds the limit. The Type 1 header view in ``cal_regs`` (8 x 512 bits) is
+combinational.
+
 Known issues
 ------------
 
