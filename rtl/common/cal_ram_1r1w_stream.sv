@@ -67,4 +67,30 @@ module cal_ram_1r1w_stream #(
   `CAL_ASSERT(ram_stream_slot_range, 32'(slot_i) < Depth)
   `CAL_ASSERT(ram_stream_write_range, we_i |-> 32'(waddr_i) < Depth)
 
+`ifndef SYNTHESIS
+  // Reference copy in flops, for simulation only. The pointer must move by
+  // steps alone, so every entry written is shown as written.
+  logic [Depth-1:0][Width-1:0] model_q;
+  logic [Depth-1:0] model_written_q;
+  logic [AddrWidth-1:0] model_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_written_q <= '0;
+    end else if (we_i) begin
+      model_written_q[waddr_i] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      model_q[waddr_i] <= wdata_i;
+    end
+    model_slot_q <= step_i ? next_slot : slot_i;
+  end
+
+  `CAL_ASSERT(ram_stream_pointer_steps, ##1 slot_i == model_slot_q)
+  `CAL_ASSERT(ram_stream_read, model_written_q[slot_i] |-> rdata_o == model_q[slot_i])
+`endif
+
 endmodule
