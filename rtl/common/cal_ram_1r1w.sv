@@ -33,11 +33,11 @@ module cal_ram_1r1w #(
     assign rdata_o = rdata_q;
 
   end else begin : gen_macros
-    // Tiles of the PDK's register-file macro: 128 deep where the depth allows,
-    // 64 deep otherwise, 64 bits wide.
-    localparam int unsigned TileDepth = (Depth > 64) ? 128 : 64;
+    // Tiles of the PDK's register-file macros: 128 x 64 where the depth
+    // allows, then 64 x 64, and 32 x 46 for 32 entries or fewer.
+    localparam int unsigned TileDepth = (Depth > 64) ? 128 : (Depth > 32) ? 64 : 32;
     localparam int unsigned TileAddrWidth = $clog2(TileDepth);
-    localparam int unsigned TileWidth = 64;
+    localparam int unsigned TileWidth = (TileDepth == 32) ? 46 : 64;
     localparam int unsigned Columns = (Width + TileWidth - 1) / TileWidth;
     localparam int unsigned Rows = (Depth + TileDepth - 1) / TileDepth;
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
@@ -73,8 +73,20 @@ module cal_ram_1r1w #(
               .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
               .wmask_in ({TileWidth{1'b1}})
           );
-        end else begin : gen_64
+        end else if (TileDepth == 64) begin : gen_64
           fakeregfile_64x64 u_macro (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (row_re),
+              .raddr_in (TileAddrWidth'(raddr_i)),
+              .rdata_out(rdata_rows[row][column*TileWidth+:TileWidth]),
+              .wen_in   (row_we),
+              .waddr_in (TileAddrWidth'(waddr_i)),
+              .wdata_in (wdata_wide[column*TileWidth+:TileWidth]),
+              .wmask_in ({TileWidth{1'b1}})
+          );
+        end else begin : gen_32
+          fakeregfile_32x46 u_macro (
               .rclk     (clk_i),
               .wclk     (clk_i),
               .ren_in   (row_re),

@@ -5,6 +5,7 @@ rtl/common/cal_wrr_arb.sv
 rtl/common/cal_ram_1r1w.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
 rtl/drd/cal_drd_pkg.sv
 rtl/drd/cal_drd_slots.sv
 rtl/drd/cal_drd_reader.sv

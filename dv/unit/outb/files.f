@@ -4,6 +4,7 @@ rtl/common/cal_fifo.sv
 rtl/common/cal_ram_1r1w.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
 rtl/outb/cal_outb_pkg.sv
 rtl/outb/cal_outb_decode.sv
 rtl/outb/cal_outb_idorder.sv

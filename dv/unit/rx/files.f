@@ -6,6 +6,7 @@ rtl/common/cal_ram_1r1w.sv
 rtl/common/cal_ram_1r1w_stream.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
 rtl/cdiv/cal_cdiv_lut_pkg.sv
 rtl/cdiv/cal_cdiv_digit_residue.sv
 rtl/cdiv/cal_cdiv_rem3_tree.sv

@@ -4,6 +4,7 @@ rtl/common/cal_fifo.sv
 rtl/common/cal_ram_1r1w.sv
 rtl/common/cal_wrr_arb.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/cdiv/cal_cdiv_lut_pkg.sv
 rtl/cdiv/cal_cdiv_digit_residue.sv

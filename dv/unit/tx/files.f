@@ -5,6 +5,7 @@ rtl/common/cal_wrr_arb.sv
 rtl/common/cal_ram_1r1w.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
 rtl/order/cal_order_egress_queue.sv
 rtl/order/cal_order_egress_port.sv
 rtl/order/cal_order_egress.sv
