@@ -392,8 +392,8 @@ Known weaknesses:
   compare, CAM request and grant, then the take in ``cal_rx``) and the
   route write-back through the queue head and the issue pop into the credit
   counters are the deepest logic of the two units.
-* The non-posted and completion body files are 32 x 145 bits and use three
-  64 x 64 macros each, half of every macro unused.
+* The non-posted and completion body files are 32 x 145 bits and take four
+  32 x 46 macros each, so 39 bits of every entry are unused.
 * The route result files stay in flops, because 64 x 63 bits is below the
   macro limit of the wrapper.
 * Released credits leave through a register, one cycle after the pop, the
