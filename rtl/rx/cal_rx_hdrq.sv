@@ -1,4 +1,4 @@
-// Header queue of one receive class, with its entries in register files and the compared fields in flops.
+// Header queue of one receive class, with register files for its entries.
 `include "cal_assert.svh"
 
 module cal_rx_hdrq
@@ -357,15 +357,19 @@ module cal_rx_hdrq
     // by slot at any time, which a register file port shared with the head
     // could not serve.
     answer_t [Depth-1:0] answer_q;
+    answer_t alloc_answer;
     answer_t doom_answer;
+
+    always_comb begin
+      alloc_answer.dw0 = alloc_hdr_i[0];
+      alloc_answer.dw1 = alloc_hdr_i[1];
+      alloc_answer.low_address = hdr_is_4dw(alloc_hdr_i) ? alloc_hdr_i[3][6:2] :
+          alloc_hdr_i[2][6:2];
+    end
 
     always_ff @(posedge clk_i) begin
       if (alloc_i) begin
-        answer_q[write_slot].dw0 <= alloc_hdr_i[0];
-        answer_q[write_slot].dw1 <= alloc_hdr_i[1];
-        answer_q[write_slot].low_address <= hdr_is_4dw(
-            alloc_hdr_i
-        ) ? alloc_hdr_i[3][6:2] : alloc_hdr_i[2][6:2];
+        answer_q[write_slot] <= alloc_answer;
       end
     end
 
