@@ -315,6 +315,14 @@ No array in ``rtl/dwr``, ``rtl/regs`` or the ingress side of ``rtl/order``
 exceeds the limit. The Type 1 header view in ``cal_regs`` (8 x 512 bits) is
 combinational.
 
+The receive queues were moved after the results above were taken. ``make
+synth`` of the small build with the queues in register files gave 461,684
+cells, 108,898 registers and 90,463 um\ :sup:`2`, with 92 macros (60
+``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 16 ``fakeregfile_32x46``,
+21,499 um\ :sup:`2`), a worst setup slack of +228 ps and no failing
+endpoint. Against the small build row above that is 27,996 registers and
+13,456 um\ :sup:`2` less. The large build has not been synthesized since.
+
 Known issues
 ------------
 
