@@ -5,27 +5,81 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 BUILD_DEFINE = {"large": "0", "small": "1"}
+COVERAGE_SCOPE = "dv/coverage/scope.vlt"
+COVERAGE_POINTS = "dv/coverage/cal_covers.sv"
+
+
+def cores():
+    # The CPUs this process may use, so that a taskset limit is followed
+    try:
+        return len(os.sched_getaffinity(0))
+    except AttributeError:
+        return os.cpu_count() or 1
+
+
+class Budget:
+    """Shares a number of cores between compiles and runs, first come first served.
+
+    A compile of N jobs takes N cores. A waiter that cannot start yet holds
+    back every later one, so that a wide compile is not starved by runs.
+    """
+
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.queue = []
+        self.cond = threading.Condition()
+
+    def acquire(self, count):
+        count = min(count, self.total)
+        with self.cond:
+            ticket = object()
+            self.queue.append(ticket)
+            while self.queue[0] is not ticket or self.free < count:
+                self.cond.wait()
+            self.queue.pop(0)
+            self.free -= count
+            self.cond.notify_all()
+        return count
+
+    def release(self, count):
+        with self.cond:
+            self.free += count
+            self.cond.notify_all()
 
 
 def run(cmd, log, timeout):
     # Each command gets its own process group, so that a time-out also ends the
-    # compiler and make processes under the verilator wrapper.
+    # compiler and make processes under the verilator wrapper. The log ends
+    # with the wall and CPU time of the command and everything it waited for.
+    start = time.time()
     with open(log, "w") as out:
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                 start_new_session=True)
-        try:
-            return proc.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(proc.pid, signal.SIGKILL)
-            proc.wait()
-            out.write("\nwall-clock time-out after %d s\n" % timeout)
-            return 124
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                rc = os.waitstatus_to_exitcode(status)
+                proc.returncode = rc
+                break
+            if time.time() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.wait()
+                out.write("\nwall-clock time-out after %d s\n" % timeout)
+                return 124
+            time.sleep(0.2)
+        out.write("\nwall %.1f s, cpu %.1f s\n" % (time.time() - start,
+                                                  usage.ru_utime + usage.ru_stime))
+    return rc
 
 
 def passed(log):
@@ -42,6 +96,9 @@ class Runner:
         self.work = os.path.join(ROOT, args.build_dir, args.sim)
         os.makedirs(self.work, exist_ok=True)
         self.results = []
+        self.lock = threading.Lock()
+        self.budget = Budget(args.jobs)
+        self.coverage = args.sim == "verilator" and not args.no_coverage
 
     # The team simulator compiles and runs in one step through a wrapper in tools/.
     def alt_command(self, files, top, seed, params, plusargs, workdir):
@@ -50,7 +107,7 @@ class Runner:
             raise SystemExit("SIM_ALT is not set: the second simulator cannot run")
         return wrapper + [workdir, top, str(seed)] + params + plusargs + files
 
-    def compile(self, name, files, top, params):
+    def compile(self, name, files, top, params, jobs):
         obj = os.path.join(self.work, name)
         os.makedirs(obj, exist_ok=True)
         log = os.path.join(obj, "compile.log")
@@ -58,19 +115,39 @@ class Runner:
             return obj, 0, log
         # The top testbench is most of the C++ compile, so it is cut into more
         # groups than compile jobs to keep every core busy until it links.
-        jobs = self.args.top_compile_jobs if top == "tb_top" else self.args.compile_jobs
         groups = ["--output-groups", str(3 * jobs)] if top == "tb_top" else []
+        # Line, branch and cover points of the RTL only; the scope file turns
+        # them off in the testbench, which keeps its compile and runs fast.
+        coverage = []
+        if self.coverage:
+            coverage = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
+            if top == "tb_top":
+                coverage.append(COVERAGE_POINTS)
         cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-j", str(jobs)] + groups + ["--output-split", "20000", "--output-split-cfuncs", "5000",
+               "-Wno-style", "-j", str(jobs)] + groups + coverage + [
+               "--output-split", "20000", "--output-split-cfuncs", "5000",
                "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0", "--top-module", top,
                "-Mdir", obj, "-o", "sim"] + params + files
+        # Data of an earlier image would be merged with this one's
+        shutil.rmtree(os.path.join(obj, "coverage"), ignore_errors=True)
         return obj, run(cmd, log, self.args.compile_timeout), log
+
+    @staticmethod
+    def coverage_file(obj, label, seed):
+        return os.path.join(obj, "coverage", "%s_seed%d.dat" % (label.replace("/", "_"), seed))
 
     def execute(self, label, obj, files, top, params, seed, plusargs, known):
         log = os.path.join(obj, "%s_seed%d.log" % (label.replace("/", "_"), seed))
         if self.args.sim == "verilator":
             cmd = [os.path.join(obj, "sim"), "+seed=%d" % seed,
                    "+verilator+seed+%d" % seed] + plusargs
+            if self.coverage:
+                # Written only when the run reaches $finish
+                data = self.coverage_file(obj, label, seed)
+                os.makedirs(os.path.dirname(data), exist_ok=True)
+                if os.path.exists(data):
+                    os.remove(data)
+                cmd.append("+verilator+coverage+file+" + data)
         else:
             cmd = self.alt_command(files, top, seed, params, ["+seed=%d" % seed] + plusargs,
                                    obj)
@@ -78,13 +155,21 @@ class Runner:
         ok = rc == 0 and passed(log)
         self.record(label, seed, ok, known, log)
 
+    def execute_held(self, width, *args):
+        held = self.budget.acquire(width)
+        try:
+            self.execute(*args)
+        finally:
+            self.budget.release(held)
+
     def record(self, label, seed, ok, known, log):
         state = ("KNOWN-" if known else "") + ("PASS" if ok else "FAIL")
         line = "%s %s seed=%d" % (state, label, seed)
-        if not ok:
+        if not ok and log:
             line += " (log: %s)" % os.path.relpath(log, ROOT)
-        print(line, flush=True)
-        self.results.append((state, label, seed))
+        with self.lock:
+            print(line, flush=True)
+            self.results.append((state, label, seed))
 
     def unit_jobs(self):
         unit_root = os.path.join(ROOT, "dv", "unit")
@@ -128,34 +213,66 @@ class Runner:
         if self.args.tests:
             jobs = [j for j in jobs if re.search(self.args.tests, j[0])]
 
-        # One compile per distinct image
+        # Each run with the file of its coverage data
+        if self.args.list:
+            for label, files, top, params, seeds, plusargs, known, image in jobs:
+                for seed in seeds:
+                    data = self.coverage_file(os.path.join(self.work, image), label, seed)
+                    print("%s %d %s %s" % (label, seed, "known" if known else "-",
+                                           os.path.relpath(data, ROOT)))
+            return 0
+
+        # One compile per distinct image, the top testbench first because it
+        # takes longest. Each image's runs start as soon as it is built.
         images = {}
         for label, files, top, params, seeds, plusargs, known, image in jobs:
             images.setdefault(image, (files, top, params))
-        built = {}
-        with concurrent.futures.ThreadPoolExecutor(self.args.jobs) as pool:
-            futures = {pool.submit(self.compile, image, *spec): image
-                       for image, spec in images.items()}
-            for future in futures:
-                built[futures[future]] = future.result()
+        order = sorted(images, key=lambda image: images[image][1] != "tb_top")
+        tops = sum(1 for image in images if images[image][1] == "tb_top")
+        top_jobs = self.args.top_compile_jobs or max(1, self.args.jobs // max(1, tops))
+        run_cores = 1 if self.args.sim == "verilator" else self.args.alt_run_cores
+        runs_of = {}
+        for entry in jobs:
+            runs_of.setdefault(entry[-1], []).append(entry)
 
-        # A run that raises is recorded as failed, never dropped
-        with concurrent.futures.ThreadPoolExecutor(self.args.jobs) as pool:
-            runs = []
-            for label, files, top, params, seeds, plusargs, known, image in jobs:
-                obj, rc, log = built[image]
+        def build_and_run(image, pool):
+            files, top, params = images[image]
+            width = top_jobs if top == "tb_top" else self.args.compile_jobs
+            held = self.budget.acquire(width if self.args.sim == "verilator" else 0)
+            try:
+                obj, rc, log = self.compile(image, files, top, params, held or 1)
+            finally:
+                self.budget.release(held)
+            futures = []
+            for label, files, top, params, seeds, plusargs, known, _ in runs_of[image]:
                 for seed in seeds:
                     if rc != 0:
                         self.record(label, seed, False, known, log)
                         continue
-                    runs.append((pool.submit(self.execute, label, obj, files, top, params, seed,
-                                             plusargs, known), label, seed, known, log))
-            for future, label, seed, known, log in runs:
+                    futures.append((pool.submit(self.execute_held, run_cores, label, obj, files,
+                                                top, params, seed, plusargs, known),
+                                    label, seed, known, log))
+            return futures
+
+        # A run that raises is recorded as failed, never dropped
+        total_runs = sum(len(entry[4]) for entry in jobs)
+        with concurrent.futures.ThreadPoolExecutor(len(images) + total_runs + 1) as pool:
+            builds = [pool.submit(build_and_run, image, pool) for image in order]
+            for build, image in zip(builds, order):
                 try:
-                    future.result()
-                except BaseException as error:  # SystemExit from a missing simulator included
-                    print("could not run %s seed=%d: %s" % (label, seed, error), flush=True)
-                    self.record(label, seed, False, known, log)
+                    runs = build.result()
+                except BaseException as error:
+                    print("could not build %s: %s" % (image, error), flush=True)
+                    for label, _, _, _, seeds, _, known, _ in runs_of[image]:
+                        for seed in seeds:
+                            self.record(label, seed, False, known, "")
+                    continue
+                for future, label, seed, known, log in runs:
+                    try:
+                        future.result()
+                    except BaseException as error:  # SystemExit from a missing simulator included
+                        print("could not run %s seed=%d: %s" % (label, seed, error), flush=True)
+                        self.record(label, seed, False, known, log)
 
         counts = {}
         for state, _, _ in self.results:
@@ -179,9 +296,16 @@ def parse():
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--results", default="")
     parser.add_argument("--tests", default="", help="run only labels that match this regex")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--compile-jobs", type=int, default=2)
-    parser.add_argument("--top-compile-jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=cores(),
+                        help="cores shared by every compile and run")
+    parser.add_argument("--compile-jobs", type=int, default=1)
+    parser.add_argument("--top-compile-jobs", type=int, default=0,
+                        help="jobs of each top testbench compile; the cores split between them")
+    parser.add_argument("--alt-run-cores", type=int, default=2,
+                        help="cores that one run of the second simulator takes")
+    parser.add_argument("--no-coverage", action="store_true",
+                        help="build the Verilator images without coverage")
+    parser.add_argument("--list", action="store_true", help="print the runs and stop")
     parser.add_argument("--compile-timeout", type=int, default=2400)
     parser.add_argument("--run-timeout", type=int, default=900)
     return parser.parse_args()
