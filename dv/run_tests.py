@@ -13,48 +13,12 @@ import threading
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "scripts"))
+from core_pool import Pool, machine_cores  # noqa: E402
+
 BUILD_DEFINE = {"large": "0", "small": "1"}
 COVERAGE_SCOPE = "dv/coverage/scope.vlt"
 COVERAGE_POINTS = "dv/coverage/cal_covers.sv"
-
-
-def cores():
-    # The CPUs this process may use, so that a taskset limit is followed
-    try:
-        return len(os.sched_getaffinity(0))
-    except AttributeError:
-        return os.cpu_count() or 1
-
-
-class Budget:
-    """Shares a number of cores between compiles and runs, first come first served.
-
-    A compile of N jobs takes N cores. A waiter that cannot start yet holds
-    back every later one, so that a wide compile is not starved by runs.
-    """
-
-    def __init__(self, total):
-        self.total = total
-        self.free = total
-        self.queue = []
-        self.cond = threading.Condition()
-
-    def acquire(self, count):
-        count = min(count, self.total)
-        with self.cond:
-            ticket = object()
-            self.queue.append(ticket)
-            while self.queue[0] is not ticket or self.free < count:
-                self.cond.wait()
-            self.queue.pop(0)
-            self.free -= count
-            self.cond.notify_all()
-        return count
-
-    def release(self, count):
-        with self.cond:
-            self.free += count
-            self.cond.notify_all()
 
 
 def run(cmd, log, timeout):
@@ -97,7 +61,7 @@ class Runner:
         os.makedirs(self.work, exist_ok=True)
         self.results = []
         self.lock = threading.Lock()
-        self.budget = Budget(args.jobs)
+        self.budget = Pool(args.jobs)
         self.coverage = args.sim == "verilator" and not args.no_coverage
 
     # The team simulator compiles and runs in one step through a wrapper in tools/.
@@ -119,15 +83,17 @@ class Runner:
         # Line, branch and cover points of the RTL only; the scope file turns
         # them off in the testbench, which keeps its compile and runs fast.
         coverage = []
+        points = []
         if self.coverage:
             coverage = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
+            # The cover points bind into the design, so they follow its packages
             if top == "tb_top":
-                coverage.append(COVERAGE_POINTS)
+                points = [COVERAGE_POINTS]
         cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "-j", str(jobs)] + groups + coverage + [
                "--output-split", "20000", "--output-split-cfuncs", "5000",
                "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0", "--top-module", top,
-               "-Mdir", obj, "-o", "sim"] + params + files
+               "-Mdir", obj, "-o", "sim"] + params + files + points
         # Data of an earlier image would be merged with this one's
         shutil.rmtree(os.path.join(obj, "coverage"), ignore_errors=True)
         return obj, run(cmd, log, self.args.compile_timeout), log
@@ -156,7 +122,7 @@ class Runner:
         self.record(label, seed, ok, known, log)
 
     def execute_held(self, width, *args):
-        held = self.budget.acquire(width)
+        held = self.budget.acquire(self.budget.width(width))
         try:
             self.execute(*args)
         finally:
@@ -229,7 +195,7 @@ class Runner:
             images.setdefault(image, (files, top, params))
         order = sorted(images, key=lambda image: images[image][1] != "tb_top")
         tops = sum(1 for image in images if images[image][1] == "tb_top")
-        top_jobs = self.args.top_compile_jobs or max(1, self.args.jobs // max(1, tops))
+        top_jobs = self.args.top_compile_jobs or max(1, self.budget.total // max(1, tops))
         run_cores = 1 if self.args.sim == "verilator" else self.args.alt_run_cores
         runs_of = {}
         for entry in jobs:
@@ -237,12 +203,13 @@ class Runner:
 
         def build_and_run(image, pool):
             files, top, params = images[image]
-            width = top_jobs if top == "tb_top" else self.args.compile_jobs
-            held = self.budget.acquire(width if self.args.sim == "verilator" else 0)
+            width = self.budget.width(top_jobs if top == "tb_top" else self.args.compile_jobs)
+            held = self.budget.acquire(width) if self.args.sim == "verilator" else None
             try:
-                obj, rc, log = self.compile(image, files, top, params, held or 1)
+                obj, rc, log = self.compile(image, files, top, params, width)
             finally:
-                self.budget.release(held)
+                if held is not None:
+                    self.budget.release(held)
             futures = []
             for label, files, top, params, seeds, plusargs, known, _ in runs_of[image]:
                 for seed in seeds:
@@ -296,8 +263,8 @@ def parse():
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--results", default="")
     parser.add_argument("--tests", default="", help="run only labels that match this regex")
-    parser.add_argument("--jobs", type=int, default=cores(),
-                        help="cores shared by every compile and run")
+    parser.add_argument("--jobs", type=int, default=machine_cores(),
+                        help="cores shared by every compile and run, unless CAL_CORE_POOL is set")
     parser.add_argument("--compile-jobs", type=int, default=1)
     parser.add_argument("--top-compile-jobs", type=int, default=0,
                         help="jobs of each top testbench compile; the cores split between them")

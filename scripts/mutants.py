@@ -11,6 +11,11 @@ import signal
 import subprocess
 import sys
 
+from core_pool import Pool, machine_cores
+
+# Shared with the test runners that CI starts alongside
+CORES = None
+
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "seed",
            "status"]
@@ -523,6 +528,14 @@ def copy_sources(work, rev):
 
 def build_and_test(work, test, seed, args):
     """Returns killed, survived, no-build or timeout for the sources in work."""
+    held = CORES.acquire(1)
+    try:
+        return build_and_test_held(work, test, seed, args)
+    finally:
+        CORES.release(held)
+
+
+def build_and_test_held(work, test, seed, args):
     obj = os.path.join(work, "obj")
     name = os.path.basename(test)
     cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
@@ -742,7 +755,7 @@ def main():
     run_args = commands.add_parser("run")
     run_args.add_argument("--build", default="build/mutants")
     run_args.add_argument("--rev", default="", help="copy rtl/ and dv/ from this commit")
-    run_args.add_argument("--jobs", type=int, default=3)
+    run_args.add_argument("--jobs", type=int, default=machine_cores())
     run_args.add_argument("--compile-timeout", type=int, default=1200)
     run_args.add_argument("--run-timeout", type=int, default=600)
     run_args.add_argument("--results", default=os.environ.get("RESULTS", ""))
@@ -765,6 +778,8 @@ def main():
     prove_args.add_argument("ids", nargs="+")
 
     args = parser.parse_args()
+    global CORES
+    CORES = Pool(getattr(args, "jobs", 0))
     if args.command == "draw":
         draw(args)
     elif args.command == "candidates":

@@ -6,7 +6,7 @@ MUTANT_TABLE := dv/mutants/table.csv
 MUTANT_DRAW_UNITS ?= cdiv p2pcam tx rx route order dwr drd outb err regs time
 MUTANT_ADD ?=
 MUTANT_COUNT ?= 30
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(NPROC)
 RESULTS ?= build/results.txt
 
 # Units whose own unit tests pass; their rows run in CI
