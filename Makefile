@@ -5,7 +5,11 @@ MACRO_MODELS := $(wildcard rtl/macros/*.sv)
 RTL_SOURCES := $(shell find rtl -name '*.sv' -not -path 'rtl/macros/*')
 RESULTS ?= build/results.txt
 CHECK := RESULTS=$(RESULTS) scripts/check.sh
-JOBS ?= 4
+
+# Cores of the machine, or of the taskset that make runs under
+NPROC := $(shell nproc)
+JOBS ?= $(NPROC)
+CORE_POOL := $(CURDIR)/build/cores
 
 include tools/tools.mk
 include syn/asap7.mk
@@ -13,15 +17,20 @@ include syn/asap7.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
 
-.PHONY: all ci lint test test-alt elab format clean results-reset synth
+.PHONY: all ci lint test test-alt coverage elab format clean results-reset synth
 
 all: lint test elab
 
 # Everything CI runs, in one results file. The proofs run alone, because a
-# loaded machine slows them past their time limit; the simulations run side by side.
+# loaded machine slows them past their time limit. The simulations and the
+# mutants run side by side and draw on one pool of NPROC cores, and coverage
+# merges what the Verilator tests wrote.
 ci: results-reset
-	-$(MAKE) --no-print-directory -k lint elab eqy
-	-$(MAKE) --no-print-directory -k -j 3 --output-sync=target test test-alt mutants
+	-$(MAKE) --no-print-directory -k lint elab eqy formal
+	-rm -rf $(CORE_POOL)
+	-CAL_CORE_POOL=$(CORE_POOL) CAL_CORES=$(NPROC) \
+	  $(MAKE) --no-print-directory -k -j 3 --output-sync=target test test-alt mutants
+	-$(MAKE) --no-print-directory coverage
 
 results-reset:
 	@mkdir -p build
@@ -49,12 +58,27 @@ format:
 	verible-verilog-format --inplace $(RTL_SOURCES)
 
 # TESTS
+# The Verilator images are built with coverage, and every run leaves its data
+# next to its image for make coverage.
 test:
 	python3 dv/run_tests.py --sim verilator --jobs $(JOBS) --results $(RESULTS)
 
 # The second simulator runs the same unit and top-level tests
 test-alt:
 	python3 dv/run_tests.py --sim alt --jobs $(JOBS) --results $(RESULTS) --build-dir build/test
+
+# COVERAGE
+# Line and branch coverage of rtl/ and the cover points, merged over every
+# Verilator run of make test. Missing data fails, and so does a figure under
+# COVERAGE_LIMIT or a cover point never hit. dv/coverage/exclusions.txt holds
+# every exclusion with its reason. COVERAGE_TESTS limits the check to the runs
+# whose label matches, as for a partial make test.
+COVERAGE_LIMIT ?= 90
+COVERAGE_TESTS ?=
+
+coverage:
+	python3 scripts/coverage.py --limit $(COVERAGE_LIMIT) --results $(RESULTS) \
+	  $(if $(COVERAGE_TESTS),--tests '$(COVERAGE_TESTS)')
 
 # ELABORATION
 elab:
