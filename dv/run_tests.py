@@ -122,7 +122,7 @@ class Runner:
         self.record(label, seed, ok, known, log)
 
     def execute_held(self, width, *args):
-        held = self.budget.acquire(self.budget.width(width))
+        held = self.budget.acquire(self.budget.width(width), 1)
         try:
             self.execute(*args)
         finally:
@@ -204,7 +204,10 @@ class Runner:
         def build_and_run(image, pool):
             files, top, params = images[image]
             width = self.budget.width(top_jobs if top == "tb_top" else self.args.compile_jobs)
-            held = self.budget.acquire(width) if self.args.sim == "verilator" else None
+            # The top testbench first, because its compile is the longest; then
+            # the runs of built images ahead of further compiles.
+            priority = 0 if top == "tb_top" else 2
+            held = self.budget.acquire(width, priority) if self.args.sim == "verilator" else None
             try:
                 obj, rc, log = self.compile(image, files, top, params, width)
             finally:

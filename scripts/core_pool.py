@@ -22,21 +22,25 @@ def machine_cores():
 
 
 class LocalPool:
-    """First come first served. A waiter that cannot start yet holds back every
-    later one, so that a wide compile is not starved by runs."""
+    """Served by priority, then in order of arrival. A waiter that cannot start
+    yet holds back every later one, so that a wide compile is not starved by
+    runs."""
 
     def __init__(self, total):
         self.total = max(1, total)
         self.free = self.total
         self.queue = []
+        self.arrivals = 0
         self.cond = threading.Condition()
 
-    def acquire(self, count):
+    def acquire(self, count, priority=0):
         count = max(1, min(count, self.total))
         with self.cond:
-            ticket = object()
+            self.arrivals += 1
+            ticket = (priority, self.arrivals)
             self.queue.append(ticket)
-            while self.queue[0] is not ticket or self.free < count:
+            self.queue.sort()
+            while self.queue[0] != ticket or self.free < count:
                 self.cond.wait()
             self.queue.pop(0)
             self.free -= count
@@ -87,7 +91,7 @@ class FilePool:
         os.close(fd)
         return False
 
-    def acquire(self, count):
+    def acquire(self, count, priority=0):
         count = max(1, min(count, self.total))
         held = []
         if count == 1:
@@ -129,8 +133,9 @@ class Pool:
     def width(self, count):
         return max(1, min(count, self.total))
 
-    def acquire(self, count):
-        return self.impl.acquire(count)
+    def acquire(self, count, priority=0):
+        """Lower priority numbers are served first within the process."""
+        return self.impl.acquire(count, priority)
 
     def release(self, held):
         self.impl.release(held)

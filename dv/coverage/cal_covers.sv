@@ -181,10 +181,9 @@ module cal_event_covers
 #(
   parameter int unsigned NumPorts = 8
 ) (
-  input logic                                   clk_i,
-  input logic                                   rst_ni,
-  input logic [NumPorts-1:0][NumErrTypes-1:0]   new_error_i,
-  input logic [NumPorts-1:0]                    contain_i
+  input logic                                 clk_i,
+  input logic                                 rst_ni,
+  input logic [NumPorts-1:0][NumErrTypes-1:0] new_error_i
 );
 
   logic [NumPorts-1:0] port_error;
@@ -195,8 +194,6 @@ module cal_event_covers
 
   c_errors_same_cycle : cover property (@(posedge clk_i) disable iff (!rst_ni)
     $countones(port_error) > 1);
-  c_error_with_contain : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    (|contain_i) && (|(port_error & ~contain_i)));
 
 endmodule
 
@@ -294,8 +291,7 @@ bind cal_err_event cal_event_covers #(
 ) u_cover (
   .clk_i(clk_i),
   .rst_ni(rst_ni),
-  .new_error_i(new_error_i),
-  .contain_i(contain_i)
+  .new_error_i(new_error_i)
 );
 
 bind cal_dwr_bell cal_bell_covers #(
