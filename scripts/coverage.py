@@ -110,6 +110,18 @@ class Exclusions:
 
 
 # REPORT
+def cover_runs(found):
+    hit_by = {}
+    for label, seed, data in found:
+        for fields, count in read_points(os.path.join(ROOT, data)):
+            if fields.get("t") in ("user", "covergroup") and count > 0:
+                path = source_path(fields.get("f", ""))
+                runs = hit_by.setdefault((path, cover_name(fields)), [])
+                if label not in runs:
+                    runs.append(label)
+    return hit_by
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
@@ -216,9 +228,12 @@ def main():
         for (path, number), hit in sorted(lines.items()):
             if not hit:
                 report.write("%s:%d\n" % (path, number))
-        report.write("\ncover points\n")
+        report.write("\ncover points: hits, point, first runs that hit it\n")
+        hit_by = cover_runs(found)
         for (path, name), count in sorted(covers.items()):
-            report.write("%8d  %s %s\n" % (count, path, name))
+            runs = hit_by.get((path, name), [])
+            report.write("%8d  %s %s  %s%s\n" % (count, path, name, " ".join(runs[:6]),
+                                                 " ..." if len(runs) > 6 else ""))
 
     line_hit = sum(1 for hit in lines.values() if hit)
     branch_hit = sum(1 for count in branches.values() if count > 0)
