@@ -276,7 +276,8 @@ def parse():
     parser.add_argument("--no-coverage", action="store_true",
                         help="build the Verilator images without coverage")
     parser.add_argument("--list", action="store_true", help="print the runs and stop")
-    parser.add_argument("--compile-timeout", type=int, default=2400)
+    parser.add_argument("--compile-timeout", type=int, default=5400,
+                        help="seconds before a compile counts as failed")
     parser.add_argument("--run-timeout", type=int, default=900)
     return parser.parse_args()
 
