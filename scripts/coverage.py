@@ -242,16 +242,19 @@ def main():
     print("excluded points: %d line, %d branch, %d cover" % (excluded["line"], excluded["branch"],
                                                              excluded["user"]))
     print("report: %s" % os.path.relpath(os.path.join(out, "report.txt"), ROOT))
-    record(bool(lines) and line_pct >= args.limit, "line",
-           "%.2f%% (%d of %d lines, limit %.0f%%)" % (line_pct, line_hit, len(lines), args.limit))
-    record(bool(branches) and branch_pct >= args.limit, "branch",
-           "%.2f%% (%d of %d branch arms, limit %.0f%%)"
-           % (branch_pct, branch_hit, len(branches), args.limit))
+    # A figure over incomplete data is printed but never passes
+    partial = " over incomplete data" if missing else ""
+    record(not missing and bool(lines) and line_pct >= args.limit, "line",
+           "%.2f%% (%d of %d lines, limit %.0f%%)%s"
+           % (line_pct, line_hit, len(lines), args.limit, partial))
+    record(not missing and bool(branches) and branch_pct >= args.limit, "branch",
+           "%.2f%% (%d of %d branch arms, limit %.0f%%)%s"
+           % (branch_pct, branch_hit, len(branches), args.limit, partial))
     never = sorted("%s %s" % key for key, count in covers.items() if count == 0)
     for name in never:
         print("cover point never hit: %s" % name)
-    record(bool(covers) and not never, "covers",
-           "%d of %d hit" % (len(covers) - len(never), len(covers)))
+    record(not missing and bool(covers) and not never, "covers",
+           "%d of %d hit%s" % (len(covers) - len(never), len(covers), partial))
     # A rule that matches nothing is out of date, seen only over the whole suite
     stale = [rule["where"] for rule in exclusions.rules if rule["points"] == 0]
     if args.tests:
