@@ -425,6 +425,143 @@ Tests
      - At most two writes are first offered on the link after the credits
        show at the block's input and ahead of the read. CPU read answered.
      -
+Cover points
+------------
+
+The cover points are SVA ``cover property`` statements. Those of the plan
+above are in ``dv/coverage/cal_covers.sv``, bound into the design at the
+ports of the modules named below, so that no RTL line changes. The RTL's
+own ``CAL_COVER`` points, at the end of the modules, are counted with them.
+Verilator writes the hits of each point into the coverage data of every
+run (``--coverage-user``), and ``make coverage`` fails on a point that no
+run of the suite hit. A point in a module with several instances counts as
+hit when any instance hits it, and a point inside a generate loop of
+``cal_covers.sv`` counts once per index.
+
+The last column names the runs seen to hit each point in the runs made so
+far: every unit test, and no top-level test with coverage yet. The points
+of ``cal_covers.sv`` are reached by top-level tests only, so they are
+marked "not run yet" until the whole suite has run with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Where
+     - Hit by
+   * - ``g_chan[c].c_write``: a write on channel c, for every channel of the build
+     - ``cal_top`` ports
+     - not run yet
+   * - ``g_chan[c].c_read``: a read on channel c, for every channel of the build
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_write_one_beat``: one-beat AXI write burst
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_write_17_beats``: 17-beat AXI write burst
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_write_aw_held``: AWVALID waits for AWREADY
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_write_first_partial``: first W beat of a burst with the lowest byte strobe clear
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_write_last_partial``: last W beat with the highest byte strobe clear
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_msi_after_every_channel``: doorbell AW after a B on every channel since the previous doorbell AW
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_cpl_split``: CplD sent with a byte count above its own length (split completion)
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_cpl_ur``: completion with UR status sent on a link
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_tx_held``: a link holds TX ready low under a valid beat
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_link_disable``: link disable asserted
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_cpu_read_burst``: CPU read of more than one beat
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_cpu_read_slverr``: CPU R beat with SLVERR
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_irq_error``, ``c_irq_contain``, ``c_irq_event``: each interrupt output rises
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_intx``: an INTx output asserted
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_reset_mid_traffic``: reset in the cycle after a W beat
+     - ``cal_top`` ports
+     - not run yet
+   * - ``c_cause_malformed``, ``c_cause_overflow``, ``c_cause_poisoned``, ``c_cause_src_valid``, ``c_cause_nonfatal``, ``c_cause_fatal``, ``c_cause_link_down``, ``c_cause_egress_stall``: containment with each cause
+     - ``cal_err_contain`` ports
+     - not run yet
+   * - ``c_drained``: a contained port reaches drained
+     - ``cal_err_contain`` ports
+     - not run yet
+   * - ``c_errors_same_cycle``: new errors of two ports in one cycle
+     - ``cal_err_event`` ports
+     - not run yet
+   * - ``c_msi_waits``: an MSI waits for its port's earlier writes
+     - ``cal_dwr_bell`` ports
+     - not run yet
+   * - ``c_outstanding_limit``: a destination has no room for another write
+     - ``cal_order_fence`` ports
+     - not run yet
+   * - ``c_snapshot_waits``: an entry waits for its fence snapshot
+     - ``cal_order_fence`` ports
+     - not run yet
+   * - ``c_commit_in_lookup``: a CAM commit in a cycle with a lookup granted
+     - ``cal_p2pcam`` ports
+     - not run yet
+   * - ``cpl_cover_tail``, ``cpl_cover_status_error``
+     - ``rtl/outb/cal_outb_cpl.sv``
+     - ``tb_outb``
+   * - ``rd_cover_err_chunk``, ``rd_cover_imm_full``
+     - ``rtl/outb/cal_outb_rd.sv``
+     - ``tb_outb`` (``rd_cover_err_chunk``); ``rd_cover_imm_full`` by no unit test
+   * - ``port_cover_timeout``, ``port_cover_report_wait``
+     - ``rtl/outb/cal_outb_port.sv``
+     - ``tb_outb`` (``port_cover_timeout``); ``port_cover_report_wait`` by no unit test
+   * - ``wseg_cover_split_beat``
+     - ``rtl/outb/cal_outb_wseg.sv``
+     - ``tb_outb``
+   * - ``chan_idle_grant``, ``chan_run_limit``
+     - ``rtl/dwr/cal_dwr_chan.sv``
+     - ``tb_dwr``
+   * - ``route_cover_ghost``, ``route_cover_cache_hit``
+     - ``rtl/route/cal_route.sv``
+     - ``tb_rx``
+   * - ``syn_cover_full``
+     - ``rtl/err/cal_err_syn.sv``
+     - ``tb_err``
+   * - ``err_cover_contain``
+     - ``rtl/err/cal_err.sv``
+     - ``tb_err``
+   * - ``contain_cover_release``, ``contain_cover_down``
+     - ``rtl/err/cal_err_contain.sv``
+     - ``tb_err``
+   * - ``regs_cover_error``
+     - ``rtl/regs/cal_regs.sv``
+     - ``tb_regs``
+   * - ``rx_cover_cancel_taken``, ``rx_cover_overflow``
+     - ``rtl/rx/cal_rx.sv``
+     - ``tb_rx``
+   * - ``time_cover_sample``, ``time_cover_lost``
+     - ``rtl/time/cal_time.sv``
+     - ``tb_time``
+   * - ``log_cover_all_pending``, ``log_cover_lost``, ``log_cover_full``
+     - ``rtl/time/cal_time_log.sv``
+     - ``tb_time``
+
 Not written yet
 ---------------
 
