@@ -271,7 +271,7 @@ def parse():
     parser.add_argument("--compile-jobs", type=int, default=1)
     parser.add_argument("--top-compile-jobs", type=int, default=0,
                         help="jobs of each top testbench compile; the cores split between them")
-    parser.add_argument("--alt-run-cores", type=int, default=2,
+    parser.add_argument("--alt-run-cores", type=int, default=1,
                         help="cores that one run of the second simulator takes")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build the Verilator images without coverage")
