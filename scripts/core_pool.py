@@ -1,11 +1,4 @@
-"""Cores shared between compiles and runs, within one process or between several.
-
-Without a pool folder the cores are counted inside the process. With one
-(CAL_CORE_POOL, set by make ci), each core is a lock file in that folder, so
-that the test runners and the mutation runs that CI starts side by side never
-hold more cores together than the machine has. A lock goes with its process,
-so a crashed runner gives its cores back.
-"""
+"""Cores shared between compiles and runs, within one process or between several."""
 import fcntl
 import os
 import random
@@ -54,16 +47,20 @@ class LocalPool:
 
 
 class FilePool:
-    """One lock file per core. A request for more than one core first takes the
-    wide lock and then gathers its cores one by one; single requests wait while
-    a wide one gathers, so it is not starved, and two partial gatherers can
-    never wait on each other."""
+    """One lock file per core in the folder that CAL_CORE_POOL names, so that
+    the runners that make ci starts side by side never hold more cores
+    together than the machine has. A lock goes with its process, so a crashed
+    runner gives its cores back.
+
+    A request for more than one core first takes the wide lock and then
+    gathers its cores one by one. Single requests wait while a wide one
+    gathers, so that it is not starved, and two partial gatherers can never
+    wait on each other."""
 
     def __init__(self, folder, total):
         self.folder = folder
         self.total = max(1, total)
         os.makedirs(folder, exist_ok=True)
-        self.order = threading.Lock()
 
     def _open(self, name):
         return os.open(os.path.join(self.folder, name), os.O_RDWR | os.O_CREAT, 0o644)
