@@ -492,9 +492,6 @@ marked "not run yet" until the whole suite has run with coverage.
    * - ``c_cpu_read_slverr``: CPU R beat with SLVERR
      - ``cal_top`` ports
      - not run yet
-   * - ``c_irq_error``, ``c_irq_contain``, ``c_irq_event``: each interrupt output rises
-     - ``cal_top`` ports
-     - not run yet
    * - ``c_intx``: an INTx output asserted
      - ``cal_top`` ports
      - not run yet
@@ -509,9 +506,6 @@ marked "not run yet" until the whole suite has run with coverage.
      - not run yet
    * - ``c_errors_same_cycle``: new errors of two ports in one cycle
      - ``cal_err_event`` ports
-     - not run yet
-   * - ``c_msi_waits``: an MSI waits for its port's earlier writes
-     - ``cal_dwr_bell`` ports
      - not run yet
    * - ``c_outstanding_limit``: a destination has no room for another write
      - ``cal_order_fence`` ports

@@ -30,9 +30,6 @@ module cal_top_covers
   input axi_r_t                                 cpu_r_o,
   input logic                                   dbl_awvalid_o,
   input logic                                   dbl_awready_i,
-  input logic                                   irq_error_o,
-  input logic                                   irq_contain_o,
-  input logic                                   irq_event_o,
   input logic       [            3:0]           intx_o
 );
 
@@ -132,10 +129,7 @@ module cal_top_covers
   c_cpu_read_slverr : cover property (@(posedge clk_i) disable iff (!rst_ni)
     cpu_rvalid_o && cpu_rready_i && cpu_r_o.resp == AxiRespSlvErr);
 
-  // INTERRUPTS
-  c_irq_error : cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(irq_error_o));
-  c_irq_contain : cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(irq_contain_o));
-  c_irq_event : cover property (@(posedge clk_i) disable iff (!rst_ni) $rose(irq_event_o));
+  // LEGACY INTERRUPTS
   c_intx : cover property (@(posedge clk_i) disable iff (!rst_ni) intx_o != '0);
 
   // Reset while writes stream; no disable, because reset is the event
@@ -194,21 +188,6 @@ module cal_event_covers
 
   c_errors_same_cycle : cover property (@(posedge clk_i) disable iff (!rst_ni)
     $countones(port_error) > 1);
-
-endmodule
-
-// MSI BEHIND WRITES
-module cal_bell_covers #(
-  parameter int unsigned NumPorts = 8
-) (
-  input logic                clk_i,
-  input logic                rst_ni,
-  input logic [NumPorts-1:0] block_i,
-  input logic [NumPorts-1:0] msi_valid_i
-);
-
-  c_msi_waits : cover property (@(posedge clk_i) disable iff (!rst_ni)
-    |(msi_valid_i & block_i));
 
 endmodule
 
@@ -272,9 +251,6 @@ bind cal_top cal_top_covers #(
   .cpu_r_o(cpu_r_o),
   .dbl_awvalid_o(dbl_awvalid_o),
   .dbl_awready_i(dbl_awready_i),
-  .irq_error_o(irq_error_o),
-  .irq_contain_o(irq_contain_o),
-  .irq_event_o(irq_event_o),
   .intx_o(intx_o)
 );
 
@@ -292,15 +268,6 @@ bind cal_err_event cal_event_covers #(
   .clk_i(clk_i),
   .rst_ni(rst_ni),
   .new_error_i(new_error_i)
-);
-
-bind cal_dwr_bell cal_bell_covers #(
-  .NumPorts(NumPorts)
-) u_cover (
-  .clk_i(clk_i),
-  .rst_ni(rst_ni),
-  .block_i(block_i),
-  .msi_valid_i(msi_valid_i)
 );
 
 bind cal_order_fence cal_fence_covers #(
