@@ -435,8 +435,9 @@ own ``CAL_COVER`` points, at the end of the modules, are counted with them.
 Verilator writes the hits of each point into the coverage data of every
 run (``--coverage-user``), and ``make coverage`` fails on a point that no
 run of the suite hit. A point in a module with several instances counts as
-hit when any instance hits it, and a point inside a generate loop of
-``cal_covers.sv`` counts once per index.
+hit when any instance hits it. Verilator merges the iterations of a
+generate loop into one point, so ``cal_covers.sv`` names one block per
+channel (``g_chan0`` to ``g_chan5``, as many as the build has).
 
 The last column names the runs seen to hit each point in the runs made so
 far: every unit test, and no top-level test with coverage yet. The points
@@ -450,10 +451,10 @@ marked "not run yet" until the whole suite has run with coverage.
    * - Cover point
      - Where
      - Hit by
-   * - ``g_chan[c].c_write``: a write on channel c, for every channel of the build
+   * - ``g_chan<c>.c_write``: a write on channel c, for every channel of the build
      - ``cal_top`` ports
      - not run yet
-   * - ``g_chan[c].c_read``: a read on channel c, for every channel of the build
+   * - ``g_chan<c>.c_read``: a read on channel c, for every channel of the build
      - ``cal_top`` ports
      - not run yet
    * - ``c_write_one_beat``: one-beat AXI write burst

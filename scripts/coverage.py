@@ -64,7 +64,7 @@ def line_numbers(fields):
 def cover_name(fields):
     # Covers bound from dv/coverage keep their generate path below the bind
     # instance; covers written in the RTL are counted over all instances.
-    hier = fields.get("h", "")
+    hier = fields.get("h", "").replace("__DOT__", ".")
     if "u_cover." in hier:
         return hier.split("u_cover.")[-1]
     if fields.get("bin"):

@@ -50,12 +50,24 @@ module cal_top_covers
     end
   end
 
-  for (genvar c = 0; c < NumChannels; c++) begin : g_chan
-    c_write : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_awvalid_o[c] && mem_awready_i[c]);
-    c_read : cover property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_arvalid_o[c] && mem_arready_i[c]);
+  // One named block per channel, because Verilator merges the points of a
+  // generate loop's iterations into one
+`define CAL_CHANNEL_COVERS(chan) \
+  if (NumChannels > chan) begin : g_chan``chan \
+    c_write : cover property (@(posedge clk_i) disable iff (!rst_ni) \
+      mem_awvalid_o[chan] && mem_awready_i[chan]); \
+    c_read : cover property (@(posedge clk_i) disable iff (!rst_ni) \
+      mem_arvalid_o[chan] && mem_arready_i[chan]); \
   end
+
+  `CAL_CHANNEL_COVERS(0)
+  `CAL_CHANNEL_COVERS(1)
+  `CAL_CHANNEL_COVERS(2)
+  `CAL_CHANNEL_COVERS(3)
+  `CAL_CHANNEL_COVERS(4)
+  `CAL_CHANNEL_COVERS(5)
+
+`undef CAL_CHANNEL_COVERS
 
   // BURSTS AND STROBES
   logic aw_one_beat;
