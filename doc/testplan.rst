@@ -439,10 +439,12 @@ hit when any instance hits it. Verilator merges the iterations of a
 generate loop into one point, so ``cal_covers.sv`` names one block per
 channel (``g_chan0`` to ``g_chan5``, as many as the build has).
 
-The last column names the runs seen to hit each point in the runs made so
-far: every unit test, and no top-level test with coverage yet. The points
-of ``cal_covers.sv`` are reached by top-level tests only, so they are
-marked "not run yet" until the whole suite has run with coverage.
+The last column names up to three runs seen to hit each point, from every
+unit test run and every small-build run of the list (``make coverage
+COVERAGE_TESTS='^unit/|^top/small/'``). The large build has not been run
+with coverage. In those runs the channel points still came from one
+generate loop, so they show a write and a read on some channel, not on
+each. ``c_reset_mid_traffic`` and ``rd_cover_imm_full`` were not hit.
 
 .. list-table::
    :header-rows: 1
@@ -453,109 +455,109 @@ marked "not run yet" until the whole suite has run with coverage.
      - Hit by
    * - ``g_chan<c>.c_write``: a write on channel c, for every channel of the build
      - ``cal_top`` ports
-     - not run yet
+     - ``test_posted_smoke`` (small), ``test_posted_random`` (small), ``test_msi`` (small) and others
    * - ``g_chan<c>.c_read``: a read on channel c, for every channel of the build
      - ``cal_top`` ports
-     - not run yet
+     - ``test_host_read`` (small), ``test_cpl_behind_mmio`` (small), ``test_peer_timeout`` (small) and others
    * - ``c_write_one_beat``: one-beat AXI write burst
      - ``cal_top`` ports
-     - not run yet
+     - ``test_posted_random`` (small), ``test_errors`` (small), ``test_contain_release_random`` (small) and others
    * - ``c_write_17_beats``: 17-beat AXI write burst
      - ``cal_top`` ports
-     - not run yet
+     - ``test_posted_random`` (small)
    * - ``c_write_aw_held``: AWVALID waits for AWREADY
      - ``cal_top`` ports
-     - not run yet
+     - ``test_posted_random`` (small), ``test_errors`` (small), ``test_rx_credit_fill`` (small) and others
    * - ``c_write_first_partial``: first W beat of a burst with the lowest byte strobe clear
      - ``cal_top`` ports
-     - not run yet
+     - ``test_posted_smoke`` (small), ``test_posted_random`` (small), ``test_rx_credit_fill`` (small) and others
    * - ``c_write_last_partial``: last W beat with the highest byte strobe clear
      - ``cal_top`` ports
-     - not run yet
+     - ``test_posted_smoke`` (small), ``test_posted_random`` (small), ``test_reset_mid_traffic`` (small) and others
    * - ``c_msi_after_every_channel``: doorbell AW after a B on every channel since the previous doorbell AW
      - ``cal_top`` ports
-     - not run yet
+     - ``test_msi`` (small), ``test_contain_release_random`` (small), ``test_order_msi_after_writes`` (small)
    * - ``c_cpl_split``: CplD sent with a byte count above its own length (split completion)
      - ``cal_top`` ports
-     - not run yet
+     - ``test_host_read`` (small), ``test_contain_split_read`` (small)
    * - ``c_cpl_ur``: completion with UR status sent on a link
      - ``cal_top`` ports
-     - not run yet
+     - ``test_unclaimed`` (small), ``test_errors`` (small), ``test_peer`` (small) and others
    * - ``c_tx_held``: a link holds TX ready low under a valid beat
      - ``cal_top`` ports
-     - not run yet
+     - ``test_contain_queued_cpl`` (small)
    * - ``c_link_disable``: link disable asserted
      - ``cal_top`` ports
-     - not run yet
+     - ``test_errors`` (small), ``test_contain_fenced_reads`` (small), ``test_contain_drained_time`` (small) and others
    * - ``c_cpu_read_burst``: CPU read of more than one beat
      - ``cal_top`` ports
-     - not run yet
+     - ``test_cpu_mmio`` (small), ``test_tag_exhaust_linkdown`` (small), ``test_contain_fenced_reads`` (small) and others
    * - ``c_cpu_read_slverr``: CPU R beat with SLVERR
      - ``cal_top`` ports
-     - not run yet
+     - ``test_cpl_timeout`` (small), ``test_tag_exhaust_linkdown`` (small), ``test_contain_fenced_reads`` (small) and others
    * - ``c_intx``: an INTx output asserted
      - ``cal_top`` ports
-     - not run yet
+     - ``test_intx`` (small)
    * - ``c_reset_mid_traffic``: reset in the cycle after a W beat
      - ``cal_top`` ports
-     - not run yet
+     - not hit (units and small build)
    * - ``c_cause_malformed``, ``c_cause_overflow``, ``c_cause_poisoned``, ``c_cause_src_valid``, ``c_cause_nonfatal``, ``c_cause_fatal``, ``c_cause_link_down``, ``c_cause_egress_stall``: containment with each cause
      - ``cal_err_contain`` ports
-     - not run yet
+     - ``c_cause_malformed``: ``test_errors`` (small), ``test_contain_fenced_reads`` (small), ``test_contain_drained_time`` (small) and others; ``c_cause_overflow``: ``test_errors`` (small), ``test_contain_release_random`` (small); ``c_cause_poisoned``: ``test_contain_release_random`` (small); ``c_cause_src_valid``: ``test_contain_release_random`` (small); ``c_cause_nonfatal``: ``test_contain_release_random`` (small); ``c_cause_fatal``: ``test_contain_release_random`` (small); ``c_cause_link_down``: ``test_contain_release_random`` (small); ``c_cause_egress_stall``: ``test_egress_stall_np`` (small), ``test_contain_release_random`` (small)
    * - ``c_drained``: a contained port reaches drained
      - ``cal_err_contain`` ports
-     - not run yet
+     - ``test_errors`` (small), ``test_tag_exhaust_linkdown`` (small), ``test_contain_fenced_reads`` (small) and others
    * - ``c_errors_same_cycle``: new errors of two ports in one cycle
      - ``cal_err_event`` ports
-     - not run yet
+     - ``test_unclaimed`` (small), ``test_errors`` (small), ``test_event_burst`` (small)
    * - ``c_outstanding_limit``: a destination has no room for another write
      - ``cal_order_fence`` ports
-     - not run yet
+     - ``test_order_outstanding_limit`` (small)
    * - ``c_snapshot_waits``: an entry waits for its fence snapshot
      - ``cal_order_fence`` ports
-     - not run yet
+     - ``test_contain_fenced_reads`` (small), ``test_contain_drained_time`` (small), ``test_contain_split_read`` (small) and others
    * - ``c_commit_in_lookup``: a CAM commit in a cycle with a lookup granted
      - ``cal_p2pcam`` ports
-     - not run yet
+     - ``test_cam_commit_inflight`` (small)
    * - ``cpl_cover_tail``, ``cpl_cover_status_error``
      - ``rtl/outb/cal_outb_cpl.sv``
-     - ``tb_outb``
+     - ``cpl_cover_tail``: ``tb_outb``; ``cpl_cover_status_error``: ``tb_outb``, ``test_cpu_error_log`` (small)
    * - ``rd_cover_err_chunk``, ``rd_cover_imm_full``
      - ``rtl/outb/cal_outb_rd.sv``
-     - ``tb_outb`` (``rd_cover_err_chunk``); ``rd_cover_imm_full`` by no unit test
+     - ``rd_cover_err_chunk``: ``tb_outb``, ``test_tag_exhaust_linkdown`` (small), ``test_contain_drained_time`` (small) and others; ``rd_cover_imm_full``: not hit (units and small build)
    * - ``port_cover_timeout``, ``port_cover_report_wait``
      - ``rtl/outb/cal_outb_port.sv``
-     - ``tb_outb`` (``port_cover_timeout``); ``port_cover_report_wait`` by no unit test
+     - ``port_cover_timeout``: ``tb_outb``, ``test_cpl_timeout`` (small), ``test_cpl_timeout_same_cycle`` (small) and others; ``port_cover_report_wait``: ``test_cpl_timeout_same_cycle`` (small)
    * - ``wseg_cover_split_beat``
      - ``rtl/outb/cal_outb_wseg.sv``
      - ``tb_outb``
    * - ``chan_idle_grant``, ``chan_run_limit``
      - ``rtl/dwr/cal_dwr_chan.sv``
-     - ``tb_dwr``
+     - ``chan_idle_grant``: ``tb_dwr``, ``test_posted_random`` (small), ``test_msi`` (small) and others; ``chan_run_limit``: ``tb_dwr``, ``test_rx_credit_fill`` (small), ``test_order_unsigned_wrap`` (small) and others
    * - ``route_cover_ghost``, ``route_cover_cache_hit``
      - ``rtl/route/cal_route.sv``
-     - ``tb_rx``
+     - ``route_cover_ghost``: ``tb_rx``; ``route_cover_cache_hit``: ``tb_rx``, ``test_cam_commit_inflight`` (small), ``test_p2p_small_writes`` (small) and others
    * - ``syn_cover_full``
      - ``rtl/err/cal_err_syn.sv``
      - ``tb_err``
    * - ``err_cover_contain``
      - ``rtl/err/cal_err.sv``
-     - ``tb_err``
+     - ``tb_err``, ``test_errors`` (small), ``test_contain_fenced_reads`` (small) and others
    * - ``contain_cover_release``, ``contain_cover_down``
      - ``rtl/err/cal_err_contain.sv``
-     - ``tb_err``
+     - ``contain_cover_release``: ``tb_err``, ``test_errors`` (small), ``test_contain_fenced_reads`` (small) and others; ``contain_cover_down``: ``tb_err``, ``test_tag_exhaust_linkdown`` (small), ``test_contain_release_random`` (small) and others
    * - ``regs_cover_error``
      - ``rtl/regs/cal_regs.sv``
      - ``tb_regs``
    * - ``rx_cover_cancel_taken``, ``rx_cover_overflow``
      - ``rtl/rx/cal_rx.sv``
-     - ``tb_rx``
+     - ``rx_cover_cancel_taken``: ``tb_rx``, ``test_errors`` (small), ``test_contain_fenced_reads`` (small) and others; ``rx_cover_overflow``: ``tb_rx``, ``test_errors`` (small), ``test_contain_release_random`` (small)
    * - ``time_cover_sample``, ``time_cover_lost``
      - ``rtl/time/cal_time.sv``
-     - ``tb_time``
+     - ``time_cover_sample``: ``tb_time``, ``test_timestamp`` (small); ``time_cover_lost``: ``tb_time``, ``test_unclaimed`` (small), ``test_errors`` (small) and others
    * - ``log_cover_all_pending``, ``log_cover_lost``, ``log_cover_full``
      - ``rtl/time/cal_time_log.sv``
-     - ``tb_time``
+     - ``log_cover_all_pending``: ``tb_time``; ``log_cover_lost``: ``tb_time``, ``test_unclaimed`` (small), ``test_errors`` (small) and others; ``log_cover_full``: ``tb_time``, ``test_errors`` (small), ``test_cam_commit_inflight`` (small) and others
 
 Not written yet
 ---------------
