@@ -425,6 +425,7 @@ Tests
      - At most two writes are first offered on the link after the credits
        show at the block's input and ahead of the read. CPU read answered.
      -
+
 Cover points
 ------------
 
