@@ -22,6 +22,7 @@ module cal_doorbell_model
   longint unsigned aw_cycle[$];
   longint unsigned b_due[$];
   bit              w_seen[$];
+  axi_w32_t        w_early[$];
 
   initial begin
     awready_o = 1'b0;
@@ -35,6 +36,7 @@ module cal_doorbell_model
         aw_user.delete();
         aw_cycle.delete();
         b_due.delete();
+        w_early.delete();
         awready_o <= 1'b0;
         wready_o <= 1'b0;
         bvalid_o <= 1'b0;
@@ -53,19 +55,17 @@ module cal_doorbell_model
         cal_scoreboard_pkg::on_msi_aw(aw_i.addr, awuser_i);
       end
 
-      // W, in AW order
-      if (wvalid_i && wready_o) begin
-        if (aw_addr.size() == 0) begin
-          cal_scoreboard_pkg::fail("doorbell: W before its AW");
-        end else begin
-          if (!w_i.last) cal_scoreboard_pkg::fail("doorbell: WLAST low on a single-beat write");
-          dbl_rec_addr.push_back(aw_addr.pop_front());
-          dbl_rec_user.push_back(aw_user.pop_front());
-          dbl_rec_cycle.push_back(aw_cycle.pop_front());
-          dbl_rec_data.push_back(w_i.data);
-          b_due.push_back(cal_scoreboard_pkg::now + dbl_b_latency);
-          cal_scoreboard_pkg::on_msi_w(w_i.data, w_i.strb);
-        end
+      // W, in AW order; AXI lets W come first, so it waits here for its AW
+      if (wvalid_i && wready_o) w_early.push_back(w_i);
+      while (w_early.size() != 0 && aw_addr.size() != 0) begin
+        if (!w_early[0].last) cal_scoreboard_pkg::fail("doorbell: WLAST low on a single-beat write");
+        dbl_rec_addr.push_back(aw_addr.pop_front());
+        dbl_rec_user.push_back(aw_user.pop_front());
+        dbl_rec_cycle.push_back(aw_cycle.pop_front());
+        dbl_rec_data.push_back(w_early[0].data);
+        b_due.push_back(cal_scoreboard_pkg::now + dbl_b_latency);
+        cal_scoreboard_pkg::on_msi_w(w_early[0].data, w_early[0].strb);
+        void'(w_early.pop_front());
       end
 
       // B in order
