@@ -101,7 +101,7 @@ class Runner:
         return jobs
 
     def top_jobs(self):
-        listing = os.path.join(ROOT, "dv", "tests", "list.txt")
+        listing = os.path.join(ROOT, self.args.list)
         jobs = []
         if not os.path.exists(listing):
             return jobs
@@ -116,7 +116,7 @@ class Runner:
             files = ["-f", "rtl/cal_%s.f" % build, "-f", "rtl/macros.f", "-f", "dv/tb/files.f"]
             params = ["-GBuild=%s" % BUILD_DEFINE[build]]
             jobs.append(("top/%s/%s" % (build, test), files, "tb_top", params, [seed],
-                         ["+test=%s" % test], known, "top_" + build))
+                         ["+test=%s" % test] + self.args.plusarg, known, "top_" + build))
         return jobs
 
     def main(self):
@@ -179,6 +179,10 @@ def parse():
     parser.add_argument("--build-dir", default="build/test")
     parser.add_argument("--results", default="")
     parser.add_argument("--tests", default="", help="run only labels that match this regex")
+    parser.add_argument("--list", default=os.path.join("dv", "tests", "list.txt"),
+                        help="top-level runs to take, relative to the repository")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="plusarg given to every top-level run, may be repeated")
     parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--compile-jobs", type=int, default=2)
     parser.add_argument("--top-compile-jobs", type=int, default=4)
