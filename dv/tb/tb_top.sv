@@ -332,6 +332,7 @@ module tb_top
   `include "test_order_egress_stamp_passed.svh"
   `include "test_order_egress_np_not_starved.svh"
   `include "test_order_egress_long_hold.svh"
+  `include "test_mixed_random.svh"
 
   string test_name;
   int unsigned seed;
@@ -411,6 +412,7 @@ module tb_top
       "test_order_egress_stamp_passed": return 1'b1;
       "test_order_egress_np_not_starved": return 1'b1;
       "test_order_egress_long_hold": return 1'b1;
+      "test_mixed_random": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -476,6 +478,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_order_egress_stamp_passed)
   `CAL_TEST_PROCESS(test_order_egress_np_not_starved)
   `CAL_TEST_PROCESS(test_order_egress_long_hold)
+  `CAL_TEST_PROCESS(test_mixed_random)
 
 
 endmodule
