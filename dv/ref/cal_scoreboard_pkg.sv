@@ -48,6 +48,8 @@ package cal_scoreboard_pkg;
   bit [7:0]        host_mem[bit [47:0]];                // host memory as the model sees it
   bit              cpu_path_test;                       // the test checks CPU requests and their completions
   bit              cpl_abort_by_test[MaxPorts];         // the test checks Completer Aborts leaving this port
+  int unsigned     err_slack[MaxPorts][NumErrTypes];    // errors that may be logged beyond those expected
+  int unsigned     err_missing[MaxPorts];               // expected errors of the port that may be missing
 
   int unsigned     port_seq[MaxPorts];
   int unsigned     writes_checked;
@@ -99,6 +101,10 @@ package cal_scoreboard_pkg;
     msi_b_port.delete();
     exp_err.delete();
     exp_err_type.delete();
+    for (int p = 0; p < MaxPorts; p++) begin
+      for (int e = 0; e < NumErrTypes; e++) err_slack[p][e] = 0;
+      err_missing[p] = 0;
+    end
     cpu_path_test = 0;
     for (int p = 0; p < MaxPorts; p++) cpl_abort_by_test[p] = 0;
     contain_clear();
@@ -664,8 +670,21 @@ package cal_scoreboard_pkg;
     contained[q] = 1;
     contain_cycle[q] = now;
 
-    // Everything expected at q's egress may be discarded
-    for (int i = 0; i < exp_tx[q].size(); i++) may_tx[q].push_back(exp_tx[q][i]);
+    // Everything expected at q's egress may be discarded. A completion that another
+    // port forwards to q may also still be waiting to be matched when q's reads are
+    // closed, and is then dropped and logged as unexpected on that port. A request
+    // of q answered with UR may still wait for its route, and is then discarded
+    // without a log entry.
+    for (int i = 0; i < exp_tx[q].size(); i++) begin
+      may_tx[q].push_back(exp_tx[q][i]);
+      if (ref_class(exp_tx[q][i].hdr) == ClassCpl && exp_tx_src[q][i] < MaxPorts) begin
+        err_slack[exp_tx_src[q][i]][ErrUnexpCpl]++;
+      end
+      if (exp_tx_src[q][i] == MaxPorts && exp_tx[q][i].hdr[0][31:24] == TlpCpl
+          && exp_tx[q][i].hdr[1][15:13] == CplUr) begin
+        err_missing[q]++;
+      end
+    end
     exp_tx[q].delete();
     exp_tx_src[q].delete();
     exp_tx_opt[q].delete();

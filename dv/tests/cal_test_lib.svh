@@ -247,8 +247,11 @@ endtask
 
 // Counters, status and first-error log of every port against the errors the model
 // expects; then everything is cleared. Types 16 and 17 have no outcome in the
-// interface specification, so they are not compared.
-task automatic check_error_log();
+// interface specification, so they are not compared. With racing the log may hold
+// any of the port's expected errors, for traffic where errors found by different
+// units race and the specification gives no order between them, and a counter
+// may exceed the expected count by the scoreboard's slack for races with a flush.
+task automatic check_error_log(bit racing = 0);
   int unsigned expected[MaxPorts][NumErrTypes];
   int first[MaxPorts];
   bit [31:0] value;
@@ -263,16 +266,43 @@ task automatic check_error_log();
   end
   wait_cycles(8);
   for (int p = 0; p < NumPorts; p++) begin
+    int unsigned missing = cal_scoreboard_pkg::err_missing[p];
     for (int e = 1; e < NumErrTypes; e++) begin
       if (e == ErrCplAbort || e == ErrCplUr) continue;
       u_apb.apb_read(err_reg(p, 32'h80 + 4 * e), value);
-      if (value[15:0] != 16'(expected[p][e] > 16'hFFFF ? 16'hFFFF : expected[p][e])) begin
+      if (racing && value[15:0] > expected[p][e] && value[15:0] <= expected[p][e] + cal_scoreboard_pkg::err_slack[p][e]) begin
+        $display("port %0d: error count of type %0d is %0d, %0d expected and %0d more allowed by a flush", p, e,
+                 value[15:0], expected[p][e], cal_scoreboard_pkg::err_slack[p][e]);
+      end else if (racing && value[15:0] < expected[p][e] && expected[p][e] - value[15:0] <= missing) begin
+        $display("port %0d: error count of type %0d is %0d, %0d expected and %0d fewer allowed by a flush", p, e,
+                 value[15:0], expected[p][e], missing);
+        missing -= expected[p][e] - value[15:0];
+      end else if (value[15:0] != 16'(expected[p][e] > 16'hFFFF ? 16'hFFFF : expected[p][e])) begin
         cal_scoreboard_pkg::fail($sformatf("port %0d: error count of type %0d is %0d, expected %0d", p, e,
                                            value[15:0], expected[p][e]));
       end
     end
     u_apb.apb_read(err_reg(p, 32'h10), value);
-    if (first[p] < 0) begin
+    if (racing && first[p] >= 0) begin
+      tlp_hdr_t got = '0;
+      bit found = 0;
+      if (value[1]) begin
+        for (int d = 0; d < 4; d++) begin
+          bit [31:0] word;
+          u_apb.apb_read(err_reg(p, 32'h14 + 4 * d), word);
+          got[d] = word;
+        end
+      end
+      for (int i = 0; i < cal_scoreboard_pkg::exp_err.size(); i++) begin
+        if (cal_scoreboard_pkg::exp_err[i].port == p && cal_scoreboard_pkg::exp_err_type[i] == value[12:8]
+            && cal_scoreboard_pkg::exp_err[i].hdr == got) found = 1;
+      end
+      if (value[12:8] == ErrUnexpCpl && cal_scoreboard_pkg::err_slack[p][ErrUnexpCpl] != 0) found = 1;
+      if (!value[0] || value[18:16] != 3'(p) || !found) begin
+        cal_scoreboard_pkg::fail($sformatf("port %0d: LOG_INFO 0x%08h header %h is none of the port's expected errors",
+                                           p, value, got));
+      end
+    end else if (first[p] < 0) begin
       if (value[0]) cal_scoreboard_pkg::fail($sformatf("port %0d: error log valid with no error expected", p));
     end else begin
       cal_tlp t = cal_scoreboard_pkg::exp_err[first[p]];
@@ -298,6 +328,10 @@ task automatic check_error_log();
   end
   cal_scoreboard_pkg::exp_err.delete();
   cal_scoreboard_pkg::exp_err_type.delete();
+  for (int p = 0; p < MaxPorts; p++) begin
+    for (int e = 0; e < NumErrTypes; e++) cal_scoreboard_pkg::err_slack[p][e] = 0;
+    cal_scoreboard_pkg::err_missing[p] = 0;
+  end
 endtask
 
 // Expected error that carries no header, such as link down
