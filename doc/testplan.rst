@@ -291,6 +291,35 @@ Tests
        OKAY for the read after release, normal at link up after the flush
        without release. Credits and error logs after each round.
      -
+   * - ``test_mixed_random``
+     - Rounds of traffic on every port at once. Each port sends host writes
+       (1 to 512 bytes, random alignment and RO) and host reads, peer writes
+       and reads under a random CAM program (requester ID masks, read and
+       write permits, deny rules ahead of open ones, the port's own
+       window, unmatched pages), MSIs, INTx messages, ERR_COR and
+       ERR_NONFATAL messages, and poisoned, source validation and
+       unclaimed requests. A CPU thread issues MMIO reads and writes to
+       every port, configuration reads and writes (Type 0 and Type 1) to
+       the devices, and reads and writes of the root ports' own headers.
+       Random partner credit windows with frozen periods, TX ready stalls,
+       AXI READY stalls, B and R reordering across IDs and doorbell
+       stalls. In each round one CAM group is rewritten and committed
+       while lookups are in flight, and one random port is contained by a
+       malformed, ERR_FATAL, poisoned or source validation TLP or by link
+       down and released, or flushed by link down, while the other ports
+       run on.
+     - Every check of the scoreboard (data of every AXI write and of every
+       TLP that leaves a port, every completion once, order rules at AW, AR
+       and the doorbell, nothing of a contained port from its trigger on,
+       URs owed by closed peer reads). One R or B for every CPU request,
+       with device, header or all-ones SLVERR data. MMIO and configuration
+       writes leave their port in order with their data. Every port normal
+       with the expected INTx state at the end of each round. Every event
+       log entry has ns = floor(cycles x 25 / 9), errors found by the
+       receive checks are stamped three cycles after their last beat, and
+       MSIs at their first doorbell offer in rounds without doorbell
+       stalls. Credits and error counters after each round.
+     -
    * - ``test_egress_fanin``
      - Large build. Ports 0 and 1 stream 256-byte peer writes into port 2,
        whose transmit is paced at the link rate. A host read of port 2 and
@@ -425,6 +454,52 @@ Tests
      - At most two writes are first offered on the link after the credits
        show at the block's input and ahead of the read. CPU read answered.
      -
+Mixed random runs
+-----------------
+
+``test_mixed_random`` takes three plusargs: ``+mixed_txns=N`` sets the TLPs
+that each port sends over the whole test (160 by default), ``+mixed_rounds=N``
+the number of rounds (4), and ``+mixed_stage=N`` how much of the traffic runs
+(4 by default):
+
+#. host and peer traffic on every port, with every stall;
+#. adds CPU and configuration requests, MSIs, INTx and error messages;
+#. adds the CAM group rewrite under traffic;
+#. adds the bad TLPs, containment, release and link down and up.
+
+CI runs seeds 1 to 4 of each build from ``list.txt`` with the defaults.
+``make test-long`` runs the seeds in ``dv/tests/long.txt`` through
+``dv/run_tests.py`` with 2,000 TLPs a port in 20 rounds (``LONG_TXNS``,
+``LONG_ROUNDS``, ``LONG_SIM`` and ``LONG_JOBS`` change this). It is not part
+of CI.
+
+The test keeps the model exact where the specification leaves a choice
+open:
+
+* Each round's peer requesters use their own device number, and the CAM
+  group that is rewritten during a round holds only entries for the next
+  round's device number, so no decision that the model has already taken
+  can change. ``test_cam_commit_inflight`` covers a TLP that meets either
+  table.
+* Peer reads and the reads that are answered with UR start on a 128-byte
+  boundary, because the lower address of a UR is not specified (see the
+  weaknesses below).
+* Configuration requests of Type 0 go to device 0 only. The specification
+  does not say what happens to a Type 0 request for another device.
+* The first-error log may hold any of the port's expected errors, because
+  errors found by different units have no order in the specification. A
+  completion that another port forwards to a port that is then contained
+  may be logged as unexpected on its own port, or not, depending on whether
+  the flush came before its match. The counters allow one such error for
+  each completion that the model had forwarded to the contained port.
+* MSI event stamps are compared with the first doorbell offer only in
+  rounds without doorbell stalls, where the specification makes the two
+  the same cycle.
+* Receiver overflow and egress stall are not among the round events. They
+  are run by ``test_contain_release_random``.
+* The INTx state is compared at the end of each round, over APB and at
+  ``intx_o``, not at the moment each message takes effect.
+
 Not written yet
 ---------------
 
