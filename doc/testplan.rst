@@ -525,11 +525,10 @@ Known weaknesses of the environment
 * A UR that closes a peer read after a containment is compared on its
   type, status, requester ID, tag and byte count (the bytes not yet sent).
   Its completer ID and lower address are not compared.
-* Peer traffic to a port that is not normal is sent only by
-  ``test_contain_fenced_reads``, ``test_contain_drained_time`` and the
-  stall test, and always ahead of the containment. Requests that reach
-  such a port later are modelled (UR for reads, writes dropped) but not
-  sent by any test.
+* Peer traffic to a port that is not normal is sent ahead of the
+  containment by ``test_contain_fenced_reads``, ``test_contain_drained_time``
+  and the stall test. Only ``test_mixed_random`` sends peer reads and writes
+  to such a port after the containment, from its random traffic.
 * The link-disable delay counts from the cycle in which the trigger's last
   beat is on the link to the first cycle with ``link_disable_o`` high.
 * The expiry cycle of a completion timeout is not visible at the ports.
