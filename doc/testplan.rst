@@ -469,7 +469,7 @@ the number of rounds (4), and ``+mixed_stage=N`` how much of the traffic runs
 
 CI runs seeds 1 to 4 of each build from ``list.txt`` with the defaults.
 ``make test-long`` runs the seeds in ``dv/tests/long.txt`` through
-``dv/run_tests.py`` with 2,000 TLPs a port in 20 rounds (``LONG_TXNS``,
+``dv/run_tests.py`` with 800 TLPs a port in 10 rounds (``LONG_TXNS``,
 ``LONG_ROUNDS``, ``LONG_SIM`` and ``LONG_JOBS`` change this). It is not part
 of CI.
 

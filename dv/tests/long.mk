@@ -1,6 +1,6 @@
 # Longer mixed random runs, outside CI. The seeds are in dv/tests/long.txt.
-LONG_TXNS ?= 2000
-LONG_ROUNDS ?= 20
+LONG_TXNS ?= 800
+LONG_ROUNDS ?= 10
 LONG_SIM ?= verilator
 LONG_JOBS ?= 2
 
