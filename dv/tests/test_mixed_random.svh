@@ -1,13 +1,4 @@
 // Every kind of traffic on every port at once, in rounds, checked by the scoreboard
-//
-// Stages, set by +mixed_stage=N (default 4):
-//   1 host and peer traffic on every port, with credit, link and AXI READY stalls
-//   2 adds CPU MMIO and configuration requests, MSIs, INTx and error messages
-//   3 adds CAM entries rewritten and committed while peer lookups are in flight
-//   4 adds poisoned, source validation and UR errors, containment with release,
-//     and link down and up, on a random port while the others run on
-// +mixed_txns=N sets the TLPs each port sends over the whole test and
-// +mixed_rounds=N the number of rounds.
 localparam int unsigned MixedTxnsDefault = 160;
 localparam int unsigned MixedRoundsDefault = 4;
 localparam int unsigned MixedQueueDepth = 6;         // TLPs queued per link model at most
@@ -51,8 +42,6 @@ bit          mix_no_errors[MaxPorts];        // no random errors from the port t
 bit [3:0]    mix_intx[MaxPorts];             // INTx state the model expects
 bit          mix_traffic_done;
 bit          mix_control_done;
-bit          mix_stalls_on;
-int unsigned mix_cpl_ports;                  // ports whose devices answer configuration writes
 int unsigned mix_counts[MixKinds];
 int unsigned mix_events_checked;
 int unsigned mix_cpu_checked;
@@ -281,7 +270,7 @@ task automatic mix_stall_driver();
   while (!mix_traffic_done) begin
     int unsigned p = $urandom % NumPorts;
     int unsigned hold = 10 + $urandom % 90;
-    if (mix_stalls_on) link_fc_freeze[p] = 1;
+    link_fc_freeze[p] = 1;
     repeat (hold) @(posedge clk);
     link_fc_freeze[p] = 0;
     if (($urandom % 4) == 0) link_tx_stall_pct[$urandom % NumPorts] = $urandom % 50;
@@ -804,7 +793,6 @@ task automatic mix_run_round(int unsigned per_port);
   mix_ops.delete();
   mix_traffic_done = 0;
   mix_control_done = 0;
-  mix_stalls_on = 1;
   for (int p = 0; p < NumPorts; p++) mix_dev[p] = 1 + mix_round;
   $display("mixed round %0d: %0d TLPs a port, %0d CPU requests, event %0d on port %0d, doorbell stall %0d%%",
            mix_round, per_port, cpu_count, kind, victim, dbl_stall_pct);
