@@ -16,6 +16,7 @@ include syn/asap7.mk
 -include formal/eqy.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
+-include dv/tests/long.mk
 
 .PHONY: all ci lint test test-alt coverage elab format clean results-reset synth
 

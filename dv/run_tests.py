@@ -152,7 +152,7 @@ class Runner:
         return jobs
 
     def top_jobs(self):
-        listing = os.path.join(ROOT, "dv", "tests", "list.txt")
+        listing = os.path.join(ROOT, self.args.runs)
         jobs = []
         if not os.path.exists(listing):
             return jobs
@@ -167,7 +167,7 @@ class Runner:
             files = ["-f", "rtl/cal_%s.f" % build, "-f", "rtl/macros.f", "-f", "dv/tb/files.f"]
             params = ["-GBuild=%s" % BUILD_DEFINE[build]]
             jobs.append(("top/%s/%s" % (build, test), files, "tb_top", params, [seed],
-                         ["+test=%s" % test], known, "top_" + build))
+                         ["+test=%s" % test] + self.args.plusarg, known, "top_" + build))
         return jobs
 
     def main(self):
@@ -278,6 +278,10 @@ def parse():
     parser.add_argument("--list", action="store_true", help="print the runs and stop")
     parser.add_argument("--compile-timeout", type=int, default=5400,
                         help="seconds before a compile counts as failed")
+    parser.add_argument("--runs", default=os.path.join("dv", "tests", "list.txt"),
+                        help="file of top-level runs to take, relative to the repository")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="plusarg given to every top-level run, may be repeated")
     parser.add_argument("--run-timeout", type=int, default=900)
     return parser.parse_args()
 

@@ -336,6 +336,7 @@ module tb_top
   `include "test_order_egress_long_hold.svh"
   `include "test_order_egress_long_hold_cpl.svh"
   `include "test_order_egress_long_hold_sources.svh"
+  `include "test_mixed_random.svh"
 
   string test_name;
   int unsigned seed;
@@ -419,6 +420,7 @@ module tb_top
       "test_order_egress_long_hold": return 1'b1;
       "test_order_egress_long_hold_cpl": return 1'b1;
       "test_order_egress_long_hold_sources": return 1'b1;
+      "test_mixed_random": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -488,6 +490,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_order_egress_long_hold)
   `CAL_TEST_PROCESS(test_order_egress_long_hold_cpl)
   `CAL_TEST_PROCESS(test_order_egress_long_hold_sources)
+  `CAL_TEST_PROCESS(test_mixed_random)
 
 
 endmodule
