@@ -1,7 +1,11 @@
-# gatesyn script: synthesizes one build of cal_top and writes its reports.
+# gatesyn script: synthesizes one build of cal_top, or one unit, and writes
+# its reports.
 # Run as: gatesyn tools/synth.tcl FILELIST OUTDIR THREADS
 # Libraries, cells to avoid and constraints come from the environment that
-# syn/asap7.mk exports.
+# syn/asap7.mk exports. SYN_TOP names another top module, SYN_PARAMETERS
+# gives its parameters as NAME=VALUE words, SYN_KEEP_HIERARCHY=1 groups the
+# cells into the modules of the RTL for the per-unit report, and
+# SYN_STAGES=1 keeps the steps for the equivalence check.
 
 lassign $argv filelist outdir threads
 if {$filelist eq "" || $outdir eq ""} {
@@ -61,7 +65,23 @@ foreach pattern $env(SYN_DONT_USE) {
 }
 
 # DESIGN
-set rtl_options [list -top cal_top -ignore_assertions]
+set top cal_top
+if {[info exists env(SYN_TOP)] && $env(SYN_TOP) ne ""} {
+  set top $env(SYN_TOP)
+}
+set rtl_options [list -top $top -ignore_assertions]
+if {[info exists env(SYN_PARAMETERS)]} {
+  foreach parameter $env(SYN_PARAMETERS) {
+    lappend rtl_options -parameter $parameter
+  }
+}
+
+# Optimized across the module borders as in a flat run, then grouped back
+# into the modules, so the per-unit figures add up to the flat ones.
+set keep_hierarchy [expr {[info exists env(SYN_KEEP_HIERARCHY)] && $env(SYN_KEEP_HIERARCHY) eq "1"}]
+if {$keep_hierarchy} {
+  set_keep_hierarchy -all -across
+}
 foreach dir $includes {
   lappend rtl_options -include $dir
 }
@@ -78,7 +98,12 @@ read_sdc $env(SYN_SDC)
 # still time against the full period of the constraints.
 set_layout_estimate -figures {pin_trees 4 hand_over 0 aim 0.85}
 
-synthesize -effort medium
+# SYN_STAGES=1 keeps the steps of the run for the equivalence check
+set synthesize_options [list -effort medium]
+if {[info exists env(SYN_STAGES)] && $env(SYN_STAGES) eq "1"} {
+  lappend synthesize_options -stages $outdir/stages
+}
+synthesize {*}$synthesize_options
 
 # REPORTS
 report_results > $outdir/results.txt
@@ -90,4 +115,7 @@ report_checks -path_count 5000 -slack_max 0 -format end -digits 1 > $outdir/fail
 report_checks -path_count 200 -format end -digits 1 > $outdir/paths_end.txt
 report_checks -path_count 200 -digits 1 > $outdir/paths_full.txt
 report_estimate -path_count 4 > $outdir/estimate.txt
-write_netlist $outdir/cal_top.v
+if {$keep_hierarchy} {
+  report_cell_usage > $outdir/cells_by_module.txt
+}
+write_netlist $outdir/$top.v

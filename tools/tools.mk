@@ -15,3 +15,8 @@ TOOL_VERSIONS = gatesyn --version; laypnr -version 2>/dev/null | head -1; poppy 
 SYNTH = gatesyn tools/synth.tcl
 # Summary of the synthesis reports; fails on a missing report or unparsed line
 SYNTH_REPORT = python3 tools/synth_report.py
+
+# Place and route: the OpenROAD flow runs with this binary in place of openroad
+PNR_OPENROAD_EXE = $(shell command -v laypnr)
+# Equivalence of one unit's netlist with its RTL: TOP NETLIST STAGES WORKDIR [NAME=VALUE..]
+EQCHECK_UNIT = tools/eqcheck_unit.sh

@@ -1,0 +1,68 @@
+#!/usr/bin/env bash
+# Proves one unit's netlist equal to its RTL: TOP NETLIST STAGES WORKDIR [NAME=VALUE..]
+# Exit 0 is a proof. Any other exit, 2 (no answer) included, is a failed check.
+set -uo pipefail
+if [ $# -lt 4 ]; then
+  echo "usage: $0 TOP NETLIST STAGES WORKDIR [NAME=VALUE..]" >&2
+  exit 5
+fi
+top=$1
+netlist=$2
+stages=$3
+work=$4
+shift 4
+
+for input in "$netlist" "$stages"; do
+  if [ ! -e "$input" ]; then
+    echo "ERROR: missing $input" >&2
+    exit 5
+  fi
+done
+
+# eqcheck refuses inputs in its own folder and paths through links, so the
+# inputs go one folder below a real working folder.
+rm -rf "$work"
+mkdir -p "$work/in"
+work=$(realpath "$work")
+cp "$netlist" "$work/in/net.v"
+cp -r "$stages" "$work/in/stages"
+
+lib_options=()
+libs=()
+for lib in $SYN_CELL_LIBS $SYN_MACRO_LIBS; do
+  lib_options+=(--lib "$lib")
+  libs+=("'$lib'")
+done
+parameter_options=()
+for parameter in "$@"; do
+  parameter_options+=(-G "$parameter")
+done
+
+if ! gatesyn ref --top "$top" "${lib_options[@]}" --ignore-assertions "${parameter_options[@]}" \
+    -f rtl/cal_small.f -o "$work/in/ref.v" > "$work/ref.log" 2>&1; then
+  echo "ERROR: no reference for $top, see $work/ref.log" >&2
+  exit 4
+fi
+
+lib_list=$(IFS=,; echo "${libs[*]}")
+cat > "$work/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_list]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+report_json: 'report.json'
+budget_wall_s: ${EQCHECK_WALL:-1800}
+JOB
+
+cd "$work"
+eqcheck --config job.yaml > eqcheck.log 2>&1
+status=$?
+echo "equivalence of $top: eqcheck exit $status (log $work/eqcheck.log)"
+exit $status
