@@ -12,6 +12,7 @@ include syn/asap7.mk
 -include formal/eqy.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
+-include syn/pnr.mk
 
 .PHONY: all ci lint test test-alt elab format clean results-reset synth
 

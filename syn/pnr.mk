@@ -1,0 +1,85 @@
+# Layout of the units of cal_top, one at a time, at the small build's
+# parameters. Each unit is synthesized alone by the same script as the full
+# design, then taken through the OpenROAD flow with pnr/config.mk and
+# pnr/unit.sdc. Not part of CI.
+
+PNR_DIR := build/pnr
+PNR_CORES ?= 2
+
+# UNITS
+# Name, top module, parameters, RAM macros, utilization (%)
+PNR_UNITS := cdiv_chan p2pcam dwr regs order_ingress cdiv_ns
+
+PNR_TOP_cdiv_chan := cal_cdiv_chan
+PNR_PARAMETERS_cdiv_chan := NumChannels=3
+
+PNR_TOP_cdiv_ns := cal_cdiv_ns
+
+PNR_TOP_p2pcam := cal_p2pcam
+PNR_PARAMETERS_p2pcam := Build=1
+
+PNR_TOP_dwr := cal_dwr
+PNR_PARAMETERS_dwr := Build=1
+
+PNR_TOP_regs := cal_regs
+PNR_PARAMETERS_regs := Build=1
+
+PNR_TOP_order_ingress := cal_order_ingress
+PNR_PARAMETERS_order_ingress := NumPorts=2 PortIndex=0
+
+PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
+  WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
+  OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
+  NUM_CORES=$(PNR_CORES) \
+  PNR_NAME=$* \
+  PNR_TOP=$(PNR_TOP_$*) \
+  PNR_NETLIST=$(CURDIR)/$(PNR_DIR)/$*/synth/$(PNR_TOP_$*).v \
+  PNR_MACROS="$(PNR_MACROS_$*)" \
+  $(if $(PNR_UTILIZATION_$*),PNR_UTILIZATION=$(PNR_UTILIZATION_$*)) \
+  $(if $(PNR_PLACE_DENSITY_$*),PNR_PLACE_DENSITY=$(PNR_PLACE_DENSITY_$*))
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+pnr-report:
+	python3 pnr/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS)
+
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+	rm -rf $(PNR_DIR)/$*/synth
+	mkdir -p $(PNR_DIR)/$*/synth
+	SYN_STAGES=1 SYN_TOP=$(PNR_TOP_$*) SYN_PARAMETERS="$(PNR_PARAMETERS_$*)" \
+	  $(SYNTH) rtl/cal_small.f $(PNR_DIR)/$*/synth $(SYNTH_THREADS) \
+	  > $(PNR_DIR)/$*/synth.log 2>&1
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-synth-%
+	@test -n "$(PNR_OPENROAD_EXE)" || { echo "ERROR: no router binary (PNR_OPENROAD_EXE)"; exit 1; }
+	rm -rf $(PNR_DIR)/$*/results $(PNR_DIR)/$*/logs $(PNR_DIR)/$*/reports $(PNR_DIR)/$*/objects
+	$(PNR_FLOW) > $(PNR_DIR)/$*/flow.log 2>&1
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/pnr/report.tcl > $(PNR_DIR)/$*/figures.log 2>&1
+	python3 pnr/pnr_report.py --dir $(PNR_DIR) $*
+
+# EQUIVALENCE
+# The routed netlist of each unit against its RTL, with the steps that its
+# synthesis kept. Only a proof passes.
+PNR_EQ_UNITS := $(addprefix pnr-eq-,$(PNR_UNITS))
+.PHONY: pnr-eq $(PNR_EQ_UNITS)
+
+pnr-eq:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-eq-$$unit || status=1; \
+	done; \
+	exit $$status
+
+$(PNR_EQ_UNITS): pnr-eq-%:
+	$(EQCHECK_UNIT) $(PNR_TOP_$*) \
+	  $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
+	  $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq $(PNR_PARAMETERS_$*)
