@@ -20,3 +20,5 @@ SYNTH_REPORT = python3 tools/synth_report.py
 PNR_OPENROAD_EXE = $(shell command -v laypnr)
 # Equivalence of one unit's netlist with its RTL: TOP NETLIST STAGES WORKDIR [NAME=VALUE..]
 EQCHECK_UNIT = tools/eqcheck_unit.sh
+# Netlist tests of the small build: MODE NETLIST WORKDIR, MODE smoke or reset
+GATESIM = tools/gatesim.sh
