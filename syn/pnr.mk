@@ -83,3 +83,15 @@ $(PNR_EQ_UNITS): pnr-eq-%:
 	$(EQCHECK_UNIT) $(PNR_TOP_$*) \
 	  $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
 	  $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq $(PNR_PARAMETERS_$*)
+
+# NETLIST TESTS
+# The small build's netlist from make synth: test_posted_smoke, then a reset
+# from unknown register values with every control output checked.
+GATESIM_NETLIST ?= $(SYN_DIR)/small/cal_top.v
+.PHONY: gatesim
+
+gatesim:
+	@status=0; \
+	$(GATESIM) smoke $(GATESIM_NETLIST) build/gatesim/smoke || status=1; \
+	$(GATESIM) reset $(GATESIM_NETLIST) build/gatesim/reset || status=1; \
+	exit $$status
