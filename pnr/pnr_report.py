@@ -9,8 +9,9 @@ from pathlib import Path
 
 FIGURE = re.compile(r"^pnr (cells|signal_nets|unrouted_nets) (\d+)$|^pnr (core_area) ([\d.]+)$")
 CORNER = re.compile(r"^pnr corner (\S+)$")
-SLACK = re.compile(r"^worst slack (max|min) (-?[\d.]+|INF)$")
-TNS = re.compile(r"^tns (max|min) (-?[\d.]+)$")
+DELAY = re.compile(r"^pnr delay (max|min)$")
+GROUP = re.compile(r"^(\S+)\s+(-?[\d.]+)$")
+GROUP_HEADER = re.compile(r"^Group\s+Slack$|^-+$")
 DRC_ENTRY = re.compile(r"^violation type: ")
 CORNERS = ("WC", "BC")
 
@@ -24,6 +25,7 @@ def parse_figures(path):
         raise ReportError(f"missing report {path}")
     figures = {}
     corner = None
+    key = None
     inside = False
     ended = False
     for line in path.read_text().splitlines():
@@ -43,21 +45,27 @@ def parse_figures(path):
         match = CORNER.match(line)
         if match:
             corner = match.group(1)
+            key = None
             continue
-        match = SLACK.match(line) or TNS.match(line)
+        match = DELAY.match(line)
         if match and corner:
-            kind = "slack" if line.startswith("worst") else "tns"
-            value = float("inf") if match.group(2) == "INF" else float(match.group(2))
-            figures[f"{kind} {match.group(1)} {corner}"] = value
+            key = f"slack {match.group(1)} {corner}"
+            figures[key] = None
+            continue
+        if not line or GROUP_HEADER.match(line):
+            continue
+        match = GROUP.match(line)
+        if match and key:
+            slack = float(match.group(2))
+            figures[key] = slack if figures[key] is None else min(figures[key], slack)
             continue
         raise ReportError(f"{path}: unparsed line: {line}")
     if not ended:
         raise ReportError(f"{path}: report ends early")
     needed = ["cells", "signal_nets", "unrouted_nets", "core_area"]
-    needed += [f"{kind} {delay} {corner}" for kind in ("slack", "tns")
-               for delay in ("max", "min") for corner in CORNERS]
+    needed += [f"slack {delay} {corner}" for delay in ("max", "min") for corner in CORNERS]
     for key in needed:
-        if key not in figures:
+        if figures.get(key) is None:
             raise ReportError(f"{path}: no {key}")
     return figures
 

@@ -11,6 +11,8 @@ if {![file exists $spef]} {
 foreach corner $::env(CORNERS) {
   read_spef -corner $corner $spef
 }
+# Timed once here, so that the library warnings come before the figures
+report_worst_slack -max > /dev/null
 
 # ROUTING
 set block [ord::get_db_block]
@@ -29,7 +31,17 @@ foreach net [$block getNets] {
     incr unrouted_nets
   }
 }
-puts "pnr cells [llength [$block getInsts]]"
+# Logic cells and macros, without fill, tap and decap cells
+set cells 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [string match {*WELLTAP*} [$master getType]]
+      || [regexp {^(TAPCELL|FILLER|DECAP)} [$master getName]]} {
+    continue
+  }
+  incr cells
+}
+puts "pnr cells $cells"
 puts "pnr signal_nets $signal_nets"
 puts "pnr unrouted_nets $unrouted_nets"
 puts "pnr core_area [format %.1f [expr {[[$block getCoreArea] area] / pow([$block getDbUnitsPerMicron], 2)}]]"
@@ -37,9 +49,9 @@ puts "pnr core_area [format %.1f [expr {[[$block getCoreArea] area] / pow([$bloc
 # TIMING
 foreach corner $::env(CORNERS) {
   puts "pnr corner $corner"
-  report_worst_slack -max -corner $corner -digits 1
-  report_worst_slack -min -corner $corner -digits 1
-  report_tns -max -corner $corner -digits 1
-  report_tns -min -corner $corner -digits 1
+  foreach delay {max min} {
+    puts "pnr delay $delay"
+    report_checks -corner $corner -path_delay $delay -format slack_only -digits 1
+  }
 }
 puts "pnr end"
