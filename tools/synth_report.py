@@ -21,6 +21,33 @@ NO_PATH = "no path is found"
 FLOW_040 = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
                       r"the clock of (\d+) ps is (met with|missed by) (\d+) ps")
 MACRO_PREFIXES = ("fakeram", "fakeregfile")
+REGISTER_PREFIXES = ("DFF", "DHL", "DLL")
+HIER_SECTION = re.compile(r"^=== (.+) ===$")
+HIER_SUBMODULES = re.compile(r"^\s+\d+\s+- submodules$")
+HIER_SUBMODULE = re.compile(r"^\s+(\d+)\s+-\s+(\S+)$")
+HIER_CHIP = re.compile(r"^\s+Chip area for (top )?module '\\\S+': [\d.]+$")
+HIERARCHY = "design hierarchy"
+
+# Modules instantiated by cal_top and the unit each one is; cal_order is
+# split into its ingress and egress sides
+UNIT_MODULES = {
+    "cal_rx": "rx",
+    "cal_route": "route",
+    "cal_cdiv_chan": "cdiv",
+    "cal_tx": "tx",
+    "cal_order": "order",
+    "cal_order_ingress": "order ingress",
+    "cal_order_egress": "order egress",
+    "cal_p2pcam": "p2pcam",
+    "cal_dwr": "dwr",
+    "cal_drd": "drd",
+    "cal_outb": "outb",
+    "cal_err": "err",
+    "cal_time": "time",
+    "cal_cdiv_ns": "cdiv",
+    "cal_regs": "regs",
+    "cal_rst_sync": "reset",
+}
 
 # First levels of the hierarchy in cal_top and the unit each one is
 UNITS = [
@@ -115,6 +142,116 @@ def parse_cells(path):
     return total, macros
 
 
+def module_base(name):
+    """RTL module of a synthesized variant (cal_rx__1a2b3c4d$2 is cal_rx)."""
+    return re.sub(r"(__[0-9a-f]+)?(\$\d+)?$", "", name)
+
+
+def parse_hierarchy(path):
+    """Own cells, area, registers, macros and submodules of every module."""
+    modules = {}
+    current = None
+    for line in read_lines(path):
+        match = HIER_SECTION.match(line)
+        if match:
+            current = {"cells": 0, "area": 0.0, "registers": 0, "macros": 0,
+                       "total": None, "submodules": {}}
+            modules[match.group(1)] = current
+            continue
+        if not line.strip() or CELL_PORTS.match(line) or HIER_SUBMODULES.match(line):
+            continue
+        if current is None:
+            raise ParseError(f"{path}: line outside a module: {line}")
+        if HIER_CHIP.match(line) or CELL_CHIP.match(line):
+            continue
+        match = CELL_TOTAL.match(line)
+        if match:
+            current["total"] = int(match.group(1))
+            continue
+        match = HIER_SUBMODULE.match(line)
+        if match:
+            current["submodules"][match.group(2)] = int(match.group(1))
+            continue
+        match = CELL_LINE.match(line)
+        if not match:
+            raise ParseError(f"{path}: unparsed line: {line}")
+        number, area, cell = int(match.group(1)), float(match.group(2)), match.group(3)
+        current["cells"] += number
+        current["area"] += area
+        if cell.startswith(REGISTER_PREFIXES):
+            current["registers"] += number
+        if cell.startswith(MACRO_PREFIXES):
+            current["macros"] += number
+    for name, module in modules.items():
+        if module["total"] is None or module["total"] != module["cells"]:
+            raise ParseError(f"{path}: cell lines of {name} do not add up to its total")
+    if HIERARCHY not in modules:
+        raise ParseError(f"{path}: no {HIERARCHY} section")
+    return modules
+
+
+def rolled_up(modules, name, memo):
+    """Cells, area, registers and macros of a module with everything below it."""
+    if name not in memo:
+        if name not in modules:
+            raise ParseError(f"no section for module {name}")
+        module = modules[name]
+        total = [module["cells"], module["area"], module["registers"], module["macros"]]
+        for child, number in module["submodules"].items():
+            below = rolled_up(modules, child, memo)
+            total = [mine + number * theirs for mine, theirs in zip(total, below)]
+        memo[name] = total
+    return memo[name]
+
+
+def summarize_units(build, folder, results):
+    """Per-unit table from the run with the hierarchy kept for reporting."""
+    modules = parse_hierarchy(folder / "cells_by_module.txt")
+    tops = [name for name in modules if module_base(name) == "cal_top"]
+    if len(tops) != 1:
+        raise ParseError(f"{build}: expected one cal_top section, found {len(tops)}")
+    memo = {}
+    units = {}
+
+    def add(unit, name, number):
+        figures = rolled_up(modules, name, memo)
+        entry = units.setdefault(unit, [0, 0, 0.0, 0, 0])
+        entry[0] += number
+        for index, value in enumerate(figures):
+            entry[index + 1] += number * value
+
+    top = modules[tops[0]]
+    units["cal_top glue"] = [1, top["cells"], top["area"], top["registers"], top["macros"]]
+    for child, number in top["submodules"].items():
+        base = module_base(child)
+        if base not in UNIT_MODULES:
+            raise ParseError(f"{build}: no unit for module {child}")
+        if base == "cal_order":
+            order = modules[child]
+            units["order"] = [number, order["cells"] * number, order["area"] * number,
+                              order["registers"] * number, order["macros"] * number]
+            for grandchild, count in order["submodules"].items():
+                side = UNIT_MODULES.get(module_base(grandchild), "order")
+                add(side, grandchild, number * count)
+            continue
+        add(UNIT_MODULES[base], child, number)
+
+    totals = [sum(entry[index] for entry in units.values()) for index in range(1, 5)]
+    hierarchy = modules[HIERARCHY]
+    if totals[0] != hierarchy["cells"] or totals[0] != int(results["cells"]):
+        raise ParseError(f"{build}: units add up to {totals[0]} cells, the design has "
+                         f"{hierarchy['cells']} ({results['cells']} in the results)")
+    if totals[2] != int(results["registers"]):
+        raise ParseError(f"{build}: units add up to {totals[2]} registers, the results "
+                         f"give {results['registers']}")
+
+    out = [f"  by unit (instances, cells, registers, area um^2, RAM macros)"]
+    for unit, entry in sorted(units.items(), key=lambda item: -item[1][1]):
+        out.append(f"    {unit:14s} {entry[0]:3d} {entry[1]:10d} {entry[3]:9d} "
+                   f"{entry[2]:11.1f} {entry[4]:4d}")
+    return out
+
+
 def parse_ends(path, allow_empty=False):
     ends = []
     lines = read_lines(path) if not allow_empty or path.stat().st_size else []
@@ -142,6 +279,18 @@ def parse_log(path):
             slack = int(match.group(6))
             return slack if match.group(5) == "met with" else -slack
     raise ParseError(f"{path}: no estimate of the layout")
+
+
+def summarize_hierarchy_run(build, folder):
+    """Per-unit table of a run with SYN_KEEP_HIERARCHY=1; its timing is not quoted."""
+    results = parse_results(folder / "results.txt")
+    (cells, area), macros = parse_cells(folder / "cells.txt")
+    if cells != int(results["cells"]):
+        raise ParseError(f"{build}: cell counts differ between reports")
+    out = [f"Build {build}, hierarchy kept for reporting"]
+    out.append(f"  cells {cells}, registers {results['registers']}, area {area:.1f} um^2")
+    out.extend(summarize_units(build, folder, results))
+    return out
 
 
 def summarize(build, folder, log, count):
@@ -194,12 +343,17 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--dir", default="build/synth", type=Path)
     parser.add_argument("--paths", default=20, type=int)
+    parser.add_argument("--units", action="store_true",
+                        help="per-unit table of runs with the hierarchy kept")
     parser.add_argument("builds", nargs="+")
     args = parser.parse_args()
     status = 0
     for build in args.builds:
         try:
-            lines = summarize(build, args.dir / build, args.dir / f"{build}.log", args.paths)
+            if args.units:
+                lines = summarize_hierarchy_run(build, args.dir / build)
+            else:
+                lines = summarize(build, args.dir / build, args.dir / f"{build}.log", args.paths)
         except ParseError as error:
             print(f"ERROR: {error}")
             status = 1
