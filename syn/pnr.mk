@@ -95,3 +95,23 @@ gatesim:
 	$(GATESIM) smoke $(GATESIM_NETLIST) build/gatesim/smoke || status=1; \
 	$(GATESIM) reset $(GATESIM_NETLIST) build/gatesim/reset || status=1; \
 	exit $$status
+
+# PER-UNIT TABLE
+# Both builds synthesized by the same script with the cells grouped into the
+# RTL modules. Modules with several places are built once for all of them
+# there, which costs timing, so the slack of these runs is not quoted and
+# make synth stays flat.
+SYN_UNITS_DIR := build/synth-units
+.PHONY: synth-units
+
+synth-units:
+	@status=0; \
+	for build in $(BUILDS); do \
+	  rm -rf $(SYN_UNITS_DIR)/$$build; mkdir -p $(SYN_UNITS_DIR)/$$build; \
+	  echo "synthesis of the $$build build by unit, log in $(SYN_UNITS_DIR)/$$build.log"; \
+	  SYN_KEEP_HIERARCHY=1 $(SYNTH) rtl/cal_$$build.f $(SYN_UNITS_DIR)/$$build $(SYNTH_THREADS) \
+	    > $(SYN_UNITS_DIR)/$$build.log 2>&1 || status=1; \
+	done; \
+	$(SYNTH_REPORT) --units --dir $(SYN_UNITS_DIR) $(BUILDS) > $(SYN_UNITS_DIR)/summary.txt || status=1; \
+	cat $(SYN_UNITS_DIR)/summary.txt; \
+	exit $$status
