@@ -1,7 +1,6 @@
 // Reset of the small build's netlist from an unknown start, checking that every control output is known.
-module tb_gate_reset
+module tb_gate_reset;
   import cal_pkg::*;
-;
 
   localparam build_e Build = BuildSmall;
   localparam int unsigned NumPorts = build_ports(Build);
@@ -166,7 +165,7 @@ module tb_gate_reset
   always #1389 clk = ~clk;
 
   initial begin
-    int unsigned unknown_cycles = 0;
+    automatic int unsigned unknown_cycles = 0;
 
     // Every input is held idle and known, and the links are down
     link_rx = '0;
