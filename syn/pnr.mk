@@ -27,6 +27,22 @@ PNR_PARAMETERS_regs := Build=1
 PNR_TOP_order_ingress := cal_order_ingress
 PNR_PARAMETERS_order_ingress := NumPorts=2 PortIndex=0
 
+# Units under 40,000 cells that are laid out once their current changes are
+# merged: make pnr PNR_UNITS="$(PNR_UNITS_LATER)"
+PNR_UNITS_LATER := route tx time err
+
+PNR_TOP_route := cal_route
+PNR_PARAMETERS_route := Build=1 PortIndex=0
+
+PNR_TOP_tx := cal_tx
+PNR_PARAMETERS_tx := Build=1 PortIndex=0
+
+PNR_TOP_time := cal_time
+PNR_PARAMETERS_time := Build=1
+
+PNR_TOP_err := cal_err
+PNR_PARAMETERS_err := Build=1
+
 PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
@@ -39,7 +55,9 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
   $(if $(PNR_UTILIZATION_$*),PNR_UTILIZATION=$(PNR_UTILIZATION_$*)) \
   $(if $(PNR_PLACE_DENSITY_$*),PNR_PLACE_DENSITY=$(PNR_PLACE_DENSITY_$*))
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+PNR_ALL_UNITS := $(PNR_UNITS) $(PNR_UNITS_LATER)
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-synth-,$(PNR_ALL_UNITS))
 
 pnr:
 	@status=0; \
@@ -52,14 +70,14 @@ pnr:
 pnr-report:
 	python3 pnr/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS)
 
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_ALL_UNITS)): pnr-synth-%:
 	rm -rf $(PNR_DIR)/$*/synth
 	mkdir -p $(PNR_DIR)/$*/synth
 	SYN_STAGES=1 SYN_TOP=$(PNR_TOP_$*) SYN_PARAMETERS="$(PNR_PARAMETERS_$*)" \
 	  $(SYNTH) rtl/cal_small.f $(PNR_DIR)/$*/synth $(SYNTH_THREADS) \
 	  > $(PNR_DIR)/$*/synth.log 2>&1
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-synth-%
+$(addprefix pnr-,$(PNR_ALL_UNITS)): pnr-%: pnr-synth-%
 	@test -n "$(PNR_OPENROAD_EXE)" || { echo "ERROR: no router binary (PNR_OPENROAD_EXE)"; exit 1; }
 	rm -rf $(PNR_DIR)/$*/results $(PNR_DIR)/$*/logs $(PNR_DIR)/$*/reports $(PNR_DIR)/$*/objects
 	$(PNR_FLOW) > $(PNR_DIR)/$*/flow.log 2>&1
@@ -69,7 +87,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%: pnr-synth-%
 # EQUIVALENCE
 # The routed netlist of each unit against its RTL, with the steps that its
 # synthesis kept. Only a proof passes.
-PNR_EQ_UNITS := $(addprefix pnr-eq-,$(PNR_UNITS))
+PNR_EQ_UNITS := $(addprefix pnr-eq-,$(PNR_ALL_UNITS))
 .PHONY: pnr-eq $(PNR_EQ_UNITS)
 
 pnr-eq:
