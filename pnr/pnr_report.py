@@ -13,6 +13,7 @@ DELAY = re.compile(r"^pnr delay (max|min)$")
 GROUP = re.compile(r"^(\S+)\s+(-?[\d.]+)$")
 GROUP_HEADER = re.compile(r"^Group\s+Slack$|^-+$")
 DRC_ENTRY = re.compile(r"^violation type: ")
+DRC_COUNT = re.compile(r"Number of violations = (\d+)\.")
 CORNERS = ("WC", "BC")
 
 
@@ -76,6 +77,16 @@ def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if DRC_ENTRY.match(line))
 
 
+def last_drc_count(path):
+    """Violations after the router's last iteration, as its log gives them."""
+    if not path.is_file():
+        raise ReportError(f"missing log {path}")
+    counts = DRC_COUNT.findall(path.read_text())
+    if not counts:
+        raise ReportError(f"{path}: no violation count")
+    return int(counts[-1])
+
+
 def check_log(path):
     if not path.is_file():
         raise ReportError(f"missing log {path}")
@@ -88,6 +99,9 @@ def summarize(folder, unit):
     check_log(folder / "flow.log")
     figures = parse_figures(folder / "figures.log")
     drc = count_drc(folder / "reports" / "asap7" / unit / "base" / "5_route_drc.rpt")
+    logged = last_drc_count(folder / "logs" / "asap7" / unit / "base" / "5_2_route.log")
+    if logged != drc:
+        raise ReportError(f"{unit}: the router logs {logged} violations, its report lists {drc}")
     problems = []
     if figures["unrouted_nets"]:
         problems.append(f"{int(figures['unrouted_nets'])} unrouted nets")
