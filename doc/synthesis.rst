@@ -113,6 +113,137 @@ receive units (``cal_rx_hdrq``, 24 copies) make about a quarter of the gates.
 Sequential cells are 36% of the area in the large build and 42% in the small
 one.
 
+Cells by unit
+-------------
+
+``make synth-units`` synthesizes both builds again with the same script and
+constraints, but with the cells grouped back into the modules of the RTL
+after a flat optimization, and ``tools/synth_report.py --units`` adds each
+unit up over its own modules. It fails on a missing section, a line it does
+not recognize, or units that do not add up to the cells and registers of the
+run. In this run a module with several places is built once for all of
+them, which costs timing, so its slack is not quoted and ``make synth``
+stays flat. Its totals are therefore close to, not equal to, those of
+``make synth``.
+
+The cells that synthesis leaves in ``cal_top`` itself (buffers and the
+logic between units that it moved there) are listed as glue. ``order`` is
+the part of ``cal_order`` outside its ingress and egress sides. Cells,
+registers and area are for all instances of a unit together.
+
+Small build, ``make synth-units`` on commit ``37382d1`` (571,178 cells,
+136,860 registers, 103,152 um\ :sup:`2`):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+   * - ``cal_rx``
+     - 2
+     - 166,626
+     - 53,478
+     - 33,603
+     - 24
+   * - ``cal_outb``
+     - 1
+     - 104,264
+     - 23,986
+     - 17,928
+     - 8
+   * - ``cal_drd``
+     - 1
+     - 71,972
+     - 16,391
+     - 18,066
+     - 24
+   * - ``cal_order`` egress
+     - 1
+     - 60,984
+     - 15,140
+     - 11,176
+     - 8
+   * - ``cal_top`` glue
+     - 1
+     - 58,937
+     - 0
+     - 4,399
+     - 0
+   * - ``cal_err``
+     - 1
+     - 21,772
+     - 5,216
+     - 3,308
+     - 0
+   * - ``cal_order`` ingress
+     - 2
+     - 18,674
+     - 4,775
+     - 3,149
+     - 0
+   * - ``cal_dwr``
+     - 1
+     - 18,627
+     - 5,054
+     - 2,885
+     - 0
+   * - ``cal_p2pcam``
+     - 1
+     - 15,076
+     - 3,687
+     - 2,581
+     - 0
+   * - ``cal_tx``
+     - 2
+     - 14,509
+     - 4,734
+     - 2,526
+     - 0
+   * - ``cal_regs``
+     - 1
+     - 6,037
+     - 1,434
+     - 1,002
+     - 0
+   * - ``cal_route``
+     - 2
+     - 4,919
+     - 1,304
+     - 803
+     - 0
+   * - ``cal_cdiv_chan`` and ``cal_cdiv_ns``
+     - 3
+     - 4,841
+     - 594
+     - 594
+     - 0
+   * - ``cal_time``
+     - 1
+     - 3,930
+     - 1,065
+     - 1,129
+     - 2
+   * - ``cal_order``, rest
+     - 1
+     - 7
+     - 0
+     - 1
+     - 0
+   * - ``cal_rst_sync``
+     - 1
+     - 3
+     - 2
+     - 1
+     - 0
+
+The large build was not run by unit. Its run was stopped unfinished on a
+loaded machine, so its table is missing here until ``make synth-units`` is
+run again.
+
 Failing paths
 -------------
 
@@ -233,9 +364,10 @@ Changes made for timing
 Known issues
 ------------
 
-* Only setup at the slow corner is timed. Hold, the fast corner, placement,
-  the clock tree and routing are not run, and the netlists have not been
-  checked for equivalence with the RTL.
+* Only setup at the slow corner is timed for the full design. Hold, the
+  fast corner, placement, the clock tree and routing are run unit by unit
+  only (``doc/layout.rst``), and the full netlists have not been checked for
+  equivalence with the RTL.
 * The slack is that of the netlist with an ideal clock and wire loads by
   fan-out. It leaves no margin for clock skew or long wires beyond what the
   85% aim gives.

@@ -1,0 +1,142 @@
+Layout
+======
+
+The full design is far past what the router takes in one run (571,178 cells
+in the small build), so we lay it out unit by unit, each at the small
+build's parameters. Every unit is synthesized alone by the same script as
+the full design (``tools/synth.tcl`` with another top module and its
+parameters), then placed, given a clock tree and routed by the stock
+OpenROAD flow for ASAP7 from its gate netlist. One configuration
+(``pnr/config.mk``) and one constraint file (``pnr/unit.sdc``) serve every
+unit. The make rules are in ``syn/pnr.mk`` and the tools behind them are
+named in ``tools/README.rst``. None of this is part of CI.
+
+``make pnr`` lays out the units of the list below one after the other and
+``make pnr-<unit>`` one of them. Each run ends with ``pnr/pnr_report.py``,
+which reads the figures of the finished layout and fails on a missing
+report, a line it does not recognize, an unrouted net, a violation left by
+the router or a negative slack at either corner.
+
+Constraints and settings
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - Clock ``clk_i``
+     - 2778 ps (360 MHz), 20 ps uncertainty, propagated after the clock tree
+   * - Input and output delays, every port but the clock
+     - maximum 556 ps (a fifth of the period), minimum 20 ps
+   * - Input drive and output load
+     - ``BUFx4_ASAP7_75t_R``, 2 fF
+   * - ``rst_ni``
+     - timed as data, so recovery and removal are checked at every
+       asynchronous reset pin
+   * - Corners
+     - WC (SS libraries) for placement and repair, WC and BC (FF) timed
+   * - Utilization, placement density
+     - 40%, 0.60
+   * - Repair margins
+     - setup 0 ps, hold 10 ps
+   * - RAM macros
+     - through ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` (``PNR_MACROS``
+       of the unit), 2 um halo
+
+Synthesis of a unit uses ``syn/cal_top.sdc``, where the reset pins are not
+timed because the reset net is not buffered before placement. In the layout
+``rst_ni`` of a unit stands for the output of the reset synchronizer in
+``cal_top``, so it is given the same budget as the data inputs.
+
+The slacks are read from the final database with the extracted parasitics
+(``6_final.spef``) loaded for both corners.
+
+Units
+-----
+
+Figures from ``make pnr-<unit>``. Cells are the logic cells and macros of
+the routed netlist, without fill, tap and decap cells. Slacks are in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Parameters
+     - Cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Target
+   * - ``cal_cdiv_chan``
+     - ``NumChannels=3``
+     - 821
+     - +1,522.9
+     - +33.0
+     - +1,875.0
+     - +10.8
+     - 0
+     - 0
+     - ``make pnr-cdiv_chan``
+   * - ``cal_p2pcam``
+     - ``Build=1`` (16 entries, 2 ports)
+     - 18,642
+     - +1,023.8
+     - +49.8
+     - +1,495.1
+     - +11.8
+     - 0
+     - 0
+     - ``make pnr-p2pcam``
+
+Equivalence
+-----------
+
+``make pnr-eq-<unit>`` proves the routed netlist of a unit (``6_final.v``)
+equal to its RTL at the same parameters, with the steps that its synthesis
+kept as hints. Registers are compared free (not one to one), from any
+power-up state of the RTL. Only a proof passes. An undecided run is a
+failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Result
+   * - ``cal_p2pcam``
+     - proved equal
+   * - ``cal_cdiv_chan``
+     - proved equal on its synthesized netlist; the routed netlist is not
+       checked yet
+
+Netlist tests
+-------------
+
+``make gatesim`` runs the small build's netlist from ``make synth`` with the
+ASAP7 cell models, timing checks off, in the second simulator:
+
+* ``test_posted_smoke`` of the top testbench;
+* ``dv/gatesim/tb_gate_reset.sv``, which starts every register unknown, holds
+  the inputs idle and the reset low for 16 cycles, and fails if a control
+  output (valids, readies, credit returns, link controls, APB ready and
+  error, interrupts) is unknown in any cycle from the fifth cycle of reset to
+  64 cycles after its release.
+
+Known issues
+------------
+
+* ``cal_rx`` (83,313 cells a port), ``cal_outb`` (104,264), ``cal_drd``
+  (71,972) and the egress side of ``cal_order`` (60,984) are past 40,000
+  cells at the small build's parameters (``make synth-units``). Their sizes
+  are set by the build parameter alone, so they cannot be laid out at
+  reduced sizes without a change to the RTL. They are not laid out.
+* The route, transmit, time base and error units have layout targets
+  (``PNR_UNITS_LATER`` in ``syn/pnr.mk``) but were not laid out, because they
+  were being changed.
+* The units are laid out apart. Paths between units are timed only against
+  the port budgets above, and no layout of ``cal_top`` exists.
+* The DRC figure is the router's own check. No sign-off DRC or LVS deck is
+  run on ASAP7.
