@@ -20,6 +20,8 @@ PNR_PARAMETERS_p2pcam := Build=1
 
 PNR_TOP_dwr := cal_dwr
 PNR_PARAMETERS_dwr := Build=1
+# 3,836 port bits need a longer die edge than 40% utilization gives
+PNR_UTILIZATION_dwr := 30
 
 PNR_TOP_regs := cal_regs
 PNR_PARAMETERS_regs := Build=1
