@@ -91,6 +91,16 @@ the routed netlist, without fill, tap and decap cells. Slacks are in ps.
      - 0
      - 0
      - ``make pnr-p2pcam``
+   * - ``cal_regs``
+     - ``Build=1``
+     - 6,745
+     - +1,486.4
+     - +74.2
+     - +1,572.2
+     - +24.1
+     - 0
+     - 0
+     - ``make pnr-regs``
 
 Equivalence
 -----------

@@ -124,7 +124,8 @@ not recognize, or units that do not add up to the cells and registers of the
 run. In this run a module with several places is built once for all of
 them, which costs timing, so its slack is not quoted and ``make synth``
 stays flat. Its totals are therefore close to, not equal to, those of
-``make synth``.
+``make synth``: on the same commit the small build came to 571,178 cells by
+unit against 580,296 flat (1.6% fewer).
 
 The cells that synthesis leaves in ``cal_top`` itself (buffers and the
 logic between units that it moved there) are listed as glue. ``order`` is
