@@ -118,6 +118,8 @@ failure.
      - Result
    * - ``cal_p2pcam``
      - proved equal
+   * - ``cal_regs``
+     - proved equal
    * - ``cal_cdiv_chan``
      - proved equal on its synthesized netlist; the routed netlist is not
        checked yet
@@ -134,6 +136,10 @@ ASAP7 cell models, timing checks off, in the second simulator:
   output (valids, readies, credit returns, link controls, APB ready and
   error, interrupts) is unknown in any cycle from the fifth cycle of reset to
   64 cycles after its release.
+
+Both passed on the netlist of commit ``37382d1`` (580,296 cells). The smoke
+test is run with seed 1 only, and no other top-level test has been run on a
+netlist.
 
 Known issues
 ------------
