@@ -41,6 +41,7 @@ PNR_PARAMETERS_tx := Build=1 PortIndex=0
 
 PNR_TOP_time := cal_time
 PNR_PARAMETERS_time := Build=1
+PNR_MACROS_time := fakeregfile_64x64
 
 PNR_TOP_err := cal_err
 PNR_PARAMETERS_err := Build=1
