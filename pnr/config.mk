@@ -30,8 +30,8 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY = $(PNR_PLACE_DENSITY)
 
 # TIMING REPAIR
-# Hold is repaired with a small margin, because the fast corner is timed
-# with the same clock tree as the slow one.
+# Hold is repaired with a 10 ps margin, because the repair works on estimated
+# wires and the final figures on extracted ones.
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN = 10
 export TNS_END_PERCENT = 100

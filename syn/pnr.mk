@@ -7,11 +7,15 @@ PNR_DIR := build/pnr
 PNR_CORES ?= 2
 
 # UNITS
-# Name, top module, parameters, RAM macros, utilization (%)
-PNR_UNITS := cdiv_chan p2pcam dwr regs order_ingress cdiv_ns
+# Top module, parameters, RAM macros and utilization of each
+PNR_UNITS := cdiv_chan cdiv_chan6 p2pcam dwr regs order_ingress cdiv_ns
 
 PNR_TOP_cdiv_chan := cal_cdiv_chan
 PNR_PARAMETERS_cdiv_chan := NumChannels=3
+
+# The large build's divider, which is small enough to lay out as it is
+PNR_TOP_cdiv_chan6 := cal_cdiv_chan
+PNR_PARAMETERS_cdiv_chan6 := NumChannels=6
 
 PNR_TOP_cdiv_ns := cal_cdiv_ns
 
