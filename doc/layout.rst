@@ -101,6 +101,26 @@ the routed netlist, without fill, tap and decap cells. Slacks are in ps.
      - 0
      - 0
      - ``make pnr-regs``
+   * - ``cal_dwr``
+     - ``Build=1``, 30% utilization for its 3,836 port bits
+     - 32,374
+     - +343.6
+     - +55.1
+     - +1,070.7
+     - +14.2
+     - 0
+     - 0
+     - ``make pnr-dwr``
+   * - ``cal_order_ingress``
+     - ``NumPorts=2``, ``PortIndex=0``
+     - 18,022
+     - +345.2
+     - +24.0
+     - +1,028.3
+     - +15.9
+     - 0
+     - 0
+     - ``make pnr-order_ingress``
 
 Equivalence
 -----------
