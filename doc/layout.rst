@@ -122,6 +122,27 @@ the routed netlist, without fill, tap and decap cells. Slacks are in ps.
      - 0
      - ``make pnr-order_ingress``
 
+   * - ``cal_cdiv_chan``, large build
+     - ``NumChannels=6``
+     - 785
+     - +1,508.0
+     - +50.0
+     - +1,868.8
+     - +14.9
+     - 0
+     - 0
+     - ``make pnr-cdiv_chan6``
+   * - ``cal_time``
+     - ``Build=1``, two ``fakeregfile_64x64``
+     - 6,339
+     - +1,058.4
+     - +61.3
+     - +1,715.3
+     - +14.3
+     - 0
+     - 0
+     - ``make pnr-time``
+
 Equivalence
 -----------
 
@@ -169,9 +190,10 @@ Known issues
   cells at the small build's parameters (``make synth-units``). Their sizes
   are set by the build parameter alone, so they cannot be laid out at
   reduced sizes without a change to the RTL. They are not laid out.
-* The route, transmit, time base and error units have layout targets
+* The route, transmit and error units have layout targets
   (``PNR_UNITS_LATER`` in ``syn/pnr.mk``) but were not laid out, because they
-  were being changed.
+  were being changed. The time base was laid out as it stood on commit
+  ``37382d1``, before its current changes, to try the macro settings.
 * The units are laid out apart. Paths between units are timed only against
   the port budgets above, and no layout of ``cal_top`` exists.
 * The DRC figure is the router's own check. No sign-off DRC or LVS deck is
