@@ -121,7 +121,6 @@ the routed netlist, without fill, tap and decap cells. Slacks are in ps.
      - 0
      - 0
      - ``make pnr-order_ingress``
-
    * - ``cal_cdiv_chan``, large build
      - ``NumChannels=6``
      - 785
