@@ -131,6 +131,16 @@ the routed netlist, without fill, tap and decap cells. Slacks are in ps.
      - 0
      - 0
      - ``make pnr-cdiv_chan6``
+   * - ``cal_cdiv_ns``
+     - none
+     - 3,385
+     - +470.4
+     - +38.2
+     - +1,370.9
+     - +14.2
+     - 0
+     - 0
+     - ``make pnr-cdiv_ns``
    * - ``cal_time``
      - ``Build=1``, two ``fakeregfile_64x64``
      - 6,339
@@ -159,6 +169,8 @@ failure.
    * - ``cal_p2pcam``
      - proved equal
    * - ``cal_regs``
+     - proved equal
+   * - ``cal_cdiv_chan``, large build
      - proved equal
    * - ``cal_cdiv_chan``
      - proved equal on its synthesized netlist; the routed netlist is not
