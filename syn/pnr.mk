@@ -32,6 +32,9 @@ PNR_PARAMETERS_regs := Build=1
 
 PNR_TOP_order_ingress := cal_order_ingress
 PNR_PARAMETERS_order_ingress := NumPorts=2 PortIndex=0
+# Reads past the end of its arrays are x in the RTL, and with them free the
+# proof found no answer
+PNR_EQ_OPTIONS_order_ingress := EQCHECK_GOLDEN_X=dont_care EQCHECK_RESET=1
 
 # Units under 40,000 cells that are laid out once their current changes are
 # merged: make pnr PNR_UNITS="$(PNR_UNITS_LATER)"
@@ -105,7 +108,7 @@ pnr-eq:
 	exit $$status
 
 $(PNR_EQ_UNITS): pnr-eq-%:
-	$(EQCHECK_UNIT) $(PNR_TOP_$*) \
+	$(PNR_EQ_OPTIONS_$*) $(EQCHECK_UNIT) $(PNR_TOP_$*) \
 	  $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
 	  $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq $(PNR_PARAMETERS_$*)
 
