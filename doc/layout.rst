@@ -172,6 +172,8 @@ failure.
      - proved equal
    * - ``cal_cdiv_chan``, large build
      - proved equal
+   * - ``cal_cdiv_ns``
+     - proved equal
    * - ``cal_cdiv_chan``
      - proved equal on its synthesized netlist; the routed netlist is not
        checked yet
