@@ -64,7 +64,7 @@ report_json: 'report.json'
 budget_wall_s: ${EQCHECK_WALL:-1800}
 JOB
 if [ "${EQCHECK_RESET:-0}" = "1" ]; then
-  echo "reset: {rst_ni: 0}" >> "$work/job.yaml"
+  printf "reset: {rst_ni: 0}\nreset_cycles: 2\n" >> "$work/job.yaml"
 fi
 
 cd "$work"
