@@ -175,8 +175,12 @@ failure.
    * - ``cal_cdiv_ns``
      - proved equal
    * - ``cal_cdiv_chan``
-     - proved equal on its synthesized netlist; the routed netlist is not
-       checked yet
+     - proved equal
+   * - ``cal_order_ingress``
+     - proved equal from reset (``rst_ni`` low for two cycles), with the x
+       of the RTL left open. From any power-up state with x taken as a
+       value, eqcheck gave no answer in 20 minutes (exit 2), because reads
+       past the end of its arrays are x in the RTL.
 
 Netlist tests
 -------------
