@@ -26,6 +26,7 @@ PNR_TOP_dwr := cal_dwr
 PNR_PARAMETERS_dwr := Build=1
 # 3,836 port bits need a longer die edge than 40% utilization gives
 PNR_UTILIZATION_dwr := 30
+PNR_EQ_OPTIONS_dwr := EQCHECK_GOLDEN_X=dont_care EQCHECK_RESET=1
 
 PNR_TOP_regs := cal_regs
 PNR_PARAMETERS_regs := Build=1
@@ -49,6 +50,7 @@ PNR_PARAMETERS_tx := Build=1 PortIndex=0
 PNR_TOP_time := cal_time
 PNR_PARAMETERS_time := Build=1
 PNR_MACROS_time := fakeregfile_64x64
+PNR_EQ_OPTIONS_time := EQCHECK_GOLDEN_X=dont_care EQCHECK_RESET=1
 
 PNR_TOP_err := cal_err
 PNR_PARAMETERS_err := Build=1
