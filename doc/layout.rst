@@ -157,9 +157,12 @@ Equivalence
 
 ``make pnr-eq-<unit>`` proves the routed netlist of a unit (``6_final.v``)
 equal to its RTL at the same parameters, with the steps that its synthesis
-kept as hints. Registers are compared free (not one to one), from any
-power-up state of the RTL. Only a proof passes. An undecided run is a
-failure.
+kept as hints. Registers are compared free (not one to one). By default the
+check starts from any power-up state of the RTL and takes its x as values.
+Where the RTL reads past the end of an array, that x left no answer, so
+those units are checked from reset (``rst_ni`` low for two cycles) with the
+x left open (``PNR_EQ_OPTIONS_<unit>`` in ``syn/pnr.mk``). Only a proof
+passes. An undecided run is a failure.
 
 .. list-table::
    :header-rows: 1
@@ -177,10 +180,8 @@ failure.
    * - ``cal_cdiv_chan``
      - proved equal
    * - ``cal_order_ingress``
-     - proved equal from reset (``rst_ni`` low for two cycles), with the x
-       of the RTL left open. From any power-up state with x taken as a
-       value, eqcheck gave no answer in 20 minutes (exit 2), because reads
-       past the end of its arrays are x in the RTL.
+     - proved equal from reset, with the x of the RTL left open. From any
+       power-up state it gave no answer in 20 minutes (exit 2).
 
 Netlist tests
 -------------
