@@ -182,6 +182,13 @@ passes. An undecided run is a failure.
    * - ``cal_order_ingress``
      - proved equal from reset, with the x of the RTL left open. From any
        power-up state it gave no answer in 20 minutes (exit 2).
+   * - ``cal_dwr``
+     - proved equal from reset, with the x of the RTL left open. From any
+       power-up state it had no answer after 24 minutes and was stopped.
+   * - ``cal_time``
+     - proved equal from reset, with the x of the RTL left open. From any
+       power-up state it had no answer after more than 15 minutes and was
+       stopped.
 
 Netlist tests
 -------------
