@@ -67,7 +67,7 @@ PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
   $(if $(PNR_UTILIZATION_$*),PNR_UTILIZATION=$(PNR_UTILIZATION_$*)) \
   $(if $(PNR_PLACE_DENSITY_$*),PNR_PLACE_DENSITY=$(PNR_PLACE_DENSITY_$*))
 
-PNR_ALL_UNITS := $(PNR_UNITS) $(PNR_UNITS_LATER)
+PNR_ALL_UNITS := $(sort $(PNR_UNITS) $(PNR_UNITS_LATER))
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_ALL_UNITS)) $(addprefix pnr-synth-,$(PNR_ALL_UNITS))
 
