@@ -17,6 +17,7 @@ include syn/asap7.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
 -include dv/tests/long.mk
+-include syn/pnr.mk
 
 .PHONY: all ci lint test test-alt coverage elab format clean results-reset synth
 
