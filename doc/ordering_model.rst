@@ -340,15 +340,17 @@ Where the stimulus above leaves a choice, the tests make it as follows:
   it, which is more than a 12-bit arrival sequence can order. Port 3's TX
   is paced at the link rate against two sources, port 1's at half the
   link rate against one. The credits are then granted while 300 more
-  writes queue behind the read. At most two writes may be offered on the
-  link after the cycle in which the credits show at the block's input and
-  ahead of the read. A write held by TX ready from before then is not
-  counted, because it cannot be replaced.
+  writes queue behind the read. Once the credits show at the block's
+  input, the link may take at most 5 beats ahead of the read (the bound of
+  ``interface.rst``), because writes already in the transmit output queue
+  cannot be replaced.
 
-``test_order_egress_long_hold`` fails in both builds and is marked known
-in ``dv/tests/list.txt``. After the grant the read waits behind every one
-of the 300 later writes, because the transmit unit's arrival sequence has
-wrapped while the read was held. The other ten tests pass.
+``test_order_egress_long_hold`` failed in the small build until the aged
+bit of the egress queues replaced the transmit unit's seniority mark
+(design review row EGR-1). The read then waited behind every one of the
+300 later writes, because each write head that waited a cycle for the link
+was also marked senior and won the wrapped compare. All eleven tests now
+pass in both builds.
 
 We ran five tests against a planted fault, applied to a copy of the RTL:
 row ``m09`` of ``dv/mutants/table.csv``, in which the fence's completed
