@@ -445,12 +445,14 @@ def draw(args):
                     continue
                 pool[klass].setdefault(unit, []).append("%s\t%d\t%s" % (path, number, kind))
 
+    # A later draw may take one class only, to restore the balance of the table
     drawn = []
-    for klass in CLASSES:
+    classes = CLASSES if args.klass == "both" else (args.klass,)
+    for klass in classes:
         counts = {u: len(v) for u, v in pool[klass].items()}
         if not counts:
             sys.exit("no %s lines in units %s" % (klass, " ".join(args.units)))
-        share = quotas(counts, args.count // 2)
+        share = quotas(counts, args.count // len(classes))
         order = shuffle([u + "\t" + item for u in sorted(pool[klass]) for item in pool[klass][u]],
                         args.seed, "%s-%d" % (klass, len(rows)))
         for entry in order:
@@ -747,6 +749,7 @@ def main():
     draw_args.add_argument("--rev", default="HEAD")
     draw_args.add_argument("--count", type=int, default=30)
     draw_args.add_argument("--add", action="store_true")
+    draw_args.add_argument("--class", dest="klass", default="both", choices=("both",) + CLASSES)
     draw_args.add_argument("units", nargs="+")
 
     list_args = commands.add_parser("candidates")
