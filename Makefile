@@ -10,6 +10,7 @@ JOBS ?= 4
 include tools/tools.mk
 include syn/asap7.mk
 -include formal/eqy.mk
+-include formal/formal.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
 

@@ -97,4 +97,34 @@ module cal_order_fence
     `CAL_ASSERT(fence_done_issued, done_i[d] |-> !clear_o[d])
   end
 
+  // Writes issued before each snapshot that still lack their completion, counted
+  // apart from the snapshot logic. A met snapshot must have none left.
+`ifndef SYNTHESIS
+  logic [NumSnap-1:0][NumDest-1:0][CountWidth-1:0] check_before_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_before_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NumSnap; k++) begin
+        for (int unsigned d = 0; d < NumDest; d++) begin
+          if (!snap_take_i[k]) begin
+            check_before_q[k][d] <= '0;
+          end else if (!snap_valid_q[k]) begin
+            check_before_q[k][d] <= outstanding[d] - CountWidth'(done_i[d]);
+          end else if (done_i[d] && (check_before_q[k][d] != '0)) begin
+            check_before_q[k][d] <= check_before_q[k][d] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NumSnap; k++) begin : gen_snap_assert
+    `CAL_ASSERT(fence_met_all_done,
+                snap_take_i[k] && snap_met_o[k] |->
+                (snap_valid_q[k] ? (check_before_q[k] == '0) : (&clear_o)))
+  end
+`endif
+
 endmodule
