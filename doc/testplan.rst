@@ -11,6 +11,10 @@ line, or with ``$error`` and ``$fatal``. A cycle watchdog fails a test that
 does not finish. ``dv/tests/list.txt`` lists every run with its build and
 seed, and marks known issues.
 
+Property proofs of the egress order, the write fence, the read slots, the
+peer CAM gate and the containment gate (``make formal``) are described in
+``formal.rst``.
+
 Environment
 -----------
 

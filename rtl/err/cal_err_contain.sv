@@ -157,4 +157,10 @@ module cal_err_contain
   `CAL_COVER(contain_cover_release, release_q)
   `CAL_COVER(contain_cover_down, state_q == PortDown)
 
+  // A TLP trigger closes the port in the next cycle, and only drained returns to normal
+  `CAL_ASSERT(contain_trigger_closes,
+              (state_q == PortNormal) && tlp_trigger |=> (state_q == PortContained) && flush_q)
+  `CAL_ASSERT(contain_normal_from_drained,
+              (state_q != PortNormal) && (state_q != PortDrained) |=> (state_q != PortNormal))
+
 endmodule

@@ -449,4 +449,16 @@ module cal_route
   `CAL_COVER(route_cover_ghost, ghost_push)
   `CAL_COVER(route_cover_cache_hit, accept && need_cam && cache_hit)
 
+  // A peer request goes to a peer only on a permit: a denial is kept in the
+  // cache, and an entry decided by the cache follows its permit bit.
+  `CAL_ASSERT(
+      route_cam_denial_cached,
+      cam_rsp_i.valid && cam_target_found && !ctl_i.flush && !(cam_rsp_i.hit && cam_rsp_i.permit) |=> cache_q.valid && !cache_q.permit)
+  `CAL_ASSERT(
+      route_cam_answer_kept,
+      cam_rsp_i.valid |-> (cam_route.dest == RoutePeer) == (cam_rsp_i.hit && cam_rsp_i.permit))
+  `CAL_ASSERT(
+      route_cache_decides,
+      push && !ghost_push && need_cam && !lookup |-> (new_entry.route.dest == RoutePeer) == cache_q.permit)
+
 endmodule

@@ -639,4 +639,10 @@ module cal_rx
   `CAL_COVER(rx_cover_cancel_taken, cancel && cancel_taken)
   `CAL_COVER(rx_cover_overflow, err_o.valid && (err_o.err == ErrOverflow))
 
+  // Containment gate: nothing commits outside normal, nor a TLP that can trigger
+  `CAL_ASSERT(rx_commit_normal, commit |-> (ctl_i.state == PortNormal) && !ctl_i.flush)
+  `CAL_ASSERT(
+      rx_trigger_not_committed,
+      commit |-> !(err_kind inside {ErrMalformed, ErrOverflow, ErrPoisoned, ErrSrcValid, ErrMsgNonFatal, ErrMsgFatal}))
+
 endmodule

@@ -675,4 +675,37 @@ module cal_tx
   `CAL_ASSERT_HANDSHAKE(tx_link_handshake, link_tx_o.valid, link_tx_ready_i, link_tx_o)
   `CAL_ASSERT_KNOWN(tx_link_valid_known, link_tx_o.valid)
 
+  // Egress order: a TLP starts only when its order stamp is met and no older
+  // candidate waits. A head that stays the choice leaves within the longest
+  // TLP plus the output queue, counted in cycles with the link ready.
+  `CAL_ASSERT(tx_start_eligible, start |-> head_i[chosen].eligible)
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_order_checks
+    `CAL_ASSERT(tx_start_oldest,
+                start && candidate[cls] && (chosen != tlp_class_e'(cls)) |-> head_older(
+                    head_i[chosen].seq, senior_q[chosen], head_i[cls].seq, senior_q[cls]
+                ))
+  end
+`ifndef SYNTHESIS
+  localparam int unsigned HoldBound = 160;
+  logic [NumClasses-1:0][7:0] check_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_hold_q <= '0;
+    end else begin
+      for (int unsigned cls = 0; cls < NumClasses; cls++) begin
+        if (discard || !choose[cls] || (start && (chosen == tlp_class_e'(cls)))) begin
+          check_hold_q[cls] <= '0;
+        end else if (link_tx_ready_i && (check_hold_q[cls] != '1)) begin
+          check_hold_q[cls] <= check_hold_q[cls] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_hold_checks
+    `CAL_ASSERT(tx_chosen_leaves, check_hold_q[cls] <= 8'(HoldBound))
+  end
+`endif
+
 endmodule

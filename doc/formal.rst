@@ -1,0 +1,144 @@
+Property proofs
+===============
+
+We prove five properties that simulation reaches least easily, each on one
+or two units with SymbiYosys and Yosys's ``read_slang``. A proof harness
+under ``formal/<name>/`` instantiates the units, drives every input freely
+within the assumptions listed below, and checks the property with a monitor
+register and an immediate assertion. Yosys takes no SVA implications or
+sequences, so each property is also written as concurrent assertions in the
+ASSERTIONS section of the RTL unit, where both simulators check it in the
+unit and top-level tests. The RTL is read with ``SYNTHESIS`` defined, so
+those concurrent assertions are not part of the proofs.
+
+``make formal`` runs the proofs one after another and records one line per
+proof in the results file, for example ``PASS formal/fence (k-induction,
+depth 6)``. A proof passes only on the tool's own PASS verdict. An
+undecided proof (an induction step that fails, an error, or no verdict
+within ``FORMAL_TIME_LIMIT``, 240 s) fails. A proof listed in
+``FORMAL_KNOWN`` is recorded as ``KNOWN-PASS`` or ``KNOWN-FAIL`` and does
+not fail the target.
+
+Every harness starts in reset and gives only its own first-cycle register an
+initial value. Where a proof needs the inside of a unit, the harness reads
+it by hierarchical name, for the property or for the extra assertions that
+make the induction step hold.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Units and sizes
+     - Property
+     - Mode
+   * - ``fence``
+     - ``cal_order_fence``, 4 destinations, 2 snapshots (8-bit counters as
+       built)
+     - A snapshot that reports met while its entry waits has no write
+       outstanding that was issued to any destination before the snapshot
+       was taken. The ingress holds a strictly ordered write and an MSI on
+       this bit.
+     - k-induction, depth 6
+   * - ``contain``
+     - ``cal_rx`` (port 0) and ``cal_err_contain`` connected as in
+       ``cal_err``
+     - Once a TLP trigger that is enabled is reported while the port is
+       normal, no TLP commits to a receive queue until the port has been
+       drained and is normal again, and the trigger TLP itself never
+       commits. The port returns to normal only from drained, and a
+       contained port only after a release.
+     - k-induction, depth 3
+   * - ``slots``
+     - ``cal_drd_slots``, 2 ports, 2 channels, 4 slots per port
+     - A slot leaves free only by an allocation, so it has one owner at a
+       time and each allocation is freed once. The generation counts the
+       allocations exactly. An open peer read is never cancelled by a
+       quarantine record of its own allocation.
+     - k-induction, depth 3
+   * - ``route``
+     - ``cal_route``, small build, port 0
+     - A request (not a completion) whose key has no permitting CAM entry
+       is never written back with a peer route, whether it was decided by
+       a CAM answer or by the route cache.
+     - bounded, depth 14
+   * - ``egress``
+     - ``cal_order_egress_port`` (small build, 5 sources) and ``cal_tx``
+     - A request or a completion without RO starts on the link only after
+       every posted TLP queued before it at the port. While it is a
+       candidate (eligible, with credits), no TLP queued after it starts.
+     - bounded, depth 6
+
+Assumptions
+-----------
+
+Each assumption restates a rule that ``doc/interface.rst`` or the unit's
+own document gives for the unit's producers, or a simplification that is
+named here as a limit.
+
+``fence``
+   The ingress issues a write only while its destination has room, and a
+   destination reports completions only for writes issued to it, counted
+   oldest first (one AXI ID per port, so B returns in order). An entry
+   holds its snapshot request from the cycle it waits until it leaves.
+
+``contain``
+   None on the link, the configuration, the route write-back, pops and
+   releases, which are all free. The busy input of the containment unit is
+   free, which covers every drain time.
+
+``slots``
+   Every event names a slot of the build in the state that its producer
+   expects (the unit's own input assertions: allocate a free slot, issue a
+   waiting one, land an issued one, start a landed one, finish a pushing
+   one, answer an open peer read, load a closed one), an allocation starts
+   in wait, peer or closed, two channels never name one slot with the same
+   event in one cycle, and a sent report that names the live allocation
+   never comes for a closed slot.
+
+``route``
+   The divider answers one and two cycles after launch, and the CAM answers
+   every granted lookup two cycles after the grant, as in the block. One
+   key, chosen freely and held for the whole proof, is never answered with
+   a permit, in any table version. All other answers, the configuration and
+   the receive unit's offers are free.
+
+``egress``
+   The port stays normal with its link up and no flush. Every TLP is a
+   single beat of at most eight dwords, its class matches its header, and
+   its payload lanes are set only when it has data. Dword 3 of the header
+   carries two marks: bit 0 on one request or strict completion chosen
+   freely, bit 1 on every TLP queued after it. The transmit unit passes
+   dword 3 unchanged, also into split completions. Credits, link ready,
+   the payload size, peer cancels and weights are free.
+
+What the proofs leave out
+-------------------------
+
+* ``fence`` covers the fence counters and snapshots only. That the ingress
+  holds a strictly ordered write or an MSI until its snapshot is met, and
+  that the write paths report each B once, rest on the unit and top-level
+  tests.
+* ``contain`` covers TLP triggers. Link down and egress stall triggers, the
+  drain time and the 1 us answer to outstanding requests are not proved.
+  The issue logic's drain of posted entries committed before the trigger is
+  outside the harness.
+* ``slots`` proves the slot table against free events. The allocator in
+  ``cal_drd`` (first clean slot, then first free) and the channels that
+  produce the events are taken on trust through the assumptions. The CPU
+  tags of ``rtl/outb`` have no proof.
+* ``route`` is bounded to 10 cycles, enough for the four result entries to
+  fill and drain with CAM answers and cache hits, but not a proof for every
+  depth. CAM table changes with the version and in-use handshake of
+  ``cal_p2pcam`` are not covered, and the CAM unit itself is replaced by
+  the fixed-latency answer above.
+* ``egress`` is bounded to 6 cycles with single-beat TLPs, so multi-beat
+  TLPs, cut-through, split read completions longer than one TLP and the
+  2,048-TLP sequence window with its seniority bits (the cause suspected
+  in ``test_order_egress_long_hold``) are beyond its reach. The hold bound
+  is checked only as far as the depth allows.
+* The egress data buffer and the receive data RAMs are replaced by a stand-in
+  (``formal/stubs/cal_ram_1r1w.sv``) that reads zero, because no property
+  reads payload.
