@@ -1,7 +1,7 @@
-# result: bounded, depth 10
+# result: k-induction, depth 3
 [options]
-mode bmc
-depth 10
+mode prove
+depth 3
 
 [engines]
 smtbmc yices

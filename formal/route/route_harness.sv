@@ -128,46 +128,75 @@ module route_harness
   end
 
   // ACCEPTED REQUESTS
-  // Write-backs return in accept order, so a queue of keys names each one.
+  // The key and kind of each accepted request, kept beside the route entry
+  // that it was pushed into.
+  localparam int unsigned EntryPtrWidth = $clog2(Depth);
   route_key_t [Depth-1:0] key_q;
   logic [Depth-1:0] cpl_q;
-  logic [1:0] head_q;
-  logic [1:0] tail_q;
-  logic [2:0] count_q;
   logic accept;
 
   assign accept = req_valid_i && req_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_q <= '0;
-      tail_q <= '0;
-      count_q <= '0;
-    end else begin
-      if (accept) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (wb_valid) begin
-        head_q <= head_q + 1'b1;
-      end
-      count_q <= count_q + 3'(accept) - 3'(wb_valid);
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      key_q[tail_q] <= request_key(req_i.hdr);
-      cpl_q[tail_q] <= is_completion(req_i.hdr);
+      key_q[u_route.tail_q] <= request_key(req_i.hdr);
+      cpl_q[u_route.tail_q] <= is_completion(req_i.hdr);
     end
   end
 
   // PROPERTY
+  logic [EntryPtrWidth-1:0] head;
+
+  assign head = u_route.head_q;
+
   always_comb begin
     if (rst_ni && !first_q) begin
-      assert (!wb_valid || (count_q != '0));
-      assert (count_q <= 3'(Depth));
-      if (wb_valid && (count_q != '0) && (wb.route.dest == RoutePeer) && !cpl_q[head_q]) begin
-        assert (key_q[head_q] != denied_q);
+      if (wb_valid && (wb.route.dest == RoutePeer) && !cpl_q[head]) begin
+        assert (key_q[head] != denied_q);
+      end
+    end
+  end
+
+  // INDUCTION STRENGTHENING
+  function automatic logic [EntryPtrWidth-1:0] fifo_at(int unsigned offset);
+    logic [EntryPtrWidth-1:0] position;
+    position = EntryPtrWidth'(u_route.u_cam_targets.read_ptr_q + EntryPtrWidth'(offset));
+    return u_route.u_cam_targets.storage_q[position];
+  endfunction
+
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (u_route.entry_valid_q[i] && !u_route.entry_q[i].ghost) begin
+          assert (u_route.entry_q[i].key == key_q[i]);
+          if (!u_route.entry_q[i].cam_wait && (u_route.entry_q[i].route.dest == RoutePeer) &&
+              !cpl_q[i]) begin
+            assert (key_q[i] != denied_q);
+          end
+        end
+      end
+      if (u_route.cache_q.valid && u_route.cache_q.permit) begin
+        assert (u_route.cache_q.key != denied_q);
+      end
+      assert (u_route.cam_targets_count == 3'(grant_q[0]) + 3'(grant_q[1]));
+      assert (!u_route.cam_wait_q || u_route.room);
+      for (int unsigned k = 0; k < Depth; k++) begin
+        assert (u_route.entry_valid_q[EntryPtrWidth'(u_route.head_q + EntryPtrWidth'(k))] ==
+                (3'(k) < u_route.count_q));
+      end
+      assert (u_route.tail_q == EntryPtrWidth'(u_route.head_q + u_route.count_q[EntryPtrWidth-1:0]));
+      assert (u_route.count_q <= 3'(Depth));
+      assert (u_route.u_cam_targets.write_ptr_q == EntryPtrWidth'(u_route.u_cam_targets.read_ptr_q +
+              u_route.u_cam_targets.count_q[EntryPtrWidth-1:0]));
+      assert (u_route.u_cam_targets.count_q <= 3'(Depth));
+      if (grant_q[1]) begin
+        assert (u_route.entry_valid_q[fifo_at(0)] && u_route.entry_q[fifo_at(0)].cam_wait);
+        assert (u_route.entry_q[fifo_at(0)].key == grant_key_q[1]);
+      end
+      if (grant_q[0]) begin
+        assert (u_route.entry_valid_q[fifo_at(32'(grant_q[1]))]);
+        assert (u_route.entry_q[fifo_at(32'(grant_q[1]))].cam_wait);
+        assert (u_route.entry_q[fifo_at(32'(grant_q[1]))].key == grant_key_q[0]);
       end
     end
   end
