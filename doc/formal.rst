@@ -63,7 +63,7 @@ Proofs
      - A request (not a completion) whose key has no permitting CAM entry
        is never written back with a peer route, whether it was decided by
        a CAM answer or by the route cache.
-     - bounded, depth 14
+     - k-induction, depth 3
    * - ``egress``
      - ``cal_order_egress_port`` (small build, 5 sources) and ``cal_tx``
      - A request or a completion without RO starts on the link only after
@@ -87,7 +87,10 @@ named here as a limit.
 ``contain``
    None on the link, the configuration, the route write-back, pops and
    releases, which are all free. The busy input of the containment unit is
-   free, which covers every drain time.
+   free, which covers every drain time. The header queues
+   (``cal_rx_hdrq``) are cut out and their outputs are free, because the
+   commit does not depend on them. This keeps the proof's front end to
+   seconds instead of minutes.
 
 ``slots``
    Every event names a slot of the build in the state that its producer
@@ -129,11 +132,11 @@ What the proofs leave out
   ``cal_drd`` (first clean slot, then first free) and the channels that
   produce the events are taken on trust through the assumptions. The CPU
   tags of ``rtl/outb`` have no proof.
-* ``route`` is bounded to 10 cycles, enough for the four result entries to
-  fill and drain with CAM answers and cache hits, but not a proof for every
-  depth. CAM table changes with the version and in-use handshake of
-  ``cal_p2pcam`` are not covered, and the CAM unit itself is replaced by
-  the fixed-latency answer above.
+* ``route`` replaces ``cal_p2pcam`` by the fixed-latency answer above, so
+  CAM table changes with the version and in-use handshake are not covered.
+  The harness keeps each request's key beside the route entry it was pushed
+  into (indexed by the unit's own tail pointer), so a fault in the entry
+  pointers themselves is left to ``tb_rx``.
 * ``egress`` is bounded to 6 cycles with single-beat TLPs, so multi-beat
   TLPs, cut-through, split read completions longer than one TLP and the
   2,048-TLP sequence window with its seniority bits (the cause suspected
@@ -142,3 +145,48 @@ What the proofs leave out
 * The egress data buffer and the receive data RAMs are replaced by a stand-in
   (``formal/stubs/cal_ram_1r1w.sv``) that reads zero, because no property
   reads payload.
+
+Fault copies
+------------
+
+Each proof was run once against a copy of its RTL with one fault planted by
+hand (deliberate test bugs, kept out of the repository). A proof that ends
+undecided on a fault copy fails ``make formal`` just as a counterexample
+does, and where the induction step alone failed we ran the copy again in
+bounded mode to see a real trace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Fault
+     - Outcome
+   * - ``fence``
+     - a new snapshot takes destination 0 as already clear
+     - counterexample at step 3
+   * - ``fence``
+     - a snapshot counts as met one completion early
+     - counterexample at step 4 (with depth 6)
+   * - ``contain``
+     - ``cal_err_contain`` ignores the poisoned trigger enable
+     - induction step fails
+   * - ``contain``
+     - the flush no longer cancels the TLP in reception in ``cal_rx``
+     - induction step fails
+   * - ``slots``
+     - a free slot moves to closed on a tick without an allocation
+     - counterexample at step 2
+   * - ``slots``
+     - a reallocation keeps a quarantine record of the same generation
+     - induction step fails, counterexample in bounded mode
+   * - ``route``
+     - the route cache keeps a hit without permit as a permit
+     - induction step fails, counterexample at step 4 in bounded mode
+   * - ``egress``
+     - the transmit unit ignores the order stamp of a head
+     - counterexample at step 5
+
+A first attempt for ``contain``, accepting a start beat while the port is
+not normal, passed. The fault has no effect, because ``advertised_q``
+already follows the port state one cycle late and the flush covers the
+first cycle out of normal.

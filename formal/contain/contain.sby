@@ -7,7 +7,9 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I . cal_pkg.sv cal_rx_pkg.sv cal_ram_1r1w.sv cal_fifo.sv cal_rx_parse.sv cal_rx_hdrq.sv cal_rx_syn.sv cal_rx_credit.sv cal_rx.sv cal_err_contain.sv contain_harness.sv --top contain_harness
+read_slang -D SYNTHESIS -D FORMAL -I . cal_pkg.sv cal_rx_pkg.sv cal_ram_1r1w.sv cal_fifo.sv cal_rx_parse.sv cal_rx_hdrq.sv cal_rx_syn.sv cal_rx_credit.sv cal_rx.sv cal_err_contain.sv contain_harness.sv --top contain_harness --blackboxed-module cal_rx_hdrq
+hierarchy -top contain_harness
+cutpoint -blackbox
 prep -top contain_harness
 async2sync
 
