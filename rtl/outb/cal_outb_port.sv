@@ -490,4 +490,40 @@ module cal_outb_port
   `CAL_COVER(port_cover_timeout, timeout_pending_d != timeout_pending_q)
   `CAL_COVER(port_cover_report_wait, report_loaded_q && cpl_err_valid)
 
+  // Tag ownership: a slot leaves free only by a grant, waits only after one,
+  // and a completion closes only a waiting slot. The tag value given out is
+  // never held back for a late completion.
+  `CAL_ASSERT(port_finalize_waiting, finalize |-> state_q[final_slot] == SlotWait)
+  `CAL_ASSERT(
+      port_issue_not_quarantined,
+      issue_grant_i |-> !quarantine_q[0][alloc_idx][gen_q[alloc_idx]] && !quarantine_q[1][alloc_idx][gen_q[alloc_idx]])
+`ifndef SYNTHESIS
+  logic [NumSlots-1:0] check_granted;
+  logic [NumSlots-1:0] check_free;
+  logic [NumSlots-1:0] check_wait;
+  logic [NumSlots-1:0] check_stay_free_q;
+  logic [NumSlots-1:0] check_no_wait_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      check_granted[s] = issue_grant_i && (alloc_idx == SlotWidth'(s));
+      check_free[s] = (state_q[s] == SlotFree);
+      check_wait[s] = (state_q[s] == SlotWait);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_stay_free_q <= '1;
+      check_no_wait_q   <= '1;
+    end else begin
+      check_stay_free_q <= check_free & ~check_granted;
+      check_no_wait_q   <= ~check_wait & ~check_granted;
+    end
+  end
+
+  `CAL_ASSERT(port_busy_by_grant, (check_stay_free_q & ~check_free) == '0)
+  `CAL_ASSERT(port_wait_by_grant, (check_no_wait_q & check_wait) == '0)
+`endif
+
 endmodule
