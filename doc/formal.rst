@@ -1,7 +1,7 @@
 Property proofs
 ===============
 
-We prove five properties that simulation reaches least easily, each on one
+We prove six properties that simulation reaches least easily, each on one
 or two units with SymbiYosys and Yosys's ``read_slang``. A proof harness
 under ``formal/<name>/`` instantiates the units, drives every input freely
 within the assumptions listed below, and checks the property with a monitor
@@ -58,6 +58,15 @@ Proofs
        allocations exactly. An open peer read is never cancelled by a
        quarantine record of its own allocation.
      - k-induction, depth 3
+   * - ``tags``
+     - ``cal_outb_port`` with ``cal_outb_cpl``, 4 tag slots, 6 read
+       transactions
+     - A tag slot leaves free only by a grant and waits only after one, so
+       it has one owner at a time and each request is answered once (wait to
+       done). A completion closes only a waiting slot, so a request that
+       timed out is not answered again. A tag value is never given out while
+       it is held back for late completions.
+     - k-induction, depth 3
    * - ``route``
      - ``cal_route``, small build, port 0
      - A request (not a completion) whose key has no permitting CAM entry
@@ -70,6 +79,44 @@ Proofs
        every posted TLP queued before it at the port. While it is a
        candidate (eligible, with credits), no TLP queued after it starts.
      - bounded, depth 6
+
+Assertions in the RTL
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Unit
+     - Concurrent assertions
+   * - ``fence``
+     - ``cal_order_fence``
+     - ``fence_met_all_done``, with a count of the writes each snapshot
+       still waits for
+   * - ``contain``
+     - ``cal_err_contain``, ``cal_rx``
+     - ``contain_trigger_closes``, ``contain_normal_from_drained``,
+       ``rx_commit_normal``, ``rx_trigger_not_committed``
+   * - ``slots``
+     - ``cal_drd_slots``
+     - ``slot_busy_by_alloc``, ``slot_gen_per_alloc``,
+       ``slot_peer_not_self_cancelled``
+   * - ``tags``
+     - ``cal_outb_port``
+     - ``port_finalize_waiting``, ``port_issue_not_quarantined``,
+       ``port_busy_by_grant``, ``port_wait_by_grant``
+   * - ``route``
+     - ``cal_route``
+     - ``route_cam_denial_cached``, ``route_cam_answer_kept``,
+       ``route_cache_decides``
+   * - ``egress``
+     - ``cal_tx``
+     - ``tx_start_eligible``, ``tx_start_oldest``, ``tx_chosen_leaves``
+       (a head that stays the choice starts within 160 cycles of link
+       ready)
+
+The counting registers behind some of these are built only when
+``SYNTHESIS`` is not defined.
 
 Assumptions
 -----------
@@ -101,6 +148,13 @@ named here as a limit.
    event in one cycle, and a sent report that names the live allocation
    never comes for a closed slot.
 
+``tags``
+   The issue arbiter grants only an offered request, and the write answer
+   is taken only while it is shown. The read transaction table
+   (``cal_outb_rdtxn``) is cut out and its outputs are free, except that it
+   frees only a read slot that is done, as its own assertion states. The
+   completion input, timeouts, epochs and the port state are free.
+
 ``route``
    The divider answers one and two cycles after launch, and the CAM answers
    every granted lookup two cycles after the grant, as in the block. One
@@ -130,8 +184,11 @@ What the proofs leave out
   outside the harness.
 * ``slots`` proves the slot table against free events. The allocator in
   ``cal_drd`` (first clean slot, then first free) and the channels that
-  produce the events are taken on trust through the assumptions. The CPU
-  tags of ``rtl/outb`` have no proof.
+  produce the events are taken on trust through the assumptions.
+* ``tags`` leaves out the read transaction table, the AXI side of
+  ``cal_outb`` and the write path, so that each R or B goes out once is
+  left to ``tb_outb``. That a slot in done is eventually freed is a
+  liveness property and is not proved.
 * ``route`` replaces ``cal_p2pcam`` by the fixed-latency answer above, so
   CAM table changes with the version and in-use handshake are not covered.
   The harness keeps each request's key beside the route entry it was pushed
@@ -169,16 +226,26 @@ bounded mode to see a real trace.
      - counterexample at step 4 (with depth 6)
    * - ``contain``
      - ``cal_err_contain`` ignores the poisoned trigger enable
-     - induction step fails
+     - induction step fails, counterexample at step 3 in bounded mode
    * - ``contain``
      - the flush no longer cancels the TLP in reception in ``cal_rx``
-     - induction step fails
+     - induction step fails, counterexample at step 4 in bounded mode
    * - ``slots``
      - a free slot moves to closed on a tick without an allocation
      - counterexample at step 2
    * - ``slots``
      - a reallocation keeps a quarantine record of the same generation
-     - induction step fails, counterexample in bounded mode
+     - induction step fails, counterexample at step 18 in bounded mode
+       (after the 3-bit generation wraps)
+   * - ``tags``
+     - a slot is taken while its tag value is held back in the second
+       epoch bank
+     - induction step fails (a bounded trace needs the 6-bit generation to
+       wrap, beyond reach)
+   * - ``tags``
+     - a timeout closes a slot while a completion is being written to it
+     - induction step fails, counterexample at step 4 in bounded mode (the
+       completion then closes a slot that is already done)
    * - ``route``
      - the route cache keeps a hit without permit as a permit
      - induction step fails, counterexample at step 4 in bounded mode

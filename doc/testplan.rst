@@ -12,8 +12,8 @@ does not finish. ``dv/tests/list.txt`` lists every run with its build and
 seed, and marks known issues.
 
 Property proofs of the egress order, the write fence, the read slots, the
-peer CAM gate and the containment gate (``make formal``) are described in
-``formal.rst``.
+CPU tags, the peer CAM gate and the containment gate (``make formal``) are
+described in ``formal.rst``.
 
 Environment
 -----------
