@@ -203,6 +203,34 @@ What the proofs leave out
   (``formal/stubs/cal_ram_1r1w.sv``) that reads zero, because no property
   reads payload.
 
+Results
+-------
+
+All six proofs passed in one ``make formal`` run on the team's 8-core
+machine while it was shared with other builds (load average about 45), in
+242 s for the whole target:
+
+======== ========================= ==========
+Proof    Result                    Time (s)
+======== ========================= ==========
+fence    PASS, k-induction depth 6 27
+contain  PASS, k-induction depth 3 16
+slots    PASS, k-induction depth 3 42
+tags     PASS, k-induction depth 3 18
+route    PASS, k-induction depth 3 65
+egress   PASS, bounded depth 6     59
+======== ========================= ==========
+
+No property failed on the current RTL, so ``FORMAL_KNOWN`` is empty. The
+``egress`` proof took about 40 s more for each further cycle of depth, which
+is why it stops at 6.
+
+The concurrent assertions ran in the unit tests of ``drd``, ``err``,
+``rx``, ``order``, ``tx`` and ``outb`` in both simulators, and in eight
+top-level tests of the small build in the second simulator (containment,
+ordering fences, MSI order, peer writes and CAM commits), before the
+``cal_outb_port`` assertions were added. All passed.
+
 Fault copies
 ------------
 
