@@ -207,18 +207,19 @@ Results
 -------
 
 All six proofs passed in one ``make formal`` run on the team's 8-core
-machine while it was shared with other builds (load average about 45), in
-242 s for the whole target:
+machine while it was shared with other builds (load average about 38), in
+127 s for the whole target. An earlier run at a load average of about 45
+took 242 s.
 
 ======== ========================= ==========
 Proof    Result                    Time (s)
 ======== ========================= ==========
-fence    PASS, k-induction depth 6 27
-contain  PASS, k-induction depth 3 16
-slots    PASS, k-induction depth 3 42
-tags     PASS, k-induction depth 3 18
-route    PASS, k-induction depth 3 65
-egress   PASS, bounded depth 6     59
+fence    PASS, k-induction depth 6 21
+contain  PASS, k-induction depth 3 7
+slots    PASS, k-induction depth 3 17
+tags     PASS, k-induction depth 3 8
+route    PASS, k-induction depth 3 30
+egress   PASS, bounded depth 6     33
 ======== ========================= ==========
 
 No property failed on the current RTL, so ``FORMAL_KNOWN`` is empty. The
@@ -226,10 +227,12 @@ No property failed on the current RTL, so ``FORMAL_KNOWN`` is empty. The
 is why it stops at 6.
 
 The concurrent assertions ran in the unit tests of ``drd``, ``err``,
-``rx``, ``order``, ``tx`` and ``outb`` in both simulators, and in eight
+``rx``, ``order``, ``tx`` and ``outb`` in both simulators, and in 13
 top-level tests of the small build in the second simulator (containment,
-ordering fences, MSI order, peer writes and CAM commits), before the
-``cal_outb_port`` assertions were added. All passed.
+ordering fences, MSI order, peer writes, CAM commits, CPU tags and
+completion timeouts, five of them only before the ``cal_outb_port``
+assertions were added). All passed. The large build's top-level tests were
+not run with them.
 
 Fault copies
 ------------
@@ -280,6 +283,9 @@ bounded mode to see a real trace.
    * - ``egress``
      - the transmit unit ignores the order stamp of a head
      - counterexample at step 5
+   * - ``egress``
+     - the transmit unit picks the youngest candidate instead of the oldest
+     - counterexample at step 3
 
 A first attempt for ``contain``, accepting a start beat while the port is
 not normal, passed. The fault has no effect, because ``advertised_q``

@@ -1,24 +1,24 @@
-// Proof harness of the containment gate: after a trigger the port commits nothing.
+// Proof harness showing that a port commits nothing after a containment trigger.
 module contain_harness
   import cal_pkg::*;
   import cal_rx_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input tlp_beat_t                    link_rx_i,
-    input logic                         link_up_i,
-    input cal_cfg_t                     cfg_i,
-    input logic                         route_ready_i,
-    input logic                         route_wb_valid_i,
-    input rx_route_wb_t                 route_wb_i,
-    input logic        [           2:0] pop_i,
-    input logic                         p_release_i,
-    input logic                         syn_ready_i,
-    input logic        [  MaxPorts-1:0] port_down_i,
-    input logic                         np_held_i,
-    input logic                         tx_stall_i,
-    input logic                         release_i,
-    input logic                         busy_i
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input tlp_beat_t                   link_rx_i,
+    input logic                        link_up_i,
+    input cal_cfg_t                    cfg_i,
+    input logic                        route_ready_i,
+    input logic                        route_wb_valid_i,
+    input rx_route_wb_t                route_wb_i,
+    input logic         [         2:0] pop_i,
+    input logic                        p_release_i,
+    input logic                        syn_ready_i,
+    input logic         [MaxPorts-1:0] port_down_i,
+    input logic                        np_held_i,
+    input logic                        tx_stall_i,
+    input logic                        release_i,
+    input logic                        busy_i
 );
 
   localparam int unsigned PortIndex = 0;

@@ -1,21 +1,21 @@
-// Proof harness of one egress port and its transmit unit: no request or completion passes an older posted write.
+// Proof harness showing that no request or strict completion leaves a port ahead of an older posted write.
 module egress_harness
   import cal_pkg::*;
 #(
     parameter int unsigned NumSources = 5,  // small build: two ports, outbound, read data, synthesized
     localparam int unsigned NumSlots = build_read_slots(BuildSmall)
 ) (
-    input logic                                     clk_i,
-    input logic                                     rst_ni,
-    input cal_cfg_t                                 cfg_i,
-    input logic         [NumSources-2:0][      3:0] weight_i,
-    input logic         [NumSources-1:0]            src_valid_i,
-    input egr_beat_t    [NumSources-1:0]            src_beat_i,
-    input peer_ref_t    [NumSources-1:0]            src_peer_i,
-    input logic         [NumSources-1:0]            src_orphan_i,
-    input fc_limit_t                                fc_limit_i,
-    input peer_cancel_t [  NumSlots-1:0]            peer_cancel_i,
-    input logic                                     link_tx_ready_i
+    input logic                               clk_i,
+    input logic                               rst_ni,
+    input cal_cfg_t                           cfg_i,
+    input logic         [NumSources-2:0][3:0] weight_i,
+    input logic         [NumSources-1:0]      src_valid_i,
+    input egr_beat_t    [NumSources-1:0]      src_beat_i,
+    input peer_ref_t    [NumSources-1:0]      src_peer_i,
+    input logic         [NumSources-1:0]      src_orphan_i,
+    input fc_limit_t                          fc_limit_i,
+    input peer_cancel_t [  NumSlots-1:0]      peer_cancel_i,
+    input logic                               link_tx_ready_i
 );
 
   port_ctl_t ctl;
@@ -135,8 +135,10 @@ module egress_harness
           assume ((beat.cls == ClassPosted) == is_posted(beat.hdr));
           assume ((beat.cls == ClassCpl) == is_completion(beat.hdr));
           assume (beat.cls != tlp_class_e'(2'd3));
-          assume (!hdr_has_data(beat.hdr) || ((beat.hdr[0][LengthWidth-1:0] != '0) &&
-                                              (beat.hdr[0][LengthWidth-1:0] <= LengthWidth'(8))));
+          assume (!hdr_has_data(
+              beat.hdr
+          ) || ((beat.hdr[0][LengthWidth-1:0] != '0) &&
+                (beat.hdr[0][LengthWidth-1:0] <= LengthWidth'(8))));
           assume ((beat.dw_valid != '0) == hdr_has_data(beat.hdr));
           assume (beat.hdr[3][1] == marked_q);
           if (beat.hdr[3][0]) begin
@@ -158,13 +160,13 @@ module egress_harness
   logic mark_out;
   logic link_sop;
 
-  assign link_sop = link_tx.valid && link_tx_ready_i && link_tx.sop;
+  assign link_sop   = link_tx.valid && link_tx_ready_i && link_tx.sop;
   assign posted_out = link_sop && is_posted(link_tx.hdr);
-  assign mark_out = link_sop && link_tx.hdr[3][0];
+  assign mark_out   = link_sop && link_tx.hdr[3][0];
 
   always_comb begin
     posted_in = 1'b0;
-    mark_in = 1'b0;
+    mark_in   = 1'b0;
     for (int unsigned source = 0; source < NumSources; source++) begin
       if (taken[source] && (src_beat_i[source].cls == ClassPosted)) begin
         posted_in = 1'b1;

@@ -1,9 +1,9 @@
-// Proof harness of the write fence: a met snapshot has every earlier write completed.
+// Proof harness showing that a met fence snapshot has every earlier write completed.
 module fence_harness
   import cal_pkg::*;
 #(
-    parameter int unsigned NumDest = 4,
-    parameter int unsigned NumSnap = 2,
+    parameter  int unsigned NumDest   = 4,
+    parameter  int unsigned NumSnap   = 2,
     localparam int unsigned DestWidth = $clog2(NumDest)
 ) (
     input logic                 clk_i,

@@ -1,4 +1,4 @@
-// Proof harness of the route pipeline: a denied peer request never routes to a peer.
+// Proof harness showing that a denied peer request never routes to a peer.
 module route_harness
   import cal_pkg::*;
   import cal_rx_pkg::*;
@@ -94,6 +94,14 @@ module route_harness
   // DIVIDER AND CAM
   // The divider answers one and two cycles after launch, and the CAM answers
   // every granted lookup two cycles after its grant, as in the block.
+  route_key_t grant_key;
+
+  always_comb begin
+    grant_key.requester_id = cam_req.requester_id;
+    grant_key.page = cam_req.page;
+    grant_key.write = cam_req.write;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       div_valid_q <= '0;
@@ -102,10 +110,7 @@ module route_harness
     end else begin
       div_valid_q <= {div_valid_q[0], div_valid};
       grant_q <= {grant_q[0], cam_req.valid && cam_gnt_i};
-      grant_key_q <= {
-        grant_key_q[0],
-        route_key_t'{requester_id: cam_req.requester_id, page: cam_req.page, write: cam_req.write}
-      };
+      grant_key_q <= {grant_key_q[0], grant_key};
     end
   end
 

@@ -1,4 +1,4 @@
-// Proof harness of the read slot table: one owner per slot, each allocation freed once.
+// Proof harness showing that every read slot has one owner and each allocation is freed once.
 module slots_harness
   import cal_pkg::*;
   import cal_drd_pkg::*;
@@ -7,20 +7,20 @@ module slots_harness
     parameter int unsigned NumChannels = 2,
     parameter int unsigned NumSlots = 4
 ) (
-    input logic                                   clk_i,
-    input logic                                   rst_ni,
-    input logic                                   tick_i,
-    input logic       [TimeoutWidth-1:0]          now_next_i,
-    input logic       [TimeoutWidth-1:0]          quarantine_deadline_i,
-    input logic       [    NumPorts-1:0]          flush_i,
-    input alloc_evt_t [    NumPorts-1:0]          alloc_i,
-    input issue_evt_t [ NumChannels-1:0]          issue_i,
-    input land_evt_t  [ NumChannels-1:0]          land_i,
-    input start_evt_t [ NumChannels-1:0]          start_i,
-    input slot_ref_t  [ NumChannels-1:0]          done_i,
-    input peer_evt_t  [    NumPorts-1:0]          peer_i,
-    input peer_sent_t [    NumPorts-1:0]          sent_i,
-    input slot_ref_t                              syn_load_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          tick_i,
+    input logic       [TimeoutWidth-1:0] now_next_i,
+    input logic       [TimeoutWidth-1:0] quarantine_deadline_i,
+    input logic       [    NumPorts-1:0] flush_i,
+    input alloc_evt_t [    NumPorts-1:0] alloc_i,
+    input issue_evt_t [ NumChannels-1:0] issue_i,
+    input land_evt_t  [ NumChannels-1:0] land_i,
+    input start_evt_t [ NumChannels-1:0] start_i,
+    input slot_ref_t  [ NumChannels-1:0] done_i,
+    input peer_evt_t  [    NumPorts-1:0] peer_i,
+    input peer_sent_t [    NumPorts-1:0] sent_i,
+    input slot_ref_t                     syn_load_i
 );
 
   slot_t [NumPorts-1:0][NumSlots-1:0] slot;
@@ -97,8 +97,14 @@ module slots_harness
           end
         end
         for (int unsigned q = p + 1; q < NumPorts; q++) begin
-          assume (!same(peer_i[p].valid, peer_i[p].port, peer_i[p].slot, peer_i[q].valid,
-                        peer_i[q].port, peer_i[q].slot));
+          assume (!same(
+              peer_i[p].valid,
+              peer_i[p].port,
+              peer_i[p].slot,
+              peer_i[q].valid,
+              peer_i[q].port,
+              peer_i[q].slot
+          ));
         end
       end
       for (int unsigned c = 0; c < NumChannels; c++) begin
@@ -119,14 +125,38 @@ module slots_harness
           assume (slot[done_i[c].port][done_i[c].slot].state == SlotPushing);
         end
         for (int unsigned d = c + 1; d < NumChannels; d++) begin
-          assume (!same(issue_i[c].valid, issue_i[c].port, issue_i[c].slot, issue_i[d].valid,
-                        issue_i[d].port, issue_i[d].slot));
-          assume (!same(land_i[c].valid, land_i[c].port, land_i[c].slot, land_i[d].valid,
-                        land_i[d].port, land_i[d].slot));
-          assume (!same(start_i[c].valid, start_i[c].port, start_i[c].slot, start_i[d].valid,
-                        start_i[d].port, start_i[d].slot));
-          assume (!same(done_i[c].valid, done_i[c].port, done_i[c].slot, done_i[d].valid,
-                        done_i[d].port, done_i[d].slot));
+          assume (!same(
+              issue_i[c].valid,
+              issue_i[c].port,
+              issue_i[c].slot,
+              issue_i[d].valid,
+              issue_i[d].port,
+              issue_i[d].slot
+          ));
+          assume (!same(
+              land_i[c].valid,
+              land_i[c].port,
+              land_i[c].slot,
+              land_i[d].valid,
+              land_i[d].port,
+              land_i[d].slot
+          ));
+          assume (!same(
+              start_i[c].valid,
+              start_i[c].port,
+              start_i[c].slot,
+              start_i[d].valid,
+              start_i[d].port,
+              start_i[d].slot
+          ));
+          assume (!same(
+              done_i[c].valid,
+              done_i[c].port,
+              done_i[c].slot,
+              done_i[d].valid,
+              done_i[d].port,
+              done_i[d].slot
+          ));
         end
       end
       if (syn_load_i.valid) begin

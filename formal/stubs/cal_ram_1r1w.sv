@@ -1,4 +1,4 @@
-// Data RAM stand-in for proofs whose properties read no payload: reads give zero.
+// Data RAM stand-in that reads zero, for proofs whose properties read no payload.
 module cal_ram_1r1w #(
     parameter int unsigned Width = 64,
     parameter int unsigned Depth = 64,
@@ -14,7 +14,7 @@ module cal_ram_1r1w #(
 );
 
   logic unused;
-  assign unused = ^{clk_i, we_i, waddr_i, wdata_i, re_i, raddr_i};
+  assign unused  = ^{clk_i, we_i, waddr_i, wdata_i, re_i, raddr_i};
   assign rdata_o = '0;
 
 endmodule

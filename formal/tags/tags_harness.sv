@@ -1,4 +1,4 @@
-// Proof harness of one port's CPU tags: one owner per tag slot, each request answered once.
+// Proof harness showing that every CPU tag slot has one owner and each request is answered once.
 module tags_harness
   import cal_pkg::*;
   import cal_outb_pkg::*;
@@ -10,30 +10,30 @@ module tags_harness
     localparam int unsigned GenWidth = 8 - SlotWidth,
     localparam int unsigned RamAddrWidth = $clog2(NumSlots * ChunkRows)
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           normal_i,
-    input logic        [             7:0] pri_bus_i,
-    input logic        [   TickWidth-1:0] tick_count_i,
-    input logic        [TimeoutWidth-1:0] timeout_i,
-    input logic                           epoch_flip_i,
-    input logic                           epoch_bank_i,
-    input logic                           rd_push_i,
-    input logic        [  CpuIdWidth-1:0] rd_push_id_i,
-    input cpu_rd_t                        rd_req_i,
-    input logic        [     NumTxns-1:0] rd_has_pred_i,
-    input logic                           offer_take_i,
-    input logic                           inflight_i,
-    input logic        [LocalIdxWidth-1:0] inflight_idx_i,
-    input r_done_t                        r_done_i,
-    input logic                           cw_push_i,
-    input treq_t                          cw_req_i,
-    input logic                           wdone_ack_i,
-    input logic                           issue_grant_i,
-    input logic                           sent_i,
-    input logic        [   SlotWidth-1:0] sent_slot_i,
-    input logic                           cpl_valid_i,
-    input egr_beat_t                      cpl_i
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          normal_i,
+    input logic      [              7:0] pri_bus_i,
+    input logic      [    TickWidth-1:0] tick_count_i,
+    input logic      [ TimeoutWidth-1:0] timeout_i,
+    input logic                          epoch_flip_i,
+    input logic                          epoch_bank_i,
+    input logic                          rd_push_i,
+    input logic      [   CpuIdWidth-1:0] rd_push_id_i,
+    input cpu_rd_t                       rd_req_i,
+    input logic      [      NumTxns-1:0] rd_has_pred_i,
+    input logic                          offer_take_i,
+    input logic                          inflight_i,
+    input logic      [LocalIdxWidth-1:0] inflight_idx_i,
+    input r_done_t                       r_done_i,
+    input logic                          cw_push_i,
+    input treq_t                         cw_req_i,
+    input logic                          wdone_ack_i,
+    input logic                          issue_grant_i,
+    input logic                          sent_i,
+    input logic      [    SlotWidth-1:0] sent_slot_i,
+    input logic                          cpl_valid_i,
+    input egr_beat_t                     cpl_i
 );
 
   localparam logic [1:0] StateFree = 2'd0;
