@@ -37,10 +37,11 @@ Proofs
    * - ``fence``
      - ``cal_order_fence``, 4 destinations, 2 snapshots (8-bit counters as
        built)
-     - A snapshot that reports met while its entry waits has no write
-       outstanding that was issued to any destination before the snapshot
-       was taken. The ingress holds a strictly ordered write and an MSI on
-       this bit.
+     - A destination reported clear has no write without its B, and a
+       snapshot that reports met while its entry waits has no write left
+       that was issued before the snapshot was taken. The ingress holds a
+       strictly ordered write or an MSI on the clear bits of the other
+       destinations, and a host read or a completion on its snapshot.
      - k-induction, depth 6
    * - ``contain``
      - ``cal_rx`` (port 0) and ``cal_err_contain`` connected as in
@@ -90,9 +91,9 @@ Assertions in the RTL
      - Unit
      - Concurrent assertions
    * - ``fence``
-     - ``cal_order_fence``
+     - ``cal_order_fence``, ``cal_order_ingress``
      - ``fence_met_all_done``, with a count of the writes each snapshot
-       still waits for
+       still waits for, ``ingress_strict_fenced``, ``ingress_msi_fenced``
    * - ``contain``
      - ``cal_err_contain``, ``cal_rx``
      - ``contain_trigger_closes``, ``contain_normal_from_drained``,
@@ -132,8 +133,8 @@ named here as a limit.
    holds its snapshot request from the cycle it waits until it leaves.
 
 ``contain``
-   None on the link, the configuration, the route write-back, pops and
-   releases, which are all free. The busy input of the containment unit is
+   No assumption is made on the link, the configuration, the route
+   write-back, pops or releases, which are all free. The busy input of the containment unit is
    free, which covers every drain time. The header queues
    (``cal_rx_hdrq``) are cut out and their outputs are free, because the
    commit does not depend on them. This keeps the proof's front end to
@@ -175,9 +176,9 @@ What the proofs leave out
 -------------------------
 
 * ``fence`` covers the fence counters and snapshots only. That the ingress
-  holds a strictly ordered write or an MSI until its snapshot is met, and
-  that the write paths report each B once, rest on the unit and top-level
-  tests.
+  holds a strictly ordered write, an MSI, a host read or a completion on
+  them is checked by the ingress assertions in simulation, and that the
+  write paths report each B once rests on the unit and top-level tests.
 * ``contain`` covers TLP triggers. Link down and egress stall triggers, the
   drain time and the 1 us answer to outstanding requests are not proved.
   The issue logic's drain of posted entries committed before the trigger is
@@ -196,8 +197,8 @@ What the proofs leave out
   pointers themselves is left to ``tb_rx``.
 * ``egress`` is bounded to 6 cycles with single-beat TLPs, so multi-beat
   TLPs, cut-through, split read completions longer than one TLP and the
-  2,048-TLP sequence window with its seniority bits (the cause suspected
-  in ``test_order_egress_long_hold``) are beyond its reach. The hold bound
+  2,048-TLP sequence window with its seniority bits (which
+  ``test_order_egress_long_hold`` exercises) are beyond its reach. The hold bound
   is checked only as far as the depth allows.
 * The egress data buffer and the receive data RAMs are replaced by a stand-in
   (``formal/stubs/cal_ram_1r1w.sv``) that reads zero, because no property
@@ -237,8 +238,8 @@ not run with them.
 Fault copies
 ------------
 
-Each proof was run once against a copy of its RTL with one fault planted by
-hand (deliberate test bugs, kept out of the repository). A proof that ends
+Each proof was run against copies of its RTL, each with one fault planted
+by hand (deliberate test bugs, kept out of the repository). A proof that ends
 undecided on a fault copy fails ``make formal`` just as a counterexample
 does, and where the induction step alone failed we ran the copy again in
 bounded mode to see a real trace.
@@ -249,6 +250,9 @@ bounded mode to see a real trace.
    * - Proof
      - Fault
      - Outcome
+   * - ``fence``
+     - a destination with one write in flight is reported clear
+     - counterexample at step 2
    * - ``fence``
      - a new snapshot takes destination 0 as already clear
      - counterexample at step 3

@@ -131,8 +131,15 @@ module fence_harness
   end
 
   // PROPERTY
+  // A destination reported clear has no write in flight, and a met snapshot
+  // has none left that was issued before it.
   always_comb begin
     if (rst_ni && past_reset_q) begin
+      for (int unsigned d = 0; d < NumDest; d++) begin
+        if (clear[d]) begin
+          assert (open_q[d] == '0);
+        end
+      end
       for (int unsigned k = 0; k < NumSnap; k++) begin
         if (snap_take_i[k] && snap_met[k]) begin
           for (int unsigned d = 0; d < NumDest; d++) begin

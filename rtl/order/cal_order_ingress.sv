@@ -711,4 +711,10 @@ module cal_order_ingress
                                      ) || drop_mode)
   `CAL_ASSERT_HANDSHAKE(ingress_syn, syn_valid_o, syn_ready_i, syn_o)
 
+  // A strictly ordered posted write leaves only when every other destination
+  // has its B, and an MSI only when every destination has
+  `CAL_ASSERT(ingress_strict_fenced, (host_load || engine_grant[ClsP]) && !p_ro |-> clear_except(
+                                     dest_clear, p_dest))
+  `CAL_ASSERT(ingress_msi_fenced, msi_start |-> p_all_clear)
+
 endmodule
