@@ -209,18 +209,18 @@ Results
 
 All six proofs passed in one ``make formal`` run on the team's 8-core
 machine while it was shared with other builds (load average about 38), in
-127 s for the whole target. An earlier run at a load average of about 45
+126 s for the whole target. An earlier run at a load average of about 45
 took 242 s.
 
 ======== ========================= ==========
 Proof    Result                    Time (s)
 ======== ========================= ==========
-fence    PASS, k-induction depth 6 21
-contain  PASS, k-induction depth 3 7
-slots    PASS, k-induction depth 3 17
-tags     PASS, k-induction depth 3 8
-route    PASS, k-induction depth 3 30
-egress   PASS, bounded depth 6     33
+fence    PASS, k-induction depth 6 26
+contain  PASS, k-induction depth 3 13
+slots    PASS, k-induction depth 3 18
+tags     PASS, k-induction depth 3 7
+route    PASS, k-induction depth 3 24
+egress   PASS, bounded depth 6     26
 ======== ========================= ==========
 
 No property failed on the current RTL, so ``FORMAL_KNOWN`` is empty. The
@@ -232,8 +232,10 @@ The concurrent assertions ran in the unit tests of ``drd``, ``err``,
 top-level tests of the small build in the second simulator (containment,
 ordering fences, MSI order, peer writes, CAM commits, CPU tags and
 completion timeouts, five of them only before the ``cal_outb_port``
-assertions were added). All passed. The large build's top-level tests were
-not run with them.
+assertions were added). All passed. The ``cal_order_ingress`` assertions
+were added last and ran only in the ``order`` unit test, in both
+simulators. The large build's top-level tests were not run with any of
+them.
 
 Fault copies
 ------------

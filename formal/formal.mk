@@ -1,4 +1,4 @@
-# Property proofs of single units with SymbiYosys, one result line each.
+# Property proofs with SymbiYosys, one result line each.
 FORMAL_PROOFS ?= fence contain slots tags route egress
 FORMAL_KNOWN ?=
 FORMAL_TIME_LIMIT ?= 240
