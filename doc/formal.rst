@@ -232,7 +232,7 @@ The concurrent assertions ran in the unit tests of ``drd``, ``err``,
 top-level tests of the small build in the second simulator (containment,
 ordering fences, MSI order, peer writes, CAM commits, CPU tags and
 completion timeouts, five of them only before the ``cal_outb_port``
-assertions were added). All passed. The ``cal_order_ingress`` assertions
+assertions were added), and in eight of them in Verilator. All passed. The ``cal_order_ingress`` assertions
 were added last and ran in the ``order`` unit test in both simulators and
 in four of those top-level tests (fence holds, MSI order, peer writes and
 the egress order) in the second simulator. The large build's top-level tests were not run with any of
