@@ -389,24 +389,31 @@ module cal_drd_slots
   `CAL_ASSERT(syn_to_pending,
               syn_load_i.valid |-> slot_q[syn_load_i.port][syn_load_i.slot].state == SlotSyn)
 
-  // A slot leaves free only by its allocation, which adds one to its generation,
-  // so a generation names exactly one owner. An open peer read is never
-  // cancelled by a record of its own allocation.
+  // A slot is owned from its allocation until it is free with no completion in
+  // transit, and it leaves free only while owned, so a later close of a free slot
+  // still belongs to the allocation whose completions it counts. Each allocation
+  // adds one to the generation. An open peer read never carries the cancel mark,
+  // and the mark of a read closed early falls only at the next allocation.
 `ifndef SYNTHESIS
   logic [NumPorts-1:0][NumSlots-1:0] check_free;
+  logic [NumPorts-1:0][NumSlots-1:0] check_idle;
   logic [NumPorts-1:0][NumSlots-1:0] check_taken;
-  logic [NumPorts-1:0][NumSlots-1:0] check_self_record;
+  logic [NumPorts-1:0][NumSlots-1:0] check_cancel;
+  logic [NumPorts-1:0][NumSlots-1:0] check_peer_cancelled;
   logic [NumPorts-1:0][NumSlots-1:0] check_gen_ok;
-  logic [NumPorts-1:0][NumSlots-1:0] check_stay_free_q;
+  logic [NumPorts-1:0][NumSlots-1:0] check_owned_q;
+  logic [NumPorts-1:0][NumSlots-1:0] check_cancel_kept_q;
   logic [NumPorts-1:0][NumSlots-1:0][PeerGenWidth-1:0] check_gen_q;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
         check_free[p][s] = (slot_q[p][s].state == SlotFree);
+        check_idle[p][s] = check_free[p][s] && (slot_q[p][s].inflight == '0) &&
+            (slot_q[p][s].queued == '0);
         check_taken[p][s] = alloc_i[p].valid && (alloc_i[p].slot == SlotIdxWidth'(s));
-        check_self_record[p][s] = (slot_q[p][s].state == SlotPeer) && quarantine_q[p][s].valid &&
-            (quarantine_q[p][s].gen == slot_q[p][s].gen);
+        check_cancel[p][s] = slot_q[p][s].cancel;
+        check_peer_cancelled[p][s] = (slot_q[p][s].state == SlotPeer) && slot_q[p][s].cancel;
         check_gen_ok[p][s] = (slot_q[p][s].gen == check_gen_q[p][s]);
       end
     end
@@ -414,10 +421,12 @@ module cal_drd_slots
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_stay_free_q <= '1;
+      check_owned_q <= '0;
+      check_cancel_kept_q <= '0;
       check_gen_q <= '0;
     end else begin
-      check_stay_free_q <= check_free & ~check_taken;
+      check_owned_q <= check_taken | (check_owned_q & ~check_idle);
+      check_cancel_kept_q <= check_cancel & ~check_taken;
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned s = 0; s < NumSlots; s++) begin
           check_gen_q[p][s] <= slot_q[p][s].gen + PeerGenWidth'(check_taken[p][s]);
@@ -427,9 +436,10 @@ module cal_drd_slots
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_owner_checks
-    `CAL_ASSERT(slot_busy_by_alloc, (check_stay_free_q[p] & ~check_free[p]) == '0)
+    `CAL_ASSERT(slot_busy_by_alloc, (~check_owned_q[p] & ~check_free[p]) == '0)
     `CAL_ASSERT(slot_gen_per_alloc, &check_gen_ok[p])
-    `CAL_ASSERT(slot_peer_not_self_cancelled, check_self_record[p] == '0)
+    `CAL_ASSERT(slot_peer_not_cancelled, check_peer_cancelled[p] == '0)
+    `CAL_ASSERT(slot_cancel_until_alloc, (check_cancel_kept_q[p] & ~check_cancel[p]) == '0)
   end
 `endif
 

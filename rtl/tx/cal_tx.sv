@@ -650,13 +650,14 @@ module cal_tx
   `CAL_ASSERT_KNOWN(tx_link_valid_known, link_tx_o.valid)
 
   // Egress order: a TLP starts only when its order stamp is met and no older
-  // candidate waits. A head that stays the choice leaves within the longest
-  // TLP plus the output queue, counted in cycles with the link ready.
+  // candidate waits, aged heads tying to the higher class. A head that stays the
+  // choice leaves within the longest TLP plus the output queue, counted in cycles
+  // with the link ready.
   `CAL_ASSERT(tx_start_eligible, start |-> head_i[chosen].eligible)
   for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_order_checks
     `CAL_ASSERT(tx_start_oldest,
                 start && candidate[cls] && (chosen != tlp_class_e'(cls)) |-> head_older(
-                    head_i[chosen].seq, senior_q[chosen], head_i[cls].seq, senior_q[cls]
+                    head_i[chosen].seq, chosen, head_i[cls].seq, tlp_class_e'(cls)
                 ))
   end
 `ifndef SYNTHESIS
