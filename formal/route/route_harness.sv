@@ -25,6 +25,8 @@ module route_harness
   // The page only feeds the divider, which this harness leaves out
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PageWidth-1:0] div_page;
+  // The busy flags feed containment, which this harness leaves out
+  logic [MaxPorts-1:0] busy_to;
   /* verilator lint_on UNUSEDSIGNAL */
   cam_req_t cam_req;
   cam_rsp_t cam_rsp;
@@ -54,7 +56,8 @@ module route_harness
       .cam_req_o       (cam_req),
       .cam_gnt_i       (cam_gnt_i),
       .cam_rsp_i       (cam_rsp),
-      .cam_version_i   (cam_version_i)
+      .cam_version_i   (cam_version_i),
+      .busy_to_o       (busy_to)
   );
 
   // RESET

@@ -13,12 +13,14 @@ module slots_harness
     input logic       [TimeoutWidth-1:0] now_next_i,
     input logic       [TimeoutWidth-1:0] quarantine_deadline_i,
     input logic       [    NumPorts-1:0] flush_i,
+    input logic       [    NumPorts-1:0] discard_i,
     input alloc_evt_t [    NumPorts-1:0] alloc_i,
     input issue_evt_t [ NumChannels-1:0] issue_i,
     input land_evt_t  [ NumChannels-1:0] land_i,
     input start_evt_t [ NumChannels-1:0] start_i,
     input slot_ref_t  [ NumChannels-1:0] done_i,
     input peer_evt_t  [    NumPorts-1:0] peer_i,
+    input peer_push_t [    NumPorts-1:0] push_i,
     input peer_sent_t [    NumPorts-1:0] sent_i,
     input slot_ref_t                     syn_load_i
 );
@@ -37,12 +39,14 @@ module slots_harness
       .now_next_i           (now_next_i),
       .quarantine_deadline_i(quarantine_deadline_i),
       .flush_i              (flush_i),
+      .discard_i            (discard_i),
       .alloc_i              (alloc_i),
       .issue_i              (issue_i),
       .land_i               (land_i),
       .start_i              (start_i),
       .done_i               (done_i),
       .peer_i               (peer_i),
+      .push_i               (push_i),
       .sent_i               (sent_i),
       .syn_load_i           (syn_load_i),
       .slot_o               (slot),
@@ -83,6 +87,10 @@ module slots_harness
         if (alloc_i[p].valid) begin
           assume (32'(alloc_i[p].slot) < NumSlots);
           assume (slot[p][alloc_i[p].slot].state == SlotFree);
+          assume ((slot[p][alloc_i[p].slot].inflight == '0) &&
+                  (slot[p][alloc_i[p].slot].queued == '0));
+          assume (!alloc_i[p].init.cancel && (alloc_i[p].init.inflight == '0) &&
+                  (alloc_i[p].init.queued == '0));
           assume ((alloc_i[p].init.state == SlotWait) || (alloc_i[p].init.state == SlotPeer) ||
                   (alloc_i[p].init.state == SlotSyn));
         end
@@ -167,22 +175,28 @@ module slots_harness
   end
 
   // OWNERSHIP MONITOR
-  // A slot is owned from its allocation until it is first seen free again, and
-  // its generation counts allocations.
+  // A slot is owned from its allocation until it is first seen free with no
+  // completion in transit, and its generation counts allocations. A cancel mark
+  // seen in one cycle must still be there in the next unless the slot was taken.
   logic [NumPorts-1:0][NumSlots-1:0] owned_q;
+  logic [NumPorts-1:0][NumSlots-1:0] cancel_kept_q;
   logic [NumPorts-1:0][NumSlots-1:0][PeerGenWidth-1:0] allocs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      owned_q  <= '0;
+      owned_q <= '0;
+      cancel_kept_q <= '0;
       allocs_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned s = 0; s < NumSlots; s++) begin
+          cancel_kept_q[p][s] <= slot[p][s].cancel;
           if (alloc_i[p].valid && (alloc_i[p].slot == SlotIdxWidth'(s))) begin
-            owned_q[p][s]  <= 1'b1;
+            owned_q[p][s] <= 1'b1;
+            cancel_kept_q[p][s] <= 1'b0;
             allocs_q[p][s] <= allocs_q[p][s] + 1'b1;
-          end else if (slot[p][s].state == SlotFree) begin
+          end else if ((slot[p][s].state == SlotFree) && (slot[p][s].inflight == '0) &&
+                       (slot[p][s].queued == '0)) begin
             owned_q[p][s] <= 1'b0;
           end
         end
@@ -195,14 +209,24 @@ module slots_harness
     if (rst_ni && !first_q) begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
         for (int unsigned s = 0; s < NumSlots; s++) begin
-          // Busy only while owned, so a slot is never taken twice nor freed twice
+          // Busy only while owned, so a slot is never taken twice, and a free
+          // slot that closes again does so for the allocation it still counts
           if (slot[p][s].state != SlotFree) begin
             assert (owned_q[p][s]);
           end
+          // For the induction step: a slot that is not owned has no accepted
+          // completion counted, so it cannot close again
+          if (!owned_q[p][s]) begin
+            assert (slot[p][s].inflight == '0);
+          end
           assert (slot[p][s].gen == allocs_q[p][s]);
-          // An open peer read is never cancelled by a record of its own allocation
+          // An open peer read is never cancelled, and a read closed early stays
+          // cancelled until the slot is allocated again
           if (slot[p][s].state == SlotPeer) begin
-            assert (!(quarantine[p][s].valid && (quarantine[p][s].gen == slot[p][s].gen)));
+            assert (!slot[p][s].cancel);
+          end
+          if (cancel_kept_q[p][s]) begin
+            assert (slot[p][s].cancel);
           end
         end
       end
