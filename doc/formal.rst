@@ -54,10 +54,13 @@ Proofs
      - k-induction, depth 3
    * - ``slots``
      - ``cal_drd_slots``, 2 ports, 2 channels, 4 slots per port
-     - A slot leaves free only by an allocation, so it has one owner at a
-       time and each allocation is freed once. The generation counts the
-       allocations exactly. An open peer read is never cancelled by a
-       quarantine record of its own allocation.
+     - A slot is owned from its allocation until it is free with both
+       transit counts at zero, and it leaves free only while owned, so it
+       has one owner at a time and a free slot that closes again on its
+       target's flush does so for the read whose completions it still
+       counts. The generation counts the allocations exactly. An open peer
+       read never carries the cancel mark, and the mark of a read closed
+       early holds until the slot is allocated again.
      - k-induction, depth 3
    * - ``tags``
      - ``cal_outb_port`` with ``cal_outb_cpl``, 4 tag slots, 6 read
@@ -78,7 +81,8 @@ Proofs
      - ``cal_order_egress_port`` (small build, 5 sources) and ``cal_tx``
      - A request or a completion without RO starts on the link only after
        every posted TLP queued before it at the port. While it is a
-       candidate (eligible, with credits), no TLP queued after it starts.
+       candidate (eligible, with credits), no TLP queued after it starts. A
+       head that stays the choice starts within 4 cycles of link ready.
      - bounded, depth 6
 
 Assertions in the RTL
@@ -101,7 +105,7 @@ Assertions in the RTL
    * - ``slots``
      - ``cal_drd_slots``
      - ``slot_busy_by_alloc``, ``slot_gen_per_alloc``,
-       ``slot_peer_not_self_cancelled``
+       ``slot_peer_not_cancelled``, ``slot_cancel_until_alloc``
    * - ``tags``
      - ``cal_outb_port``
      - ``port_finalize_waiting``, ``port_issue_not_quarantined``,
@@ -112,9 +116,10 @@ Assertions in the RTL
        ``route_cache_decides``
    * - ``egress``
      - ``cal_tx``
-     - ``tx_start_eligible``, ``tx_start_oldest``, ``tx_chosen_leaves``
-       (a head that stays the choice starts within 160 cycles of link
-       ready)
+     - ``tx_start_eligible``, ``tx_start_oldest`` (aged heads show the
+       same floor sequence and tie to the higher class, as in the choice),
+       ``tx_chosen_leaves`` (a head that stays the choice starts within 160
+       cycles of link ready)
 
 The counting registers behind some of these are built only when
 ``SYNTHESIS`` is not defined.
@@ -136,18 +141,21 @@ named here as a limit.
    No assumption is made on the link, the configuration, the route
    write-back, pops or releases, which are all free. The busy input of the containment unit is
    free, which covers every drain time. The header queues
-   (``cal_rx_hdrq``) are cut out and their outputs are free, because the
-   commit does not depend on them. This keeps the proof's front end to
+   (``cal_rx_hdrq``) and the register file of headers waiting for the
+   route (``cal_ram_1r1w_stream``) are cut out and their outputs are free,
+   because the commit does not depend on them. This keeps the proof's front end to
    seconds instead of minutes.
 
 ``slots``
    Every event names a slot of the build in the state that its producer
-   expects (the unit's own input assertions: allocate a free slot, issue a
-   waiting one, land an issued one, start a landed one, finish a pushing
-   one, answer an open peer read, load a closed one), an allocation starts
-   in wait, peer or closed, two channels never name one slot with the same
-   event in one cycle, and a sent report that names the live allocation
-   never comes for a closed slot.
+   expects (the unit's own input assertions: allocate a free slot whose
+   ``inflight`` and ``queued`` counts are both zero, issue a waiting one,
+   land an issued one, start a landed one, finish a pushing one, answer an
+   open peer read, load a closed one), an allocation starts in wait, peer
+   or closed with its cancel mark and counts clear, two channels never name
+   one slot with the same event in one cycle, and a sent report that names
+   the live allocation never comes for a closed slot. The requester
+   discards, the egress pushes and the popped reports are free.
 
 ``tags``
    The issue arbiter grants only an offered request, and the write answer
@@ -184,8 +192,13 @@ What the proofs leave out
   The issue logic's drain of posted entries committed before the trigger is
   outside the harness.
 * ``slots`` proves the slot table against free events. The allocator in
-  ``cal_drd`` (first clean slot, then first free) and the channels that
-  produce the events are taken on trust through the assumptions.
+  ``cal_drd`` (first clean slot, then first free, both counts zero) and the
+  channels that produce the events are taken on trust through the
+  assumptions. Because pushes and popped reports are free, the proof does
+  not show that the counts match the completions really in transit. That
+  rests on the unit's ``push_counted`` and count assertions and on
+  ``tb_drd``. The quarantine records no longer cancel completions and are
+  not checked.
 * ``tags`` leaves out the read transaction table, the AXI side of
   ``cal_outb`` and the write path, so that each R or B goes out once is
   left to ``tb_outb``. That a slot in done is eventually freed is a
@@ -197,9 +210,11 @@ What the proofs leave out
   pointers themselves is left to ``tb_rx``.
 * ``egress`` is bounded to 6 cycles with single-beat TLPs, so multi-beat
   TLPs, cut-through, split read completions longer than one TLP and the
-  2,048-TLP sequence window with its seniority bits (which
-  ``test_order_egress_long_hold`` exercises) are beyond its reach. The hold bound
-  is checked only as far as the depth allows.
+  2,048-TLP sequence window are beyond its reach. An entry is aged only
+  after 1,024 later TLPs, so the aged heads and their tie to the higher
+  class are never reached, and ``tx_start_oldest`` restates the choice's
+  own order. The tie rule is left to the ``test_order_egress_long_hold``
+  runs. The hold bound is checked only as far as the depth allows.
 * The egress data buffer and the receive data RAMs are replaced by a stand-in
   (``formal/stubs/cal_ram_1r1w.sv``) that reads zero, because no property
   reads payload.
