@@ -223,19 +223,18 @@ Results
 -------
 
 All six proofs passed in one ``make formal`` run on the team's 8-core
-machine while it was shared with other builds (load average about 38), in
-126 s for the whole target. An earlier run at a load average of about 45
-took 242 s.
+machine while it was shared with other builds and with our own unit tests
+and fault copies (load average 30 to 39), in 227 s for the whole target.
 
 ======== ========================= ==========
 Proof    Result                    Time (s)
 ======== ========================= ==========
-fence    PASS, k-induction depth 6 26
-contain  PASS, k-induction depth 3 13
-slots    PASS, k-induction depth 3 18
-tags     PASS, k-induction depth 3 7
-route    PASS, k-induction depth 3 24
-egress   PASS, bounded depth 6     26
+fence    PASS, k-induction depth 6 21
+contain  PASS, k-induction depth 3 22
+slots    PASS, k-induction depth 3 56
+tags     PASS, k-induction depth 3 23
+route    PASS, k-induction depth 3 70
+egress   PASS, bounded depth 6     35
 ======== ========================= ==========
 
 No property failed on the current RTL, so ``FORMAL_KNOWN`` is empty. The
@@ -287,9 +286,15 @@ bounded mode to see a real trace.
      - a free slot moves to closed on a tick without an allocation
      - counterexample at step 2
    * - ``slots``
-     - a reallocation keeps a quarantine record of the same generation
-     - induction step fails, counterexample at step 18 in bounded mode
-       (after the 3-bit generation wraps)
+     - a free slot closes on its target's flush with no completion counted
+     - counterexample at step 2
+   * - ``slots``
+     - an allocation keeps the cancel mark of the read before it
+     - induction step fails, counterexample at step 4 in bounded mode
+   * - ``slots``
+     - a free slot drops its cancel mark once its queued count is zero,
+       while completions can still wait at the target
+     - induction step fails, counterexample at step 4 in bounded mode
    * - ``tags``
      - a slot is taken while its tag value is held back in the second
        epoch bank
@@ -308,6 +313,18 @@ bounded mode to see a real trace.
    * - ``egress``
      - the transmit unit picks the youngest candidate instead of the oldest
      - counterexample at step 3
+   * - ``egress``
+     - the egress queue marks every new entry as aged
+     - counterexample at step 3
+   * - ``egress``
+     - aged heads tie to the lower class
+     - passes, because no entry ages within 6 cycles. The fault lets a
+       posted write pass an eligible request, which the ordering rules
+       allow, so it would only delay the request
+
+The last three ``slots`` faults and the last three ``egress`` faults were
+run on the current RTL. The other faults were run before the transit counts
+and the aged heads were added, and were not repeated.
 
 A first attempt for ``contain``, accepting a start beat while the port is
 not normal, passed. The fault has no effect, because ``advertised_q``
