@@ -63,8 +63,8 @@ Proofs
        early holds until the slot is allocated again.
      - k-induction, depth 3
    * - ``tags``
-     - ``cal_outb_port`` with ``cal_outb_cpl``, 4 tag slots, 6 read
-       transactions
+     - ``cal_outb_port`` with ``cal_outb_cpl`` and its picks, 4 tag
+       slots, 6 read transactions
      - A tag slot leaves free only by a grant and waits only after one, so
        it has one owner at a time and each request is answered once (wait to
        done). A completion closes only a waiting slot, so a request that
@@ -213,8 +213,8 @@ What the proofs leave out
   2,048-TLP sequence window are beyond its reach. An entry is aged only
   after 1,024 later TLPs, so the aged heads and their tie to the higher
   class are never reached, and ``tx_start_oldest`` restates the choice's
-  own order. The tie rule is left to the ``test_order_egress_long_hold``
-  runs. The hold bound is checked only as far as the depth allows.
+  own order. The tie rule is left to ``tb_tx`` and the
+  ``test_order_egress_long_hold`` runs. The hold bound is checked only as far as the depth allows.
 * The egress data buffer and the receive data RAMs are replaced by a stand-in
   (``formal/stubs/cal_ram_1r1w.sv``) that reads zero, because no property
   reads payload.
@@ -241,7 +241,13 @@ No property failed on the current RTL, so ``FORMAL_KNOWN`` is empty. The
 ``egress`` proof took about 40 s more for each further cycle of depth, which
 is why it stops at 6.
 
-The concurrent assertions ran in the unit tests of ``drd``, ``err``,
+On the current RTL, with the slot assertions restated on the transit
+counts and ``tx_start_oldest`` on the aged heads, the concurrent assertions
+ran in the unit tests of ``tx``, ``drd``, ``rx``, ``err``, ``order`` and
+``outb`` (13 runs) in Verilator and in the second simulator, and all
+passed. No top-level test was run with them on the current RTL.
+
+Before those changes, the concurrent assertions ran in the unit tests of ``drd``, ``err``,
 ``rx``, ``order``, ``tx`` and ``outb`` in both simulators, and in 13
 top-level tests of the small build in the second simulator (containment,
 ordering fences, MSI order, peer writes, CAM commits, CPU tags and
