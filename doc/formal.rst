@@ -329,7 +329,9 @@ bounded mode to see a real trace.
        allow, so it would only delay the request
 
 The last three ``slots`` faults and the last three ``egress`` faults were
-run on the current RTL. The other faults were run before the transit counts
+run on the current RTL. The copy whose allocation keeps the cancel mark was
+also run through ``tb_drd`` in the second simulator, and all three seeds
+failed on ``slot_peer_not_cancelled``. The other faults were run before the transit counts
 and the aged heads were added, and were not repeated.
 
 A first attempt for ``contain``, accepting a start beat while the port is
