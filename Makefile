@@ -14,6 +14,7 @@ CORE_POOL := $(CURDIR)/build/cores
 include tools/tools.mk
 include syn/asap7.mk
 -include formal/eqy.mk
+-include formal/formal.mk
 -include model/model.mk
 -include dv/mutants/mutants.mk
 -include dv/tests/long.mk
