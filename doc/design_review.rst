@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. A second reading of the
 plan against the requirements added cases R2-1 to R2-6. Every case up to
-R2-6 was shown on the plan, and R3-1 and R3-2 were found in the design. The table keeps the failing case, its severity, the fix
+R2-6 was shown on the plan, R3-1 and R3-2 were found in the design, and
+R4-1 onwards by ``test_mixed_random``. The table keeps the failing case, its severity, the fix
 and the test or run that covers it. A test marked "not yet written" is in
 ``testplan.rst`` and in the known-issues list of the README.
 
@@ -206,3 +207,27 @@ and the test or run that covers it. A test marked "not yet written" is in
        for its target, or for the owner of the window hit while the CAM
        answer is awaited.
      - top-level ``test_contain_route_read``
+   * - R4-1
+     - Found by ``test_mixed_random`` (small build, seed 2). A port is
+       contained while the host read unit pushes a completion into its
+       egress queue. The read unit stops pushing at the flush, but the
+       queue stays bound to that completion until its last beat, so it
+       takes nothing more. The port never drains, and a peer write of
+       another port to it waits for ever, holding that port's fences.
+     - high
+     - The read unit pushes a completion whose first beat was taken to its
+       last beat, also after a flush. The egress queue discards the beats.
+     - ``tb_drd`` unit test (flush half-way through a push); top-level
+       ``test_contain_cpl_cut``
+   * - R4-2
+     - Found by ``test_mixed_random`` (small build, seeds 101 and 102 with
+       800 TLPs in 10 rounds). A peer write to a contained port waits at its
+       sender behind a fenced host write. Posted writes queued for a port
+       did not count towards its drained state, so the port drained and was
+       released, and the write was sent afterwards.
+     - high
+     - A routed posted write to a peer, in the receive queue, the route
+       pipeline or the push engine, keeps its target from draining. It then
+       reaches the egress queue while the target is not normal and is
+       discarded.
+     - top-level ``test_contain_fenced_write``

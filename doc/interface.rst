@@ -454,8 +454,10 @@ When port q is contained:
   every request to or from it is closed: every CPU request to q is
   answered, every peer read that targets q or was opened by q is closed,
   every queued request of another port for q is answered (including one
-  that was still being routed at the flush), q's posted TLPs committed
-  before the trigger have been issued, and q's egress queues are empty.
+  that was still being routed at the flush), every peer write of another
+  port routed to q has reached q's egress queues and been discarded, q's
+  posted TLPs committed before the trigger have been issued, and q's
+  egress queues are empty.
   There is no fixed drain time.
 * Software releases a drained port and ``link_disable_o[q]`` drops in the
   next cycle. If ``link_up_i[q]`` is high when the release is written, the

@@ -277,6 +277,25 @@ Tests
        drained. The flush, the route take, the hand-off and the drained
        state are sampled inside the design.
      - R3-2
+   * - ``test_contain_cpl_cut``
+     - The last port's device reads 512 bytes of host memory, and its link
+       goes down with the trigger enabled 0 to 9 cycles after the first
+       beat of a completion is taken by its egress queue (seen inside the
+       design). Port 0 then sends a 128-byte peer write to it and a
+       strictly ordered host write.
+     - In every round the host write gets its AW within 2,000 cycles, the
+       port is drained within the drained bound, and the peer write never
+       leaves it.
+     - R4-1
+   * - ``test_contain_fenced_write``
+     - Port 0's strictly ordered host write waits with AW held. The last
+       port is contained (link down with the trigger enabled, then a
+       malformed TLP), and port 0 then sends a peer write to it, which
+       waits behind the host write. AW is released after 600 cycles.
+     - The contained port is not drained while the peer write waits (were
+       it drained, the test releases it at once). The peer write never
+       leaves it, before or after the release.
+     - R4-2
    * - ``test_peer_late_cpl``
      - Port 0's partner withholds completion credits. Port 0 reads 64 bytes
        of host memory and 128 bytes of port 1, whose device sends the first

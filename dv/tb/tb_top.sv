@@ -336,6 +336,8 @@ module tb_top
   `include "test_order_egress_long_hold.svh"
   `include "test_order_egress_long_hold_cpl.svh"
   `include "test_order_egress_long_hold_sources.svh"
+  `include "test_contain_cpl_cut.svh"
+  `include "test_contain_fenced_write.svh"
   `include "test_mixed_random.svh"
 
   string test_name;
@@ -420,6 +422,8 @@ module tb_top
       "test_order_egress_long_hold": return 1'b1;
       "test_order_egress_long_hold_cpl": return 1'b1;
       "test_order_egress_long_hold_sources": return 1'b1;
+      "test_contain_cpl_cut": return 1'b1;
+      "test_contain_fenced_write": return 1'b1;
       "test_mixed_random": return 1'b1;
       default: return 1'b0;
     endcase
@@ -490,6 +494,8 @@ module tb_top
   `CAL_TEST_PROCESS(test_order_egress_long_hold)
   `CAL_TEST_PROCESS(test_order_egress_long_hold_cpl)
   `CAL_TEST_PROCESS(test_order_egress_long_hold_sources)
+  `CAL_TEST_PROCESS(test_contain_cpl_cut)
+  `CAL_TEST_PROCESS(test_contain_fenced_write)
   `CAL_TEST_PROCESS(test_mixed_random)
 
 

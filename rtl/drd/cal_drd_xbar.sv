@@ -37,6 +37,7 @@ module cal_drd_xbar
   logic [NumPorts-1:0][ChanSelWidth-1:0] owner_q;
   logic [NumPorts-1:0][OwnerCountWidth-1:0] owner_count_q;
   logic [NumPorts-1:0][ChanSelWidth-1:0] grant_ptr_q;
+  logic [NumPorts-1:0] mid_q;  // the egress queue holds the start of the owner's completion
   logic [NumPorts-1:0] port_granted;
   logic [NumPorts-1:0][ChanSelWidth-1:0] port_grant_chan;
   logic [NumPorts-1:0] port_done;
@@ -73,8 +74,10 @@ module cal_drd_xbar
 
     assign owner = owner_q[p];
     assign head = out_i[owner].beat;
+    // A completion whose start the egress queue took is pushed to its last beat,
+    // also after a flush, because the queue stays bound to it until then.
     assign push_valid_o[p] = (owner_count_q[p] != '0) && out_valid_i[owner] &&
-        (head.dest_port == PortIdxWidth'(p)) && !discard_i[p];
+        (head.dest_port == PortIdxWidth'(p)) && (!discard_i[p] || mid_q[p]);
     assign push_o[p] = head;
   end
 
@@ -82,10 +85,13 @@ module cal_drd_xbar
     logic [PortIdxWidth-1:0] head_port;
 
     assign head_port = out_i[c].beat.dest_port;
+    logic owns_head;
+
+    assign owns_head = (32'(owner_q[PortSelWidth'(head_port)]) == c);
     assign out_pop_o[c] = out_valid_i[c] &&
-        (port_down_i[head_port] || ((32'(owner_q[PortSelWidth'(head_port)]) == c) &&
-                                  push_ready_i[PortSelWidth'(head_port)] &&
-                                  push_valid_o[PortSelWidth'(head_port)]));
+        ((port_down_i[head_port] && !(owns_head && mid_q[PortSelWidth'(head_port)])) ||
+         (owns_head && push_ready_i[PortSelWidth'(head_port)] &&
+          push_valid_o[PortSelWidth'(head_port)]));
 
     always_comb begin
       done_o[c] = '0;
@@ -109,8 +115,12 @@ module cal_drd_xbar
       owner_q <= '0;
       owner_count_q <= '0;
       grant_ptr_q <= '0;
+      mid_q <= '0;
     end else begin
       for (int unsigned p = 0; p < NumPorts; p++) begin
+        if (push_valid_o[p] && push_ready_i[p]) begin
+          mid_q[p] <= !push_o[p].eop;
+        end
         if (port_granted[p]) begin
           owner_q[p] <= port_grant_chan[p];
           grant_ptr_q[p] <= (32'(port_grant_chan[p]) == NumChannels - 1) ? '0 :

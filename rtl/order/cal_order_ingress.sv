@@ -682,6 +682,9 @@ module cal_order_ingress
     if (((np_state_q == NpRead) || (np_state_q == NpPush)) && (np_head.route.dest == RoutePeer)) begin
       busy_to_o[np_head.route.egress_port[PortSelWidth-1:0]] = 1'b1;
     end
+    if (push_valid_o) begin
+      busy_to_o[push_o.dest_port[PortSelWidth-1:0]] = 1'b1;
+    end
   end
 
   // ASSERTIONS

@@ -429,7 +429,7 @@ module cal_route
   end
 
   // REQUESTS IN FLIGHT PER TARGET
-  // A read between the take and the write-back is in neither the receive
+  // A request between the take and the write-back is in neither the receive
   // queue's busy flags nor the target's, so the route reports it. While the
   // CAM answer is awaited the owner of the window hit stands in for the target.
   logic [Entries-1:0][PortIdxWidth-1:0] window_q;
@@ -443,8 +443,7 @@ module cal_route
   always_comb begin
     busy_to_o = '0;
     for (int entry = 0; entry < Entries; entry++) begin
-      if (entry_valid_q[entry] && !entry_q[entry].ghost &&
-          (entry_q[entry].cls == ClassNonPosted)) begin
+      if (entry_valid_q[entry] && !entry_q[entry].ghost && (entry_q[entry].cls != ClassCpl)) begin
         if (entry_q[entry].cam_wait) begin
           busy_to_o[window_q[entry]] = 1'b1;
         end else if (entry_q[entry].route.dest == RoutePeer) begin

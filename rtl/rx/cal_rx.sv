@@ -350,7 +350,7 @@ module cal_rx
 
   assign np_head_doom_o = class_head_doom[ClassNonPosted];
   assign np_head_skip_o = class_head_skip[ClassNonPosted];
-  assign busy_to_o = class_busy_to[ClassNonPosted];
+  assign busy_to_o = class_busy_to[ClassNonPosted] | class_busy_to[ClassPosted];
 
   assign cam_inuse_o = class_inuse[ClassPosted] | class_inuse[ClassNonPosted] |
                        class_inuse[ClassCpl];

@@ -67,7 +67,7 @@ module cal_rx_hdrq
     output tlp_hdr_t                doom_hdr_o,
     output logic                    head_doom_o,   // head waits for its UR completion
     output logic                    head_skip_o,   // head was answered, pop it unserved
-    output logic     [MaxPorts-1:0] busy_to_o,     // an unanswered entry targets the port
+    output logic     [MaxPorts-1:0] busy_to_o,     // an open request targets the port
     output logic                    live_o
 );
 
@@ -439,6 +439,33 @@ module cal_rx_hdrq
     `CAL_ASSERT(hdrq_doom_not_popped, pop_i |-> !doom_q[read_slot] || answered_q[read_slot])
     `CAL_ASSERT(hdrq_doom_offer_live,
                 doom_offer_q |-> doom_q[doom_slot_q] && !answered_q[doom_slot_q])
+  end else if (HoldUntilRelease) begin : gen_write_target
+    // A peer write keeps its target from draining until it is popped, so that it
+    // reaches the target's egress queue while the target is not normal and is
+    // discarded there instead of waiting through the release.
+    logic [Depth-1:0] peer_q;
+    logic [Depth-1:0][PortIdxWidth-1:0] egress_port_q;
+
+    always_ff @(posedge clk_i) begin
+      if (wb_valid_i) begin
+        peer_q[wb_slot_i] <= (wb_route_i.dest == RoutePeer);
+        egress_port_q[wb_slot_i] <= wb_route_i.egress_port;
+      end
+    end
+
+    always_comb begin
+      busy_to_o = '0;
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (committed_q[slot] && routed_q[slot] && peer_q[slot]) begin
+          busy_to_o[egress_port_q[slot]] = 1'b1;
+        end
+      end
+    end
+
+    assign doom_valid_o = 1'b0;
+    assign doom_hdr_o   = '0;
+    assign head_doom_o  = 1'b0;
+    assign head_skip_o  = 1'b0;
   end else begin : gen_no_target
     assign doom_valid_o = 1'b0;
     assign doom_hdr_o = '0;

@@ -503,6 +503,9 @@ module tb_drd;
     end
     exp = host_exp[p][cur_tag[p]];
     if (!exp.valid) begin
+      if (beat.eop) begin
+        in_tlp[p] = 1'b0;
+      end
       return;
     end
     rest = exp.length - 8 * cur_beat[p];
@@ -948,6 +951,7 @@ module tb_drd;
     run_peer_timeout();
     run_target_containment();
     run_requester_flush();
+    run_flush_mid_push();
     run_early_close();
     run_quarantined_slots();
     run_late_cancel();
@@ -1162,6 +1166,47 @@ module tb_drd;
       queue_random_read(3, urand(NumChannels), 512);
     end
     wait_idle("after release");
+  endtask
+
+  // FLUSH OF A REQUESTER HALF-WAY THROUGH A PUSH
+  // The egress queue stays bound to a completion from its first beat to its last,
+  // so the rest of it must still be pushed after the flush.
+  task automatic run_flush_mid_push();
+    int unsigned tag;
+    int unsigned waited;
+    mem_latency = 30;
+    push_pct = 30;
+    tag = tag_next[3];
+    queue_host_read(3, 0, {20'h0, 16'd990, 12'h0}, 256, 1'b0);
+    waited = 0;
+    while (!in_tlp[3] && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!in_tlp[3]) begin
+      fail("flush mid push: no completion started on port 3");
+    end
+    host_exp[3][tag].valid = 1'b0;
+    host_open[3]--;
+    @(posedge clk);
+    ctl[3] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[3] <= '{state: PortContained, flush: 1'b0};
+    waited = 0;
+    while (in_tlp[3] && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (in_tlp[3]) begin
+      fail("flush mid push: port 3's completion was cut at the flush");
+    end
+    wait_idle("flush mid push");
+    ctl[3] <= '{state: PortNormal, flush: 1'b0};
+    push_pct = 100;
+    for (int i = 0; i < 4; i++) begin
+      queue_random_read(3, urand(NumChannels), 512);
+    end
+    wait_idle("after the flush mid push");
   endtask
 
   // A COMPLETION QUEUED LONGER THAN THE QUARANTINE
