@@ -231,3 +231,14 @@ and the test or run that covers it. A test marked "not yet written" is in
        reaches the egress queue while the target is not normal and is
        discarded.
      - top-level ``test_contain_fenced_write``
+   * - R4-3
+     - Found by ``test_mixed_random`` (small build, seed 101 with 800 TLPs
+       in 10 rounds) before R4-1 and R4-2 were fixed. The last completion
+       of a peer read waited about 400 cycles at the requester and was
+       neither sent nor replaced by a UR after the target's link-down
+       flush.
+     - high
+     - None yet. The run does not repeat since the R4-1 and R4-2 fixes,
+       and the cause is not found.
+     - top-level ``test_contain_last_cpl_held`` (the case as reported,
+       which passes)

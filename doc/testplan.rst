@@ -296,6 +296,14 @@ Tests
        it drained, the test releases it at once). The peer write never
        leaves it, before or after the release.
      - R4-2
+   * - ``test_contain_last_cpl_held``
+     - A 512-byte peer read answered in 128-byte completions. Three reach
+       the requester, then the requester's partner withholds completion
+       credits while the fourth arrives. The target's link goes down with
+       its trigger disabled, and the credits come back 200 cycles later.
+     - The requester gets the read's 512 bytes exactly once: the held
+       completion, or one UR for its bytes.
+     - R4-3
    * - ``test_peer_late_cpl``
      - Port 0's partner withholds completion credits. Port 0 reads 64 bytes
        of host memory and 128 bytes of port 1, whose device sends the first
