@@ -242,3 +242,14 @@ and the test or run that covers it. A test marked "not yet written" is in
        and the cause is not found.
      - top-level ``test_contain_last_cpl_held`` (the case as reported,
        which passes)
+   * - R4-4
+     - Found by ``test_mixed_random`` (small build, seeds 101 and 102 with
+       800 TLPs in 10 rounds). A port is flushed while a beat is offered to
+       its link with ``link_tx_ready_i`` low. The transmit unit's output
+       queue was cleared at once, so the beat was withdrawn before it moved.
+     - medium
+     - The beat offered at the flush stays until the link takes it, and
+       the rest of the output queue is dropped in that cycle. Nothing new
+       joins the queue meanwhile.
+     - ``tb_tx`` unit test (flush with ready low in most cycles);
+       top-level ``test_contain_tx_hold``

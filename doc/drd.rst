@@ -291,8 +291,9 @@ When the requesting port is flushed, its queued host reads are dropped and
 its slots close without completions. Reads already sent to memory still
 retire: R is always accepted, the data is written and then discarded, and
 the RAM space and slot are released. Beats of a port that is not normal are
-discarded at the crossbar, so a read-out interrupted by a flush is cut off in
-the same cycle that the egress queue is flushed.
+discarded at the crossbar. A completion whose first beat the egress queue has
+taken is still pushed to its last beat after a flush, because the queue stays
+bound to it until then and drops its beats.
 
 Synthesized completions
 -----------------------

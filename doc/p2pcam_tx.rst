@@ -263,7 +263,9 @@ synthesized completion for its read covers only the bytes after it.
 
 While ``link_up_i`` is low, or the port is not normal, every valid head is
 popped and dropped each cycle, and the output queue and any partly sent TLP
-are discarded.
+are discarded. A beat that is offered to the link with ready low when this
+starts stays offered until the link takes it, because a beat holds until it
+moves. The rest of the output queue is dropped in that cycle.
 
 Completion splitting
 ~~~~~~~~~~~~~~~~~~~~
@@ -402,10 +404,11 @@ Two unit tests cover these units. Both run in Verilator and in the simulator.
        request joined, and no stall is reported under posted fan-in; a
        request held for NP credits and a host read completion held for Cpl
        credits past 2300 younger writes each leave within 8 writes of
-       their credits
+       their credits; a flush while the port transmits with ready low in
+       most cycles, where the beat offered must hold until it moves
 
 Not covered by these tests: a link down or flush that strikes in the middle of
-a TLP being pushed or sent, the weighted arbitration ratios, and the cycle
+a TLP being pushed, the weighted arbitration ratios, and the cycle
 count between a lookup response and the receive queue's ``inuse_i`` that the
 8-cycle busy guard assumes (that needs the top-level test).
 

@@ -304,6 +304,15 @@ Tests
      - The requester gets the read's 512 bytes exactly once: the held
        completion, or one UR for its bytes.
      - R4-3
+   * - ``test_contain_tx_hold``
+     - Port 0 streams 256-byte peer writes into the last port, whose TX
+       ready is low in 70% of cycles. The last port is contained 12 times
+       during the stream, by a malformed TLP and by link down in turn, and
+       released each time.
+     - A beat offered when ready is low holds until it moves, also at the
+       flush (link model and ``tx_link_handshake``). At least one round
+       flushes while a beat waits for ready (seen inside the design).
+     - R4-4
    * - ``test_peer_late_cpl``
      - Port 0's partner withholds completion credits. Port 0 reads 64 bytes
        of host memory and 128 bytes of port 1, whose device sends the first

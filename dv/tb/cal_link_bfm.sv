@@ -266,7 +266,8 @@ module cal_link_bfm
       end
 
       if (tx_i.valid && tx_i.sop && !tx_prev_stalled) tx_offer_cycle = cal_scoreboard_pkg::now + 1;
-      if (tx_i.valid && tx_ready_o) begin
+      // A link that is down takes a beat and drops it
+      if (tx_i.valid && tx_ready_o && link_up_o) begin
         tx_budget -= 10 * (4 * longint'($countones(tx_i.dw_valid))
                            + (tx_i.sop ? (ref_is_4dw(tx_i.hdr) ? 16 : 12) + 8 : 0));
         if (tx_i.sop) begin

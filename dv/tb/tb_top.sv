@@ -339,6 +339,7 @@ module tb_top
   `include "test_contain_cpl_cut.svh"
   `include "test_contain_fenced_write.svh"
   `include "test_contain_last_cpl_held.svh"
+  `include "test_contain_tx_hold.svh"
   `include "test_mixed_random.svh"
 
   string test_name;
@@ -426,6 +427,7 @@ module tb_top
       "test_contain_cpl_cut": return 1'b1;
       "test_contain_fenced_write": return 1'b1;
       "test_contain_last_cpl_held": return 1'b1;
+      "test_contain_tx_hold": return 1'b1;
       "test_mixed_random": return 1'b1;
       default: return 1'b0;
     endcase
@@ -499,6 +501,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_contain_cpl_cut)
   `CAL_TEST_PROCESS(test_contain_fenced_write)
   `CAL_TEST_PROCESS(test_contain_last_cpl_held)
+  `CAL_TEST_PROCESS(test_contain_tx_hold)
   `CAL_TEST_PROCESS(test_mixed_random)
 
 

@@ -90,7 +90,9 @@ module cal_tx
   logic [ByteCountWidth-1:0] desc_bytes_q;
   logic [6:0] desc_addr_q;
 
-  assign discard = !link_up_i || (ctl_i.state != PortNormal) || ctl_i.flush;
+  logic purge_q;  // a held beat delays the flush of the output queue
+
+  assign discard = !link_up_i || (ctl_i.state != PortNormal) || ctl_i.flush || purge_q;
 
   // MAXIMUM PAYLOAD
   logic [DwWidth-1:0] mps_dwords;
@@ -563,8 +565,24 @@ module cal_tx
   out_entry_t out_push;
   out_entry_t out_head;
 
-  assign out_pop  = !out_empty && link_tx_ready_i;
-  assign out_push = '{cls: pipe_cls_q, beat: out_beat};
+  logic head_held;
+  logic out_flush;
+
+  assign out_pop   = !out_empty && link_tx_ready_i;
+  assign out_push  = '{cls: pipe_cls_q, beat: out_beat};
+
+  // A beat offered to the link holds until it moves, also through a flush or a
+  // link down, so the queue behind it is dropped only in the cycle it moves.
+  assign head_held = !out_empty && !link_tx_ready_i;
+  assign out_flush = discard && !head_held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      purge_q <= 1'b0;
+    end else begin
+      purge_q <= discard && head_held;
+    end
+  end
 
   cal_fifo #(
       .Width($bits(out_entry_t)),
@@ -572,7 +590,7 @@ module cal_tx
   ) u_out (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (discard),
+      .flush_i    (out_flush),
       .push_i     (pipe_emit_q && !discard),
       .push_data_i(out_push),
       .full_o     (out_full),

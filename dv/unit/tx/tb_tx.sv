@@ -757,15 +757,26 @@ module tb_tx;
     sent[port]++;
   endtask
 
+  tlp_beat_t [NumPorts-1:0] tx_prev;
+  logic [NumPorts-1:0] tx_stalled;
+  int unsigned held_at_flush;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       link_ready <= '0;
+      tx_stalled = '0;
+      held_at_flush = 0;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
         if (link_tx[port].valid && !first_beat_seen[port]) begin
           first_beat_seen[port]  = 1'b1;
           first_beat_cycle[port] = cycle;
         end
+        if (tx_stalled[port] && (link_tx[port] != tx_prev[port])) begin
+          fail($sformatf("port %0d: beat changed while ready was low", port));
+        end
+        tx_prev[port] = link_tx[port];
+        tx_stalled[port] = link_tx[port].valid && !link_ready[port];
         if (link_tx[port].valid && link_ready[port]) begin
           if (link_tx[port].sop) begin
             if (rx_open[port]) begin
@@ -1112,14 +1123,18 @@ module tb_tx;
     end
     $display("tb_tx: mixed traffic drained, %0d TLPs sent", sent.sum());
 
-    // Link down and flush: queued TLPs of the port are dropped, later ones pass
-    for (int unsigned round = 0; round < 2; round++) begin
+    // Link down and flush: queued TLPs of the port are dropped, later ones pass.
+    // The third round flushes while the port transmits with ready low in most
+    // cycles, and the beat then offered must hold until it moves.
+    for (int unsigned round = 0; round < 3; round++) begin
       int unsigned port;
       port = 5;
-      ready_percent[port] = 80;
+      ready_percent[port] = (round == 2) ? 20 : 80;
       for (int cls = 0; cls < 3; cls++) begin
-        credit_hold[port][cls] = 1'b1;
-        hdr_limit[port][cls]   = hdr_used[port][cls];
+        credit_hold[port][cls] = (round < 2);
+        if (round < 2) begin
+          hdr_limit[port][cls] = hdr_used[port][cls];
+        end
       end
       // Stay inside the queue and buffer sizes so that every push is taken
       for (int unsigned count = 0; count < 6; count++) begin
@@ -1129,12 +1144,22 @@ module tb_tx;
                                             port, read_address(pick(64)), 1 + pick(64), 1'b0));
       end
       wait_sources(20000);
-      repeat (20) @(posedge clk);
+      if (round == 2) begin
+        while (!link_tx[port].valid) begin
+          @(posedge clk);
+        end
+      end else begin
+        repeat (20) @(posedge clk);
+      end
       if (round == 0) begin
         link_up[port] <= 1'b0;
       end else begin
         ctl[port].flush <= 1'b1;
         ctl[port].state <= PortContained;
+        @(negedge clk);
+        if (link_tx[port].valid && !link_ready[port]) begin
+          held_at_flush++;
+        end
         @(posedge clk);
         ctl[port].flush <= 1'b0;
       end
@@ -1168,6 +1193,9 @@ module tb_tx;
       wait_drained(100000);
     end
     $display("tb_tx: link down and flush dropped the queued TLPs, later traffic passed");
+    if (held_at_flush == 0) begin
+      fail("no beat waited for ready at the flush");
+    end
 
     // R2-5: completions of a peer read closed early are popped unsent, in any
     // position of the queue, while other completions and requests still leave
