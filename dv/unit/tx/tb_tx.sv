@@ -1162,6 +1162,11 @@ module tb_tx;
         end
         @(posedge clk);
         ctl[port].flush <= 1'b0;
+        // A TLP cut by the flush took credits that the partner never frees, so
+        // the link goes down as it would at a containment
+        if (round == 2) begin
+          link_up[port] <= 1'b0;
+        end
       end
       repeat (50) @(posedge clk);
       if (head_valid[port] != '0) begin
@@ -1171,7 +1176,7 @@ module tb_tx;
       // The partner starts its credits again only after a link down
       for (int cls = 0; cls < 3; cls++) begin
         expected[port][cls].delete();
-        if (round == 0) begin
+        if (round != 1) begin
           hdr_used[port][cls]  = 0;
           data_used[port][cls] = 0;
         end
