@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no
 part in it and who worked concrete cases through it. A second reading of the
 plan against the requirements added cases R2-1 to R2-6. Every case up to
-R2-6 was shown on the plan, and R3-1 and R3-2 were found in the design. The table keeps the failing case, its severity, the fix
+R2-6 was shown on the plan, R3-1 and R3-2 were found in the design, and
+R4-1 onwards by ``test_mixed_random``. The table keeps the failing case, its severity, the fix
 and the test or run that covers it. A test marked "not yet written" is in
 ``testplan.rst`` and in the known-issues list of the README.
 
@@ -206,3 +207,49 @@ and the test or run that covers it. A test marked "not yet written" is in
        for its target, or for the owner of the window hit while the CAM
        answer is awaited.
      - top-level ``test_contain_route_read``
+   * - R4-1
+     - Found by ``test_mixed_random`` (small build, seed 2). A port is
+       contained while the host read unit pushes a completion into its
+       egress queue. The read unit stops pushing at the flush, but the
+       queue stays bound to that completion until its last beat, so it
+       takes nothing more. The port never drains, and a peer write of
+       another port to it waits for ever, holding that port's fences.
+     - high
+     - The read unit pushes a completion whose first beat was taken to its
+       last beat, also after a flush. The egress queue discards the beats.
+     - ``tb_drd`` unit test (flush half-way through a push); top-level
+       ``test_contain_cpl_cut``
+   * - R4-2
+     - Found by ``test_mixed_random`` (small build, seeds 101 and 102 with
+       800 TLPs in 10 rounds). A peer write to a contained port waits at its
+       sender behind a fenced host write. Posted writes queued for a port
+       did not count towards its drained state, so the port drained and was
+       released, and the write was sent afterwards.
+     - high
+     - A routed posted write to a peer, in the receive queue, the route
+       pipeline or the push engine, keeps its target from draining. It then
+       reaches the egress queue while the target is not normal and is
+       discarded.
+     - top-level ``test_contain_fenced_write``
+   * - R4-3
+     - Found by ``test_mixed_random`` (small build, seed 101 with 800 TLPs
+       in 10 rounds) before R4-1 and R4-2 were fixed. The last completion
+       of a peer read waited about 400 cycles at the requester and was
+       neither sent nor replaced by a UR after the target's link-down
+       flush.
+     - high
+     - None yet. The run does not repeat since the R4-1 and R4-2 fixes,
+       and the cause is not found.
+     - top-level ``test_contain_last_cpl_held`` (the case as reported,
+       which passes)
+   * - R4-4
+     - Found by ``test_mixed_random`` (small build, seeds 101 and 102 with
+       800 TLPs in 10 rounds). A port is flushed while a beat is offered to
+       its link with ``link_tx_ready_i`` low. The transmit unit's output
+       queue was cleared at once, so the beat was withdrawn before it moved.
+     - medium
+     - The beat offered at the flush stays until the link takes it, and
+       the rest of the output queue is dropped in that cycle. Nothing new
+       joins the queue meanwhile.
+     - ``tb_tx`` unit test (flush with ready low in most cycles);
+       top-level ``test_contain_tx_hold``
