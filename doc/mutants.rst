@@ -13,7 +13,12 @@ The table
 The table was drawn with 30 rows, 15 in control logic and 15 in data logic.
 ``m09``, ``m12`` and ``m27`` left it (see Survivors and What was run), and a
 later draw added ``m31`` to ``m34``, two in control logic and two in data
-logic, so it holds 31. It is committed as drawn, before any run. Afterwards only the ``status`` column
+logic, so it holds 31. Rows ``m19`` and ``m34`` left when the two-level picks of the CPU path
+replaced their lines, both in control logic. A draw of control lines only
+(``--class control``) then added ``m35`` and ``m36``, so the table holds 31
+rows again, 15 of them in control logic. The script numbers new rows from
+the highest id left in the table, so these two were renumbered by hand to
+keep every id used once. It is committed as drawn, before any run. Afterwards only the ``status`` column
 changes, when a survivor is proved equivalent or waived. A row leaves the
 table only when its mutant does not build or its line is gone from the RTL. A
 later draw only adds rows, with new ids. When a line moves unchanged into
