@@ -15,7 +15,8 @@ The table was drawn with 30 rows, 15 in control logic and 15 in data logic.
 later draw added ``m31`` to ``m34``, two in control logic and two in data
 logic, so it holds 31. Rows ``m19`` and ``m34`` left when the two-level picks of the CPU path
 replaced their lines, both in control logic. A draw of control lines only
-(``--class control``) then added ``m35`` and ``m36``, so the table holds 31
+(``--class control``, from commit ``d57444f``) then added ``m35`` and
+``m36``, so the table holds 31
 rows again, 15 of them in control logic. The script numbers new rows from
 the highest id left in the table, so these two were renumbered by hand to
 keep every id used once. It is committed as drawn, before any run. Afterwards only the ``status`` column
