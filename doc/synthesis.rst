@@ -4,9 +4,10 @@ Synthesis and timing
 Both builds are synthesized flat for the ASAP7 PDK at the slow corner (SS
 libraries, RVT cells only) against one 360 MHz clock. The RAM wrappers in
 ``rtl/common`` map arrays of more than 4,096 bits to the PDK's register-file
-macros (``fakeregfile_128x64`` and ``fakeregfile_64x64``), which synthesis
-reads as Liberty cells. Smaller arrays, the header queues and the FIFOs are
-flops. ``make synth`` runs both builds, writes each netlist and its reports
+macros (``fakeregfile_128x64``, ``fakeregfile_64x64`` and
+``fakeregfile_32x46``), which synthesis reads as Liberty cells. The bodies
+of the receive header queues sit in such register files. Smaller arrays,
+the fields that are compared per entry and the FIFOs are flops. ``make synth`` runs both builds, writes each netlist and its reports
 under ``build/synth/<build>/`` and prints the summary that every figure below
 is taken from. It is not part of CI. The tool behind it is named in
 ``tools/README.rst``.
@@ -58,11 +59,13 @@ run, and the fast corner has not been timed.
 Results
 -------
 
-All figures are from ``make synth``. The first two rows are the design as
-it stands (commit ``5ddbf6a``, with the per-port CPU path, the per-class
-stall timers and the lossless event log). The last two rows were measured
-earlier, before those were added, and the row aimed at the full period also
-before the two unit changes listed further down. They are kept for
+All figures are from ``make synth`` on commit ``1116515``, which holds the
+two-level picks of the CPU path and the event log, the receive queues in
+register files, the egress aged bit and the route busy report. The two
+changes merged after it (the containment fixes of design review rows R4-1,
+R4-2 and R4-4, and the assertions of ``doc/formal.rst``) were not
+synthesized. Synthesis still aims at 85% of the period, and the netlist is
+timed at the full period. The last two rows are earlier runs, kept for
 comparison.
 
 .. list-table::
@@ -76,42 +79,41 @@ comparison.
      - Worst setup slack
      - Failing endpoints
    * - Small
+     - 460,083
+     - 109,433
+     - 90,417
+     - 92 (60 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 16
+       ``fakeregfile_32x46``), 21,499 um\ :sup:`2`
+     - +273 ps
+     - 0
+   * - Large
+     - 2,265,555
+     - 461,271
+     - 431,015
+     - 410 (320 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``, 64
+       ``fakeregfile_32x46``), 99,297 um\ :sup:`2`
+     - +155 ps
+     - 0
+   * - Small, commit ``5ddbf6a``
      - 580,296
      - 136,894
      - 103,919
-     - 66 (56 ``fakeregfile_128x64``, 10 ``fakeregfile_64x64``),
-       17,704 um\ :sup:`2`
+     - 66, 17,704 um\ :sup:`2`
      - +275 ps
      - 0
-   * - Large
+   * - Large, commit ``5ddbf6a``
      - 2,665,447
      - 569,176
      - 477,991
-     - 306 (304 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``),
-       84,116 um\ :sup:`2`
+     - 306, 84,116 um\ :sup:`2`
      - -2,125 ps
-     - 5,000 or more (the report lists 5,000)
-   * - Large, earlier
-     - 2,439,696
-     - 494,211
-     - 436,085
-     - 306 (304 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``),
-       84,116 um\ :sup:`2`
-     - +109 ps
-     - 0
-   * - Large, aimed at the full period
-     - 2,398,031
-     - 494,241
-     - 430,974
-     - 306 (304 ``fakeregfile_128x64``, 2 ``fakeregfile_64x64``),
-       84,116 um\ :sup:`2`
-     - -417 ps
-     - 1,431
+     - 5,000 or more
 
-Flops dominate the area. In the large build the header queues of the
-receive units (``cal_rx_hdrq``, 24 copies) make about a quarter of the gates.
-Sequential cells are 36% of the area in the large build and 42% in the small
-one.
+The synthesis estimate of the layout gives +476 ps (small) and +413 ps
+(large). Against commit ``5ddbf6a`` the large build lost 400,000 cells and
+108,000 registers, most of them from the receive queues and from the
+division circuits that the old round robins of the CPU path indexed with
+``%``.
 
 Cells by unit
 -------------
@@ -121,232 +123,162 @@ constraints, but with the cells grouped back into the modules of the RTL
 after a flat optimization, and ``tools/synth_report.py --units`` adds each
 unit up over its own modules. It fails on a missing section, a line it does
 not recognize, or units that do not add up to the cells and registers of the
-run. In this run a module with several places is built once for all of
-them, which costs timing, so its slack is not quoted and ``make synth``
-stays flat. Its totals are therefore close to, not equal to, those of
-``make synth``: on the same commit the small build came to 571,178 cells by
-unit against 580,296 flat (1.6% fewer).
+run. Its slack is not quoted, because ``make synth`` is the timing run. On
+commit ``1116515`` both builds came to the same totals as ``make synth``.
 
 The cells that synthesis leaves in ``cal_top`` itself (buffers and the
-logic between units that it moved there) are listed as glue. ``order`` is
-the part of ``cal_order`` outside its ingress and egress sides. Cells,
+logic between units that it moved there) are listed as glue. Cells,
 registers and area are for all instances of a unit together.
-
-Small build, ``make synth-units`` on commit ``37382d1`` (571,178 cells,
-136,860 registers, 103,152 um\ :sup:`2`):
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Instances
-     - Cells
-     - Registers
-     - Area (um\ :sup:`2`)
-     - RAM macros
-   * - ``cal_rx``
-     - 2
-     - 166,626
-     - 53,478
-     - 33,603
-     - 24
-   * - ``cal_outb``
-     - 1
-     - 104,264
-     - 23,986
-     - 17,928
-     - 8
+     - Instances (large / small)
+     - Cells, large
+     - Registers, large
+     - Area, large (um\ :sup:`2`)
+     - Cells, small
+     - Registers, small
+     - Area, small (um\ :sup:`2`)
    * - ``cal_drd``
-     - 1
-     - 71,972
-     - 16,391
-     - 18,066
-     - 24
+     - 1 / 1
+     - 696,431
+     - 98,709
+     - 139,319
+     - 73,061
+     - 16,615
+     - 18,127
+   * - ``cal_outb``
+     - 1 / 1
+     - 395,791
+     - 93,471
+     - 70,134
+     - 99,979
+     - 24,019
+     - 17,352
+   * - ``cal_rx``
+     - 8 / 2
+     - 336,110
+     - 103,495
+     - 94,407
+     - 83,135
+     - 25,672
+     - 23,471
    * - ``cal_order`` egress
-     - 1
-     - 60,984
-     - 15,140
-     - 11,176
-     - 8
+     - 1 / 1
+     - 270,270
+     - 61,112
+     - 48,036
+     - 62,306
+     - 15,220
+     - 11,433
    * - ``cal_top`` glue
-     - 1
-     - 58,937
+     - 1 / 1
+     - 168,828
      - 0
-     - 4,399
+     - 13,439
+     - 39,356
      - 0
+     - 2,882
    * - ``cal_err``
-     - 1
-     - 21,772
-     - 5,216
-     - 3,308
-     - 0
-   * - ``cal_order`` ingress
-     - 2
-     - 18,674
-     - 4,775
-     - 3,149
-     - 0
+     - 1 / 1
+     - 97,549
+     - 21,232
+     - 14,706
+     - 21,297
+     - 5,217
+     - 3,271
    * - ``cal_dwr``
-     - 1
-     - 18,627
+     - 1 / 1
+     - 66,624
+     - 15,150
+     - 9,962
+     - 18,888
      - 5,054
-     - 2,885
-     - 0
+     - 2,905
+   * - ``cal_order`` ingress
+     - 8 / 2
+     - 62,746
+     - 20,940
+     - 11,202
+     - 13,892
+     - 4,777
+     - 2,497
    * - ``cal_p2pcam``
-     - 1
-     - 15,076
+     - 1 / 1
+     - 58,207
+     - 14,575
+     - 10,294
+     - 15,523
      - 3,687
-     - 2,581
-     - 0
+     - 2,610
    * - ``cal_tx``
-     - 2
-     - 14,509
-     - 4,734
-     - 2,526
-     - 0
+     - 8 / 2
+     - 57,548
+     - 18,968
+     - 10,095
+     - 14,675
+     - 4,738
+     - 2,545
    * - ``cal_regs``
-     - 1
-     - 6,037
-     - 1,434
-     - 1,002
-     - 0
+     - 1 / 1
+     - 21,684
+     - 4,629
+     - 3,554
+     - 5,964
+     - 1,464
+     - 999
    * - ``cal_route``
-     - 2
-     - 4,919
-     - 1,304
-     - 803
-     - 0
+     - 8 / 2
+     - 16,937
+     - 5,744
+     - 2,962
+     - 3,488
+     - 1,308
+     - 623
    * - ``cal_cdiv_chan`` and ``cal_cdiv_ns``
-     - 3
-     - 4,841
+     - 9 / 3
+     - 8,450
+     - 1,132
+     - 1,067
+     - 4,598
      - 594
-     - 594
-     - 0
+     - 576
    * - ``cal_time``
-     - 1
-     - 3,930
-     - 1,065
-     - 1,129
+     - 1 / 1
+     - 8,172
+     - 2,112
+     - 1,826
+     - 3,910
+     - 1,066
+     - 1,127
+   * - ``cal_order``, rest, and ``cal_rst_sync``
+     - 1 / 1
+     - 208
      - 2
-   * - ``cal_order``, rest
-     - 1
-     - 7
-     - 0
-     - 1
-     - 0
-   * - ``cal_rst_sync``
-     - 1
-     - 3
+     - 10
+     - 11
      - 2
      - 1
-     - 0
 
-The large build was not run by unit. Its run was stopped unfinished on a
-loaded machine, so its table is missing here until ``make synth-units`` is
-run again.
+The read unit is now the largest in the large build. Its per-channel
+landed-data FIFOs and the indexed reads of the 256-entry slot table (5,248
+of 41,984 bits in each of six channels) make most of it.
 
-Failing paths
--------------
+Worst paths
+-----------
 
-The small build has no failing endpoint. Its worst path runs from the
-round-robin pointer of a port's CPU read transactions to their offer
-register (+275 ps), and the next ones from ``link_fc_limit_i`` to the
-egress queue heads.
-
-The large build fails at 360 MHz on two units, both changed after the
-earlier large run:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start to end
-     - Worst slack
-     - Path
-   * - CPU path to CPU path
-     - -2,125 ps
-     - round-robin pick over the 304 entries of the CPU write table, into
-       the B candidate registers (``u_outb.u_wr.rr_q`` to ``cand_id_q``), and
-       the write table valid bits into the same-ID order links
-   * - CPU path to CPU path
-     - -1,702 ps
-     - round-robin pick over a port's 36 read transactions, into its offer
-       register (``u_rdtxn.rr_q`` to ``offer_q``)
-   * - time base to time base
-     - -1,664 ps
-     - round-robin grant of the event log over its 17 waiting slots, into the
-       per-port error type registers (``u_log.u_arb.last_q`` to
-       ``error_types_q``)
-
-These need their picks split into two levels over registered group
-requests. That has not been done.
-
-In the earlier large run no endpoint failed. Its twenty worst paths (one
-for each pair of start and end registers) lay between +109 and +168 ps.
-All of them ended in the egress queues, at the eligibility bits, the data
-space counters and the class counts. They started at the completion queue
-read pointer, or at the descriptor state of the transmit unit, and ran
-through the transmit pop and the posted count.
-
-Aimed at the full period, the large build failed at the endpoints below,
-grouped by unit (start unit to end unit). Every one of them meets in the
-netlist aimed at 85%.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Start to end
-     - Worst slack
-     - Endpoints
-     - Path
-   * - order egress to order egress
-     - -417 ps
-     - 472
-     - completion queue read pointer, transmit pop, posted count, eligibility
-       of every queued entry (66 levels)
-   * - CPU path to CPU path
-     - -228 ps
-     - 29
-     - read slot chain to the read result register
-   * - host reads to CPU path
-     - -210 ps
-     - 303
-     - read-out FIFO, egress source arbitration, read slot links
-   * - route to receive
-     - -188 ps
-     - 112
-     - route write-back, queue head, issue pop, credit counters (59 levels)
-   * - route to order issue
-     - -123 ps
-     - 14
-     - the same chain into the posted release FIFO
-   * - host reads to host reads
-     - -121 ps
-     - 437
-     - landed-data FIFO head to the slot table
-   * - order egress to transmit
-     - -113 ps
-     - 27
-     - queue head to the transmit command registers
-   * - time base to divider
-     - -67 ps
-     - 4
-     - divider request select into the first adder stage
-   * - receive to receive
-     - -61 ps
-     - 13
-     - queue head, issue pop, credit counters
-   * - receive to peer CAM
-     - -35 ps
-     - 6
-     - arrival, route decode, CAM grant, request field select
-   * - receive to order issue
-     - -22 ps
-     - 1
-     - queue head to the posted release FIFO
-   * - receive to route
-     - -11 ps
-     - 13
-     - arrival, route decode, CAM grant, result buffer write
+No endpoint fails in either build. The worst paths of the large build run
+inside the receive unit, from the parse register and the posted queue's
+read pointer to the data credit counters (+155 to +223 ps), from
+``link_fc_limit_i`` to the egress queue heads (+173 ps), and from the read
+unit's landed-data FIFO pointers to the slot table (+181 ps). In the small
+build they run from ``link_fc_limit_i`` to the egress queue heads (+273
+ps), from the CPU path's AR register to a port's read queue (+339 ps), and
+inside the read unit (+355 ps). The round robins that failed at commit
+``5ddbf6a`` (the CPU write table, a port's read transactions and the event
+log grant) no longer appear among the 200 worst endpoints.
 
 Changes made for timing
 -----------------------
@@ -361,6 +293,14 @@ Changes made for timing
   waiting entries' indexes instead of a search over its result buffer. This
   shortens the write-back at the start of the path from the route unit
   through the receive queue head and the issue pop into the credit counters.
+* Every pick of the CPU path over more than 16 requesters is split in two
+  levels: a registered pick in each group of 16, then one over the groups
+  (``cal_outb_pick``, ``doc/outb.rst``). This covers the write table's free
+  search and B pick (304 entries), a port's read transactions (36) and its
+  slot choice (32).
+* The event log grant finds the first waiting slot in groups of nine, then
+  among the groups, in the same round-robin order as before
+  (``cal_time_log_arb``).
 
 Arrays over the macro limit
 ---------------------------
@@ -419,41 +359,34 @@ one.
      - 1 / 1
      - 39,424 / 4,928
      - flops
-     - owned elsewhere, not converted here
+     - every slot compares its deadline with the tick count and its target
+       with the flushed ports in every cycle
    * - ``rtl/drd/cal_drd_slots.sv``
      - ``quarantine_q``
      - 256 x 51 (small build 32 x 51, below the limit)
      - 1 / 1
      - 13,056 / 1,632
      - flops
-     - owned elsewhere, not converted here
+     - every record compares its deadline with the tick count in every
+       cycle
    * - ``rtl/p2pcam/cal_p2pcam.sv``
      - ``shadow_q``, ``active_q``
      - 64 x 110 each (small build 16 x 110, below the limit)
      - 1 / 1 each
      - 14,080 / 3,520
      - flops
-     - owned elsewhere, not converted here. Every entry is compared in
-       parallel
+     - every entry is compared in parallel
    * - ``rtl/outb/cal_outb_wseg.sv``
      - ``ring_q``
      - 16 x 256
      - 1 / 1
      - 4,096 / 4,096
      - flops
-     - at the limit, owned elsewhere, not converted here
+     - at the limit, which the wrapper keeps in flops
 
 No array in ``rtl/dwr``, ``rtl/regs`` or the ingress side of ``rtl/order``
 exceeds the limit. The Type 1 header view in ``cal_regs`` (8 x 512 bits) is
 combinational.
-
-The receive queues were moved after the results above were taken. ``make
-synth`` of the small build with the queues in register files gave 461,684
-cells, 108,898 registers and 90,463 um\ :sup:`2`, with 92 macros (60
-``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 16 ``fakeregfile_32x46``,
-21,499 um\ :sup:`2`), a worst setup slack of +228 ps and no failing
-endpoint. Against the small build row above that is 27,996 registers and
-13,456 um\ :sup:`2` less. The large build has not been synthesized since.
 
 Known issues
 ------------
@@ -469,7 +402,5 @@ Known issues
   instantiates the single-port wrapper, so no single-port macro is used.
 * A large-build run takes about half an hour on two threads of an idle
   machine.
-* The large build misses 360 MHz by 2,125 ps on the CPU path and event
-  log picks listed under Failing paths.
 * The summary lists the worst paths from the 200 worst endpoints only, so
   where wide buses fill that list it shows fewer than twenty distinct paths.
