@@ -1162,6 +1162,59 @@ module tb_outb;
     end
   endtask
 
+  // Reads answered without a TLP, twice as many as the immediate entries, while R is held.
+  // AR must stall once the entries are full, and every read is answered after R opens.
+  task automatic phase_imm_full();
+    localparam int unsigned ImmReads = 2 * cal_outb_pkg::ImmTxns;
+    localparam int unsigned StallCycles = 100;
+    int unsigned start;
+    int unsigned stalled;
+    int unsigned tlps_before;
+    int q;
+    q = 6;
+    tlps_before = tlp_count;
+    ctl[q].state <= PortContained;
+    r_stall_pct = 100;
+    wait_cycles(2);
+    for (int i = 0; i < ImmReads; i++) begin
+      int id;
+      int p;
+      id = 20 + i % 4;
+      p = i % NumPorts;
+      unique case (i % 5)
+        0: cpu_read(id, 0, UnclaimedAddr + 48'(128 * i), urand(4), 5, KindOnes, AxiRespDecErr,
+                    '0);
+        1: cpu_read(id, 0, ecam_addr(0, NumPorts + 1 + urand(8), urand(8), urand(1024)), 0, 2,
+                    KindOnes, AxiRespOkay, '0);
+        2: cpu_read(id, p, ecam_addr(sec_bus(p), 1 + urand(31), urand(8), urand(1024)), 0, 2,
+                    KindOnes, AxiRespOkay, '0);
+        3: cpu_read(id, q, mem_window(q) + 48'(PatternOffset) + 48'(64 * i), urand(2), 5,
+                    KindOnes, AxiRespSlvErr, '0);
+        default: cpu_read(id, p, ecam_addr(0, p, 0, 0), 0, 2, KindCfg, AxiRespOkay, hdr_reg(p, 0));
+      endcase
+    end
+
+    // AR held for a while with R closed
+    start = cycle;
+    stalled = 0;
+    while (stalled < StallCycles && cycle - start < 5000) begin
+      @(posedge clk);
+      stalled = (cpu_arvalid && !cpu_arready) ? stalled + 1 : 0;
+    end
+    if (stalled < StallCycles) begin
+      fail("immediate entries full: AR never stalled with R held");
+    end
+    $display("immediate entries full: AR stalled with %0d reads not yet presented", ar_q.size());
+
+    r_stall_pct = 20;
+    wait_idle(5000, "reads of full immediate entries");
+    ctl[q].state <= PortNormal;
+    wait_cycles(20);
+    if (tlp_count != tlps_before) begin
+      fail("a read answered without a TLP reached a link");
+    end
+  endtask
+
   // Random MMIO to every port's windows, several IDs and sizes
   logic [47:0] wr_next[NumPorts];
 
@@ -1783,6 +1836,7 @@ module tb_outb;
     phase_ecam_local();
     phase_ecam_tlp();
     phase_decerr();
+    phase_imm_full();
     phase_mmio_random(300);
     phase_posted_passes_reads();
     phase_all_tags();
