@@ -350,6 +350,11 @@ expiry to the R beat count as 2 to 3 ticks of the result.
        header, none for CRS
    * - DECERR for unclaimed addresses and a closed window, MMIO UR
      - passes, UR logged with its header
+   * - 32 reads answered without a TLP (DECERR bursts of 1 to 4 beats,
+       master aborts, SLVERR for a contained port, root port headers) on 4
+       IDs with R held, so that the 16 immediate entries fill
+     - AR held for 100 cycles with 10 reads not yet presented, then all 32
+       answered in order per ID with the right response and data, no TLP
    * - 300 random MMIO reads and writes on all ports, 8 IDs, narrow and
        full bursts, strobe holes
      - passes
