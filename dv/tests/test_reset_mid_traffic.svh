@@ -15,7 +15,17 @@ task automatic test_reset_mid_traffic();
   end
   wait_cycles(300 + $urandom % 200);
 
-  // Reset in mid-traffic; everything in flight is lost with it
+  // Reset in mid-traffic; everything in flight is lost with it. The reset is
+  // asserted only while a W beat is held by a stall, because the beat then stays
+  // valid into the next cycle and the reset lands on a streaming W channel
+  // whichever side of the edge the values are read.
+  for (int i = 0; (mem_wvalid & ~mem_wready) == '0; i++) begin
+    if (i == 5000) begin
+      cal_scoreboard_pkg::fail("no stalled W beat within 5000 cycles to reset on");
+      break;
+    end
+    @(posedge clk);
+  end
   rst_n <= 1'b0;
   for (int p = 0; p < NumPorts; p++) link_send_q[p].delete();
   wait_cycles(5);
