@@ -143,7 +143,8 @@ Tests
        state, initial credits after release.
      - DR-7
    * - ``test_reset_mid_traffic``
-     - Block reset while every port streams writes, with every model reset.
+     - Block reset while every port streams writes, asserted in a cycle in
+       which a W beat waits for WREADY, with every model reset.
      - APB read in the first cycle after reset ends returns the ID, initial
        credits are advertised again, traffic after reset is correct.
      -
@@ -514,7 +515,10 @@ unit test run and every small-build run of the list (``make coverage
 COVERAGE_TESTS='^unit/|^top/small/'``). The large build has not been run
 with coverage. In those runs the channel points still came from one
 generate loop, so they show a write and a read on some channel, not on
-each. ``c_reset_mid_traffic`` and ``rd_cover_imm_full`` were not hit.
+each. ``c_reset_mid_traffic`` and ``rd_cover_imm_full`` were not hit in
+those runs. Their tests were changed afterwards, and the entries for the two
+points come from the new ``tb_outb`` runs (seeds 1 and 2) and the new
+small-build run of ``test_reset_mid_traffic``.
 
 .. list-table::
    :header-rows: 1
@@ -570,7 +574,7 @@ each. ``c_reset_mid_traffic`` and ``rd_cover_imm_full`` were not hit.
      - ``test_intx`` (small)
    * - ``c_reset_mid_traffic``: reset in the cycle after a W beat
      - ``cal_top`` ports
-     - not hit (units and small build)
+     - ``test_reset_mid_traffic`` (small)
    * - ``c_cause_malformed``, ``c_cause_overflow``, ``c_cause_poisoned``, ``c_cause_src_valid``, ``c_cause_nonfatal``, ``c_cause_fatal``, ``c_cause_link_down``, ``c_cause_egress_stall``: containment with each cause
      - ``cal_err_contain`` ports
      - ``c_cause_malformed``: ``test_errors`` (small), ``test_contain_fenced_reads`` (small), ``test_contain_drained_time`` (small) and others; ``c_cause_overflow``: ``test_errors`` (small), ``test_contain_release_random`` (small); ``c_cause_poisoned``: ``test_contain_release_random`` (small); ``c_cause_src_valid``: ``test_contain_release_random`` (small); ``c_cause_nonfatal``: ``test_contain_release_random`` (small); ``c_cause_fatal``: ``test_contain_release_random`` (small); ``c_cause_link_down``: ``test_contain_release_random`` (small); ``c_cause_egress_stall``: ``test_egress_stall_np`` (small), ``test_contain_release_random`` (small)
@@ -594,7 +598,7 @@ each. ``c_reset_mid_traffic`` and ``rd_cover_imm_full`` were not hit.
      - ``cpl_cover_tail``: ``tb_outb``; ``cpl_cover_status_error``: ``tb_outb``, ``test_cpu_error_log`` (small)
    * - ``rd_cover_err_chunk``, ``rd_cover_imm_full``
      - ``rtl/outb/cal_outb_rd.sv``
-     - ``rd_cover_err_chunk``: ``tb_outb``, ``test_tag_exhaust_linkdown`` (small), ``test_contain_drained_time`` (small) and others; ``rd_cover_imm_full``: not hit (units and small build)
+     - ``rd_cover_err_chunk``: ``tb_outb``, ``test_tag_exhaust_linkdown`` (small), ``test_contain_drained_time`` (small) and others; ``rd_cover_imm_full``: ``tb_outb``
    * - ``port_cover_timeout``, ``port_cover_report_wait``
      - ``rtl/outb/cal_outb_port.sv``
      - ``port_cover_timeout``: ``tb_outb``, ``test_cpl_timeout`` (small), ``test_cpl_timeout_same_cycle`` (small) and others; ``port_cover_report_wait``: ``test_cpl_timeout_same_cycle`` (small)
