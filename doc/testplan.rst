@@ -518,7 +518,7 @@ generate loop, so they show a write and a read on some channel, not on
 each. ``c_reset_mid_traffic`` and ``rd_cover_imm_full`` were not hit in
 those runs. Their tests were changed afterwards, and the entries for the two
 points come from the new ``tb_outb`` runs (seeds 1 and 2) and the new
-small-build run of ``test_reset_mid_traffic``.
+runs of ``test_reset_mid_traffic`` in both builds.
 
 .. list-table::
    :header-rows: 1
@@ -574,7 +574,7 @@ small-build run of ``test_reset_mid_traffic``.
      - ``test_intx`` (small)
    * - ``c_reset_mid_traffic``: reset in the cycle after a W beat
      - ``cal_top`` ports
-     - ``test_reset_mid_traffic`` (small)
+     - ``test_reset_mid_traffic`` (small, large)
    * - ``c_cause_malformed``, ``c_cause_overflow``, ``c_cause_poisoned``, ``c_cause_src_valid``, ``c_cause_nonfatal``, ``c_cause_fatal``, ``c_cause_link_down``, ``c_cause_egress_stall``: containment with each cause
      - ``cal_err_contain`` ports
      - ``c_cause_malformed``: ``test_errors`` (small), ``test_contain_fenced_reads`` (small), ``test_contain_drained_time`` (small) and others; ``c_cause_overflow``: ``test_errors`` (small), ``test_contain_release_random`` (small); ``c_cause_poisoned``: ``test_contain_release_random`` (small); ``c_cause_src_valid``: ``test_contain_release_random`` (small); ``c_cause_nonfatal``: ``test_contain_release_random`` (small); ``c_cause_fatal``: ``test_contain_release_random`` (small); ``c_cause_link_down``: ``test_contain_release_random`` (small); ``c_cause_egress_stall``: ``test_egress_stall_np`` (small), ``test_contain_release_random`` (small)
