@@ -401,6 +401,20 @@ module tb_outb;
     tag_free_tick[p][tag] = ticks + 2 * int'(cfg.cpl_timeout);
   endfunction
 
+  // Every port's held completions in a random order
+  function automatic void shuffle_held_completions();
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = cplq[p].size() - 1; i > 0; i--) begin
+        int j;
+        cpl_item_t swap;
+        j = int'(urand(i + 1));
+        swap = cplq[p][i];
+        cplq[p][i] = cplq[p][j];
+        cplq[p][j] = swap;
+      end
+    end
+  endfunction
+
   function automatic void queue_cpl(int p, cpl_item_t item);
     cplq[p].push_back(item);
   endfunction
@@ -1462,16 +1476,7 @@ module tb_outb;
     if (!full) begin
       fail("shuffled IDs: not every port reached all its tags in flight at once");
     end
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int i = cplq[p].size() - 1; i > 0; i--) begin
-        int j;
-        cpl_item_t swap;
-        j = int'(urand(i + 1));
-        swap = cplq[p][i];
-        cplq[p][i] = cplq[p][j];
-        cplq[p][j] = swap;
-      end
-    end
+    shuffle_held_completions();
     start = cycle;
     hold_cpl = 0;
     wait_idle(50000, "shuffled completions of reads sharing IDs");
@@ -1541,16 +1546,7 @@ module tb_outb;
       fail($sformatf("write table full: %0d writes behind held ones answered early",
                      held - writes_out));
     end
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int i = cplq[p].size() - 1; i > 0; i--) begin
-        int j;
-        cpl_item_t swap;
-        j = int'(urand(i + 1));
-        swap = cplq[p][i];
-        cplq[p][i] = cplq[p][j];
-        cplq[p][j] = swap;
-      end
-    end
+    shuffle_held_completions();
     start = cycle;
     hold_cpl = 0;
     wait_idle(50000, "writes of a full write table");
@@ -1592,16 +1588,7 @@ module tb_outb;
     if (!full) begin
       fail("shared read IDs: not every port reached all its tags in flight at once");
     end
-    for (int p = 0; p < NumPorts; p++) begin
-      for (int i = cplq[p].size() - 1; i > 0; i--) begin
-        int j;
-        cpl_item_t swap;
-        j = int'(urand(i + 1));
-        swap = cplq[p][i];
-        cplq[p][i] = cplq[p][j];
-        cplq[p][j] = swap;
-      end
-    end
+    shuffle_held_completions();
     start = cycle;
     hold_cpl = 0;
     wait_idle(50000, "shuffled completions of reads sharing IDs across ports");
