@@ -59,14 +59,14 @@ run, and the fast corner has not been timed.
 Results
 -------
 
-All figures are from ``make synth`` on commit ``1116515``, which holds the
-two-level picks of the CPU path and the event log, the receive queues in
-register files, the egress aged bit and the route busy report. The two
-changes merged after it (the containment fixes of design review rows R4-1,
-R4-2 and R4-4, and the assertions of ``doc/formal.rst``) were not
-synthesized. Synthesis still aims at 85% of the period, and the netlist is
-timed at the full period. The last two rows are earlier runs, kept for
-comparison.
+All figures are from ``make synth``. The first two rows are the design as
+it stands (commit ``66c07e9``), with the two-level picks of the CPU path
+and the event log, the receive queues in register files, the egress aged
+bit, the route busy report and the containment fixes. Synthesis still aims
+at 85% of the period, and the netlist is timed at the full period. The
+rows of commit ``1116515`` come from the run that the unit table below was
+taken from, before the containment fixes, and the last two rows are the
+runs before this work, kept for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -79,19 +79,33 @@ comparison.
      - Worst setup slack
      - Failing endpoints
    * - Small
+     - 461,768
+     - 109,565
+     - 90,633
+     - 92 (60 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 16
+       ``fakeregfile_32x46``), 21,499 um\ :sup:`2`
+     - +252 ps
+     - 0
+   * - Large
+     - 2,278,354
+     - 463,343
+     - 432,674
+     - 410 (320 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``, 64
+       ``fakeregfile_32x46``), 99,297 um\ :sup:`2`
+     - +115 ps
+     - 0
+   * - Small, commit ``1116515``
      - 460,083
      - 109,433
      - 90,417
-     - 92 (60 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 16
-       ``fakeregfile_32x46``), 21,499 um\ :sup:`2`
+     - 92, 21,499 um\ :sup:`2`
      - +273 ps
      - 0
-   * - Large
+   * - Large, commit ``1116515``
      - 2,265,555
      - 461,271
      - 431,015
-     - 410 (320 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``, 64
-       ``fakeregfile_32x46``), 99,297 um\ :sup:`2`
+     - 410, 99,297 um\ :sup:`2`
      - +155 ps
      - 0
    * - Small, commit ``5ddbf6a``
@@ -109,11 +123,11 @@ comparison.
      - -2,125 ps
      - 5,000 or more
 
-The synthesis estimate of the layout gives +476 ps (small) and +413 ps
-(large). Against commit ``5ddbf6a`` the large build lost 400,000 cells and
-108,000 registers, most of them from the receive queues and from the
-division circuits that the old round robins of the CPU path indexed with
-``%``.
+The synthesis estimate of the layout gives +507 ps (small) and +407 ps
+(large). Against commit ``5ddbf6a`` the large build lost about 390,000
+cells and 106,000 registers, most of them from the receive queues and from
+the division circuits that the old round robins of the CPU path indexed
+with ``%``.
 
 Cells by unit
 -------------
@@ -128,7 +142,8 @@ commit ``1116515`` both builds came to the same totals as ``make synth``.
 
 The cells that synthesis leaves in ``cal_top`` itself (buffers and the
 logic between units that it moved there) are listed as glue. Cells,
-registers and area are for all instances of a unit together.
+registers and area are for all instances of a unit together. The table is
+from commit ``1116515``.
 
 .. list-table::
    :header-rows: 1
@@ -270,15 +285,15 @@ Worst paths
 -----------
 
 No endpoint fails in either build. The worst paths of the large build run
-inside the receive unit, from the parse register and the posted queue's
-read pointer to the data credit counters (+155 to +223 ps), from
-``link_fc_limit_i`` to the egress queue heads (+173 ps), and from the read
-unit's landed-data FIFO pointers to the slot table (+181 ps). In the small
-build they run from ``link_fc_limit_i`` to the egress queue heads (+273
-ps), from the CPU path's AR register to a port's read queue (+339 ps), and
-inside the read unit (+355 ps). The round robins that failed at commit
-``5ddbf6a`` (the CPU write table, a port's read transactions and the event
-log grant) no longer appear among the 200 worst endpoints.
+inside the read unit, from a channel's landed-data FIFO read pointer to the
+landed counts of other channels and to the slot table (+115 to +155 ps),
+from the route's CAM target queue to the receive data credit counters
+(+137 ps), and from the posted queue's read pointer to the same counters
+(+143 ps). In the small build they run from ``link_fc_limit_i`` to the
+egress queue heads and the transmit command registers (+252 to +369 ps).
+The round robins that failed at commit ``5ddbf6a`` (the CPU write table, a
+port's read transactions and the event log grant) no longer appear among
+the 200 worst endpoints.
 
 Changes made for timing
 -----------------------
