@@ -376,6 +376,18 @@ was run). Their status column names the check, and none is waived.
   The row has left the table: the lossless event log adds a multi-bit lost
   count in one term, and the two single-bit terms of the drawn line are gone.
 
+``m36`` (``cal_outb_cpl.sv`` line 210, reset value of ``cpl_extra_q`` set to 1)
+  Drawn after the others, it survived its first run. ``cpl_extra_q`` is read
+  only in the ``CplData`` state, and the only way into ``CplData`` and
+  ``CplTail`` is a take in ``CplIdle``, which loads it from the completion's
+  own header. A flush sends the engine to ``CplIdle`` or ``CplDrop``, never
+  to ``CplData``. So the reset value never reaches an output, and no test can
+  kill the mutant. Neither proof of ``make mutants-prove`` settles it: the
+  miter cuts the registers loose, and eqy's sat strategy at depth 2 does not
+  see past the state register. A proof needs an invariant that ties
+  ``cpl_extra_q`` to the state, which we have not written, so the row is
+  waived with this reason. It is the only waived row.
+
 Equivalence proofs
 ------------------
 
