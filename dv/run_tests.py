@@ -14,7 +14,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
-from core_pool import Pool, machine_cores  # noqa: E402
+from core_pool import Pool, machine_cores, own_make_env  # noqa: E402
 
 BUILD_DEFINE = {"large": "0", "small": "1"}
 COVERAGE_SCOPE = "dv/coverage/scope.vlt"
@@ -28,7 +28,7 @@ def run(cmd, log, timeout):
     start = time.time()
     with open(log, "w") as out:
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                start_new_session=True)
+                                start_new_session=True, env=own_make_env())
         while True:
             pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
             if pid:

@@ -6,6 +6,19 @@ import threading
 import time
 
 
+def own_make_env():
+    """The environment without the calling make's job server.
+
+    Under make -j the compiler's make would join the outer job server and
+    share its few slots with every other target, so a compile given N cores
+    would run one job at a time. The core pool already limits the jobs.
+    """
+    env = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
+        env.pop(name, None)
+    return env
+
+
 def machine_cores():
     # The CPUs this process may use, so that a taskset limit is followed
     try:

@@ -11,7 +11,7 @@ import signal
 import subprocess
 import sys
 
-from core_pool import Pool, machine_cores
+from core_pool import Pool, machine_cores, own_make_env
 
 # Shared with the test runners that CI starts alongside
 CORES = None
@@ -497,7 +497,7 @@ def run_command(cmd, cwd, log, timeout):
     """Returns the exit code, or None when the wall-clock limit ends the whole process group."""
     with open(log, "w") as out:
         process = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+                                   start_new_session=True, env=own_make_env())
         try:
             return process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
