@@ -56,14 +56,14 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: ${EQCHECK_GOLDEN_X:-free}
+golden_x: ${EQUIV_GOLDEN_X:-${EQCHECK_GOLDEN_X:-free}}
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: ${EQCHECK_WALL:-1800}
 JOB
-if [ "${EQCHECK_RESET:-0}" = "1" ]; then
+if [ "${EQUIV_RESET:-${EQCHECK_RESET:-0}}" = "1" ]; then
   printf "reset: {rst_ni: 0}\nreset_cycles: 2\n" >> "$work/job.yaml"
 fi
 

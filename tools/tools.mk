@@ -19,6 +19,7 @@ SYNTH_REPORT = python3 tools/synth_report.py
 # Place and route: the OpenROAD flow runs with this binary in place of openroad
 PNR_OPENROAD_EXE = $(shell command -v laypnr)
 # Equivalence of one unit's netlist with its RTL: TOP NETLIST STAGES WORKDIR [NAME=VALUE..]
-EQCHECK_UNIT = tools/eqcheck_unit.sh
+EQUIV_UNIT = tools/eqcheck_unit.sh
+EQCHECK_UNIT = $(EQUIV_UNIT)
 # Netlist tests of the small build: MODE NETLIST WORKDIR, MODE smoke or reset
 GATESIM = tools/gatesim.sh
