@@ -26,7 +26,7 @@ PNR_TOP_dwr := cal_dwr
 PNR_PARAMETERS_dwr := Build=1
 # 3,836 port bits need a longer die edge than 40% utilization gives
 PNR_UTILIZATION_dwr := 30
-PNR_EQ_OPTIONS_dwr := EQCHECK_GOLDEN_X=dont_care EQCHECK_RESET=1
+PNR_EQ_OPTIONS_dwr := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
 
 PNR_TOP_regs := cal_regs
 PNR_PARAMETERS_regs := Build=1
@@ -35,7 +35,7 @@ PNR_TOP_order_ingress := cal_order_ingress
 PNR_PARAMETERS_order_ingress := NumPorts=2 PortIndex=0
 # Reads past the end of its arrays are x in the RTL, and with them free the
 # proof found no answer
-PNR_EQ_OPTIONS_order_ingress := EQCHECK_GOLDEN_X=dont_care EQCHECK_RESET=1
+PNR_EQ_OPTIONS_order_ingress := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
 
 # Units under 40,000 cells that are laid out once their current changes are
 # merged: make pnr PNR_UNITS="$(PNR_UNITS_LATER)"
@@ -50,7 +50,7 @@ PNR_PARAMETERS_tx := Build=1 PortIndex=0
 PNR_TOP_time := cal_time
 PNR_PARAMETERS_time := Build=1
 PNR_MACROS_time := fakeregfile_64x64
-PNR_EQ_OPTIONS_time := EQCHECK_GOLDEN_X=dont_care EQCHECK_RESET=1
+PNR_EQ_OPTIONS_time := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
 
 PNR_TOP_err := cal_err
 PNR_PARAMETERS_err := Build=1
@@ -110,7 +110,7 @@ pnr-eq:
 	exit $$status
 
 $(PNR_EQ_UNITS): pnr-eq-%:
-	$(PNR_EQ_OPTIONS_$*) $(EQCHECK_UNIT) $(PNR_TOP_$*) \
+	$(PNR_EQ_OPTIONS_$*) $(EQUIV_UNIT) $(PNR_TOP_$*) \
 	  $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
 	  $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq $(PNR_PARAMETERS_$*)
 
