@@ -1,8 +1,8 @@
 #!/usr/bin/env bash
 # Proves one unit's netlist equal to its RTL: TOP NETLIST STAGES WORKDIR [NAME=VALUE..]
 # Exit 0 is a proof. Any other exit, 2 (no answer) included, is a failed check.
-# EQCHECK_GOLDEN_X=dont_care lets an x of the RTL (a read past the end of an
-# array, say) take any value, and EQCHECK_RESET=1 compares from rst_ni low
+# EQUIV_GOLDEN_X=dont_care lets an x of the RTL (a read past the end of an
+# array, say) take any value, and EQUIV_RESET=1 compares from rst_ni low
 # rather than from any power-up state.
 set -uo pipefail
 if [ $# -lt 4 ]; then
@@ -56,14 +56,14 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: ${EQUIV_GOLDEN_X:-${EQCHECK_GOLDEN_X:-free}}
+golden_x: ${EQUIV_GOLDEN_X:-free}
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: ${EQCHECK_WALL:-1800}
 JOB
-if [ "${EQUIV_RESET:-${EQCHECK_RESET:-0}}" = "1" ]; then
+if [ "${EQUIV_RESET:-0}" = "1" ]; then
   printf "reset: {rst_ni: 0}\nreset_cycles: 2\n" >> "$work/job.yaml"
 fi
 

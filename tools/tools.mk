@@ -20,6 +20,5 @@ SYNTH_REPORT = python3 tools/synth_report.py
 PNR_OPENROAD_EXE = $(shell command -v laypnr)
 # Equivalence of one unit's netlist with its RTL: TOP NETLIST STAGES WORKDIR [NAME=VALUE..]
 EQUIV_UNIT = tools/eqcheck_unit.sh
-EQCHECK_UNIT = $(EQUIV_UNIT)
 # Netlist tests of the small build: MODE NETLIST WORKDIR, MODE smoke or reset
 GATESIM = tools/gatesim.sh
