@@ -329,6 +329,21 @@ module cal_rx_hdrq
 
   assign live_o = |live_q;
 
+  // PEER TARGET OF EVERY ROUTED ENTRY
+  // Read by the non-posted and posted queues below. The completion queue
+  // leaves it unread, and synthesis removes it there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Depth-1:0] peer_q;
+  logic [Depth-1:0][PortIdxWidth-1:0] egress_port_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    if (wb_valid_i) begin
+      peer_q[wb_slot_i] <= (wb_route_i.dest == RoutePeer);
+      egress_port_q[wb_slot_i] <= wb_route_i.egress_port;
+    end
+  end
+
   // PEER TARGET TRACKING
   // Every committed entry compares its route with the ports that are not
   // normal, so a request queued behind fenced writes is answered at once. The
@@ -343,15 +358,6 @@ module cal_rx_hdrq
     logic [SlotWidth-1:0] doom_slot_q;
     logic doom_pick_valid;
     logic [SlotWidth-1:0] doom_pick;
-    logic [Depth-1:0] peer_q;
-    logic [Depth-1:0][PortIdxWidth-1:0] egress_port_q;
-
-    always_ff @(posedge clk_i) begin
-      if (wb_valid_i) begin
-        peer_q[wb_slot_i] <= (wb_route_i.dest == RoutePeer);
-        egress_port_q[wb_slot_i] <= wb_route_i.egress_port;
-      end
-    end
 
     // Header fields of the UR completion of every entry. The answer reads them
     // by slot at any time, which a register file port shared with the head
@@ -443,16 +449,6 @@ module cal_rx_hdrq
     // A peer write keeps its target from draining until it is popped, so that it
     // reaches the target's egress queue while the target is not normal and is
     // discarded there instead of waiting through the release.
-    logic [Depth-1:0] peer_q;
-    logic [Depth-1:0][PortIdxWidth-1:0] egress_port_q;
-
-    always_ff @(posedge clk_i) begin
-      if (wb_valid_i) begin
-        peer_q[wb_slot_i] <= (wb_route_i.dest == RoutePeer);
-        egress_port_q[wb_slot_i] <= wb_route_i.egress_port;
-      end
-    end
-
     always_comb begin
       busy_to_o = '0;
       for (int slot = 0; slot < Depth; slot++) begin
