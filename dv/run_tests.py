@@ -94,7 +94,7 @@ class Runner:
         # The images whose runs simulate long stretches of time keep -O1,
         # because unoptimized they ran several times slower.
         optimize = "OPT_FAST=-O0 OPT_SLOW=-O0"
-        if name in OPTIMIZED_IMAGES:
+        if name in OPTIMIZED_IMAGES or self.args.optimize:
             optimize = "OPT_FAST=-O1 OPT_SLOW=-O0"
         cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
                "-Wno-style", "-j", str(jobs)] + groups + coverage + [
@@ -289,6 +289,8 @@ def parse():
                         help="cores that one run of the second simulator takes")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build the Verilator images without coverage")
+    parser.add_argument("--optimize", action="store_true",
+                        help="build every Verilator image at -O1, for long runs")
     parser.add_argument("--list", action="store_true", help="print the runs and stop")
     parser.add_argument("--compile-timeout", type=int, default=5400,
                         help="seconds before a compile counts as failed")

@@ -24,7 +24,8 @@ test-long:
 	  --plusarg +mixed_txns=$(LONG_TXNS) --plusarg +mixed_rounds=$(LONG_ROUNDS)
 
 # Both simulators run even when the first one fails, and any failed run fails
-# the target. The Verilator images are built once, without coverage.
+# the target. The Verilator images are built once, at -O1 and without coverage,
+# because the runs are long.
 test-sweep:
 	@mkdir -p $(SWEEP_DIR)
 	@rm -f $(SWEEP_RESULTS)
@@ -41,7 +42,7 @@ test-sweep:
 	done
 	@status=0; \
 	if [ -s $(SWEEP_DIR)/verilator.txt ]; then \
-	  python3 dv/run_tests.py --sim verilator --only top --no-coverage --jobs $(SWEEP_JOBS) \
+	  python3 dv/run_tests.py --sim verilator --only top --no-coverage --optimize --jobs $(SWEEP_JOBS) \
 	    --top-compile-jobs $(SWEEP_JOBS) --build-dir $(SWEEP_DIR) --results $(SWEEP_RESULTS) \
 	    --runs $(SWEEP_DIR)/verilator.txt --run-timeout 7200 \
 	    --plusarg +mixed_txns=$(LONG_TXNS) --plusarg +mixed_rounds=$(LONG_ROUNDS) || status=1; \
