@@ -243,15 +243,21 @@ that covers it.
        since R5-2 it takes the discard path instead
    * - R4-3
      - Found by ``test_mixed_random`` (small build, seed 101 with 800 TLPs
-       in 10 rounds) before R4-1 and R4-2 were fixed. The last completion
-       of a peer read waited about 400 cycles at the requester and was
-       neither sent nor replaced by a UR after the target's link-down
-       flush.
+       in 10 rounds) on RTL without the R3-1 fix. The last completion of a
+       peer read passes its slot check, which frees the slot, and the
+       target is flushed by link down before the completion's first beat
+       enters the requester's egress queue. The target's issue logic drops
+       the completion at the flush, and the read is no longer open, so no
+       UR is made. The requester never gets the read's last bytes.
      - high
-     - None yet. The run does not repeat since the R4-1 and R4-2 fixes,
-       and the cause is not found.
-     - top-level ``test_contain_last_cpl_held`` (the case as reported,
-       which passes)
+     - Fixed with R3-1. A free slot whose last completion is still counted
+       between its check and the egress queue closes with a UR for the
+       unsent bytes when its target is flushed. A check in the flush cycle
+       is refused, so the read is then closed as an open one.
+     - top-level ``test_contain_last_cpl_flush`` (link down 0 to 24 cycles
+       after the completion's last beat); ``tb_drd`` unit test (dropped
+       last completion); top-level ``test_contain_last_cpl_held`` (a held
+       completion at the requester)
    * - R4-4
      - Found by ``test_mixed_random`` (small build, seeds 101 and 102 with
        800 TLPs in 10 rounds). A port is flushed while a beat is offered to

@@ -329,6 +329,15 @@ Tests
      - The requester gets the read's 512 bytes exactly once: the held
        completion, or one UR for its bytes.
      - R4-3
+   * - ``test_contain_last_cpl_flush``
+     - A 64-byte peer read of port 0 to the last port, answered in one
+       completion. The target's link goes down with its trigger disabled
+       0 to 24 cycles after the completion's last beat, one offset a round,
+       so that the flush meets the completion before its slot check, after
+       its acceptance and before its push, or after its push.
+     - The requester gets the 64 bytes or one UR for them in every round,
+       and both outcomes are seen.
+     - R4-3
    * - ``test_contain_return_read``
      - The last port is flushed by link down with its trigger disabled and
        reads drained, then its link comes up in cycle U. Port 0 sends a
