@@ -1065,6 +1065,20 @@ compare with the count that includes the current cycle's pop
 It is run by ``make test-long`` from ``dv/tests/long.txt``, because
 ``list.txt`` carries no run length. The sweep itself was not rerun.
 
+The lost completion R4-3 was traced in the run that showed it (small
+build, seed 101 at the long size, commit ``d8386ea``, second simulator).
+The last completion of a peer read of port 0 passed its slot check, which
+freed the slot, and the target's link-down flush came in the cycle after
+the check's answer, while the completion waited for the target's push
+engine, so it was dropped at the target and no UR was made. The R3-1 fix
+(commit ``9b4a2b3``) closes such a read with a UR. In the second simulator,
+``test_contain_last_cpl_flush`` (small build) loses the completion when the
+link goes down 3 to 5 cycles after its last beat on ``d8386ea`` and on
+``486647c``, the parent of ``9b4a2b3``, and passes on ``9b4a2b3``, on the
+fix commits of R4-1, R4-2 and R4-4 and on the current RTL. A test added to
+the testbench changes the random streams, so seed 101 gives other traffic
+on later commits, and its passes there say nothing about this fault.
+
 The scoreboard check of this test is stricter than the specification. It
 expects every MMIO and configuration write of a port at the link in AW
 order, while a posted write may pass an older configuration write that
