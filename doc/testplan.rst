@@ -591,6 +591,50 @@ Tests
        the read does not pass the write. B and R OKAY with the written
        data or the device's configuration dword.
      -
+   * - ``test_stuck_credits``
+     - ``EGRESS_STALL_LIMIT`` of 2,000 and ``CPL_TIMEOUT`` of 200. Four
+       rounds, each with a random stuck port whose partner grants no more
+       posted, then non-posted, then completion credits, then none of the
+       three. At the start of a round another port sends one peer write
+       and one peer read to the stuck port and the stuck port's device
+       reads host memory, so that each withheld class has a TLP waiting.
+       Its device also sends host writes and reads, an MSI and 512-byte
+       peer reads of the other ports. Every other port sends host writes
+       and reads, MSIs, and peer writes and reads to the stuck port and
+       (large build) between healthy ports, before, during and after the
+       containment. The CPU issues MMIO reads and writes and Type 0 and
+       Type 1 configuration reads and writes to every port. While the
+       stuck port is normal, the CPU sends it at most 8 MMIO writes in a
+       round, so that fewer than 16 wait for its posted credits at any
+       time (17 or more hold other ports' requests in the shared MMIO
+       write ring, a known issue), at most 3 reads and one configuration
+       write, and it keeps at most 6 reads and
+       configuration writes open to each healthy port. The other ports'
+       partners grant every credit and hold ready high in at least 75% of
+       the cycles. The stuck port is released once drained, and its
+       device sends a write and a read after the release.
+     - Every host write, MSI, read and TLP of the healthy ports once and
+       unchanged, through the scoreboard. Containment with cause egress
+       stall no earlier than the limit after the last beat of every class
+       at the stuck port (or the hold, if later), and no later than the
+       limit plus 16 cycles after a withheld probe's last beat (posted or
+       non-posted) or the limit plus 364 cycles after the probe read's
+       last R beat (completion). Peer reads open to the stuck port at the
+       containment get UR within 360 cycles. CPU requests to the stuck
+       port that are outstanding at the containment are answered within
+       360 cycles, later ones before the release with SLVERR within 360
+       cycles, and ones after the release with OKAY. Every CPU request to
+       a healthy port starts at its port within 360 cycles of its address
+       handshake, and every host read completion of a healthy port within
+       360 cycles of the read's last R beat. In rounds that withhold
+       posted credits, host reads that their port sent after one of its
+       writes to the stuck port are left out of that bound, because the
+       ordering rules hold them behind the write. Credits and error logs
+       after every round. Known in both builds (``dv/tests/list.txt``):
+       CPU requests to healthy ports and host read completions of healthy
+       ports wait for the stuck port's containment, and the large build
+       fails the assertion ``wseg_push_handshake`` at the containment.
+     -
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
        to channel 1, then B released one a cycle.
