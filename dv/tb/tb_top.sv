@@ -488,6 +488,7 @@ module tb_top
       "test_ptm_enable_window": return 1'b1;
       "test_cpu_np_after_mmio": return 1'b1;
       "test_contain_last_cpl_flush": return 1'b1;
+      "test_stuck_credits": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -609,5 +610,8 @@ module tb_top
 
   `include "test_contain_last_cpl_flush.svh"
   `CAL_TEST_PROCESS(test_contain_last_cpl_flush)
+
+  `include "test_stuck_credits.svh"
+  `CAL_TEST_PROCESS(test_stuck_credits)
 
 endmodule
