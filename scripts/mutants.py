@@ -716,6 +716,9 @@ def prove(args):
         if args.miter:
             results.append(prove_miter(row, gold, work, files, top.group(1), args))
             continue
+        if args.sequential:
+            results.append(prove_sequential(row, gold, work, files, top.group(1), args))
+            continue
         script = ""
         for side, tree in (("gold", gold), ("gate", work)):
             script += "[%s]\nread_slang -D SYNTHESIS -I %s/rtl/common %s --top %s\n" % (
@@ -762,6 +765,49 @@ def prove_miter(row, gold, work, files, top, args):
     note = "outputs equal by miter" if proved and not has_flops else (
         "module holds state, the miter does not apply" if proved else "not proved")
     return ("PASS" if proved and not has_flops else "FAIL", "mutants/%s/equivalence" % row["id"], note)
+
+
+def prove_sequential(row, gold, work, files, top, args):
+    """Proves a module's outputs equal from reset with a sequential miter and PDR.
+
+    Registers are not matched by name, so a fault that stays inside the
+    module's state, such as an unread reset value, can be proved."""
+    # A RAM wrapper is cut, so that its inputs are compared as outputs and its
+    # read data is one input shared by both sides. This assumes the same
+    # unknown initial content on both sides and keeps the RAM bits out of the
+    # proof.
+    rams = [os.path.splitext(os.path.basename(f))[0] for f in files
+            if f.startswith("rtl/common/cal_ram") and f != row["file"]]
+    options = "".join(" --blackboxed-module %s" % ram for ram in rams)
+    options += "".join(" -G %s" % value for value in args.parameter)
+    script = ""
+    for side, tree in (("gold", gold), ("gate", work)):
+        script += "read_slang -D SYNTHESIS%s -I %s/rtl/common %s --top %s\n" % (
+            options, tree, " ".join(os.path.join(tree, f) for f in files), top)
+        script += "hierarchy -top %s\nproc\nflatten\n" % top
+        for ram in rams:
+            script += "expose -evert %s/t:%s\n" % (top, ram)
+        script += "rename %s %s\ndesign -stash %s\n" % (top, side, side)
+    script += "design -copy-from gold -as gold gold\ndesign -copy-from gate -as gate gate\n"
+    script += "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\nopt -fast\n"
+    # The state that reset leaves becomes the initial state. Reset is held over
+    # every simulated cycle, because a cycle after it would load unknown
+    # inputs. Registers without a reset start free, and independently on the
+    # two sides.
+    script += "sim -clock in_clk_i -resetn in_rst_ni -rstlen 2 -n 1 -w miter\n"
+    config = os.path.join(work, "sequential.sby")
+    with open(config, "w") as out:
+        out.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n" + script)
+    log = os.path.join(work, "sequential.log")
+    start = time.time()
+    rc = run_command(["sby", "-f", "-d", os.path.join(work, "sby"), config], work, log,
+                     args.time_limit)
+    wall = time.time() - start
+    text = open(log, errors="replace").read()
+    proved = rc == 0 and "DONE (PASS, rc=0)" in text
+    note = "outputs equal from reset by PDR, %d s" % wall if proved else (
+        "time limit of %d s" % args.time_limit if rc is None else "not proved")
+    return ("PASS" if proved else "FAIL", "mutants/%s/equivalence" % row["id"], note)
 
 
 def record(args, results):
@@ -816,6 +862,10 @@ def main():
                             help="compare at this module, which instantiates the mutated one")
     prove_args.add_argument("--miter", action="store_true",
                             help="prove a combinational module's outputs equal by a miter")
+    prove_args.add_argument("--sequential", action="store_true",
+                            help="prove the outputs equal from reset by a sequential miter and PDR")
+    prove_args.add_argument("--parameter", action="append", default=[],
+                            help="NAME=VALUE of the top module, for a proof at a reduced size")
     prove_args.add_argument("--time-limit", type=int, default=3600)
     prove_args.add_argument("--results", default=os.environ.get("RESULTS", ""))
     prove_args.add_argument("ids", nargs="+")
