@@ -185,6 +185,23 @@ whose outputs drive nothing are split off and removed before the proof. A
 proof that fails or does not finish within the time limit (one hour) is a
 ``FAIL``.
 
+eqy pairs the registers of the two sides by name, so it can not prove a
+fault that only changes a register in states where nothing reads it.
+``MUTANT_PROVE_ARGS`` selects one of two other methods:
+
+- ``--miter`` builds a miter of the module's outputs and proves it with SAT.
+  It applies only to a module without state.
+- ``--sequential`` builds the same miter of a module with state and has
+  SymbiYosys prove it with PDR (``abc pdr``) from the state that reset
+  leaves. PDR finds the invariant that relates the two sides' registers
+  itself. Registers without a reset start free, and independently on the
+  two sides. An instance of a RAM wrapper (``cal_ram_*``) is cut: its inputs
+  are compared like outputs, and its read data is one input shared by both
+  sides.
+
+``--top`` compares at a parent module, and ``--parameter NAME=VALUE`` sets a
+parameter of that module, for a proof at a reduced size.
+
 The draw of this table
 ----------------------
 
@@ -386,11 +403,11 @@ was run). Their status column names the check, and none is waived.
   ``CplTail`` is a take in ``CplIdle``, which loads it from the completion's
   own header. A flush sends the engine to ``CplIdle`` or ``CplDrop``, never
   to ``CplData``. So the reset value never reaches an output, and no test can
-  kill the mutant. Neither proof of ``make mutants-prove`` settles it: the
-  miter cuts the registers loose, and eqy's sat strategy at depth 2 does not
-  see past the state register. A proof needs an invariant that ties
-  ``cpl_extra_q`` to the state, which we have not written, so the row is
-  waived with this reason. It is the only waived row.
+  kill the mutant. eqy's sat strategy at depth 2 does not see past the state
+  register, and the combinational miter does not apply to a module with
+  state, so the row was waived at first. The sequential miter with PDR
+  (``prove --sequential m36``) proves the outputs of ``cal_outb_cpl`` equal
+  from reset, and the row is now equivalent (see Equivalence proofs).
 
 The draw for the PTM root
 -------------------------
@@ -435,7 +452,7 @@ rows and left five:
        between, which kills both
    * - ``m43``
      - reset value of the pending Request's epoch set to all ones
-     - survived, and waived (below)
+     - survived, and proved equivalent (below)
    * - ``m41``, ``m42``, ``m44``
      - ``cal_ptm_port`` formation, payload and c2
      - killed by ``dv/unit/ptm``
@@ -454,15 +471,17 @@ once in the file, so by the table's rule its line is gone. It was killed by
 ``dv/unit/time`` while it was in the table.
 
 ``m43`` (``cal_ptm_port.sv`` line 206, reset value of ``pend_epoch_q`` set
-to all ones) is waived, the second waived row beside ``m36``. The register
-is read only into the c2 conversion offer, which is valid only after a
-Request has loaded the register, and ``cal_ptm`` takes an offer only when it
-is valid, so the reset value never reaches an output of ``cal_ptm``. A proof
-of ``cal_ptm_port`` alone fails, because its offer output shows the field
-while the offer is not valid. eqy's sat strategy at depth 2 on ``cal_ptm``
+to all ones) was waived at first. The register is read only into the c2
+conversion offer, which is valid only after a Request has loaded the
+register, and ``cal_ptm`` takes an offer only when it is valid, so the reset
+value never reaches an output of ``cal_ptm``. A proof of ``cal_ptm_port``
+alone fails, because its offer output shows the field while the offer is not
+valid. eqy's sat strategy at depth 2 on ``cal_ptm``
 (``scripts/mutants.py prove --top cal_ptm --depth 2 --time-limit 1200 m43``)
-was stopped at its 1,200-second limit without an answer, so no proof of it
-is claimed.
+was stopped at its 1,200-second limit without an answer. The sequential
+miter with PDR proves the outputs of ``cal_ptm`` equal from reset at the
+small build's two ports (``--parameter Build=BuildSmall``), and the row is
+now equivalent (see Equivalence proofs).
 
 Equivalence proofs
 ------------------
@@ -487,9 +506,48 @@ command behind ``make mutants-prove`` with the commit added.
      - equivalent (``DONE (PASS, rc=0)``)
      - about 4 minutes
 
+``m36`` and ``m43`` were proved with ``--sequential`` on the RTL of commit
+``89966f1``, one job each, side by side, while other work held the machine's
+load at about 24 on 8 cores:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - command
+     - module proved
+     - result
+     - wall clock (CPU)
+   * - ``m36``
+     - ``prove --sequential m36``
+     - ``cal_outb_cpl``
+     - equivalent (``DONE (PASS, rc=0)``)
+     - 368 s (233 s)
+   * - ``m43``
+     - ``prove --sequential --top cal_ptm --parameter Build=BuildSmall m43``
+     - ``cal_ptm`` with two ports
+     - equivalent (``DONE (PASS, rc=0)``)
+     - 947 s (625 s)
+
+Both finish well inside the one-hour limit. PDR closed the ``m36`` proof at
+its third frame and the ``m43`` proof at its 52nd. The ``m43`` proof covers
+the small build only. The same proof at the large build's eight ports
+(``prove --sequential --top cal_ptm m43``) took about 2 minutes to build its
+model, and its PDR had reached only frame 2 after about 4 minutes more. It
+was stopped by hand to free the machine for the mutant runs, so no proof at
+eight ports is claimed.
+
+To check the method, two trial mutants of ``cal_outb_cpl`` that change its
+outputs, put in a table under ``build/`` (``cpl_extra_q`` loaded with 0
+instead of ``c_extra``, and a reset state of ``CplDrop``), and row ``m44``,
+which ``dv/unit/ptm`` kills, were run through ``prove --sequential``, ``m44``
+with the arguments of ``m43``. All three failed with a counterexample, the
+trials at the first or second cycle and ``m44`` at the fourth.
+
 The proofs are not part of CI. ``make mutants`` counts a surviving row as
 resolved only when its ``status`` reads ``equivalent: <proof>``, which is the
-case for ``m04``. ``m27`` has since left the table.
+case for ``m04``, ``m33``, ``m36`` and ``m43``. ``m27`` has since left the
+table. No row is waived.
 
 What was run
 ------------
