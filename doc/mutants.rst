@@ -134,8 +134,9 @@ Running
 -------
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``, three
-at a time. CI lists every unit whose own unit test passes, which is all twelve
-at present (cdiv and p2pcam have no rows). Each mutant gets a fresh copy of
+at a time. CI lists every unit whose own unit test passes, which is all
+thirteen at present (cdiv and p2pcam have no rows). ptm was added to the list
+after its rows had been run by hand. Each mutant gets a fresh copy of
 ``rtl/`` and ``dv/``. The script checks that the ``old`` text is still exactly
 on its line and puts in the ``new`` text. Where lines above it were added or
 removed, the line has only moved. When its text occurs exactly once in the
@@ -194,8 +195,9 @@ fault that only changes a register in states where nothing reads it.
 - ``--sequential`` builds the same miter of a module with state and has
   SymbiYosys prove it with PDR (``abc pdr``) from the state that reset
   leaves. PDR finds the invariant that relates the two sides' registers
-  itself. Registers without a reset start free, and independently on the
-  two sides. An instance of a RAM wrapper (``cal_ram_*``) is cut: its inputs
+  itself. Registers without a reset start free. Where the two sides' copies
+  of one are identical logic and are merged before the proof, they start
+  equal, as usual in a sequential equivalence check. An instance of a RAM wrapper (``cal_ram_*``) is cut: its inputs
   are compared like outputs, and its read data is one input shared by both
   sides.
 
@@ -597,4 +599,19 @@ What was run
   because the module holds no state: the outputs are equal. The same miter
   finds the difference of ``m13`` (``bus_port`` stuck at zero inside the
   loop), which was run once to check the method.
+- ``prove --sequential m36`` and ``prove --sequential --top cal_ptm
+  --parameter Build=BuildSmall m43`` on the RTL of ``89966f1``: both
+  equivalent (see Equivalence proofs). The ``m43`` proof at eight ports was
+  stopped by hand without an answer. The trial mutants and ``m44`` failed
+  the same method, as they must.
+- ``run --jobs 1 --ids m43``, then ``run --jobs 1 --no-baseline --ids m37
+  m38 m39 m40 m41 m42 m44``, on the same RTL with the new table: the ptm test
+  passed unchanged, ``m43`` survived and passed as equivalent, and the other
+  seven were killed.
+- ``run --jobs 1 --ids m36`` on the same RTL with the new table, first with
+  the default limits: the unchanged outb test reached the 600-second run
+  limit while other work held the load at about 24 on 8 cores, so the row
+  failed as ``baseline-fails``. Again with ``--run-timeout 1800``: the outb
+  test passed unchanged (run 613 s wall, 339 s CPU), and ``m36`` survived
+  (run 381 s wall, 285 s CPU) and passed as equivalent.
 - ``make mutants`` runs every row in ``make ci``.

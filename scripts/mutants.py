@@ -792,8 +792,8 @@ def prove_sequential(row, gold, work, files, top, args):
     script += "miter -equiv -flatten -make_assert gold gate miter\nhierarchy -top miter\nopt -fast\n"
     # The state that reset leaves becomes the initial state. Reset is held over
     # every simulated cycle, because a cycle after it would load unknown
-    # inputs. Registers without a reset start free, and independently on the
-    # two sides.
+    # inputs. Registers without a reset start free. Where opt has merged the
+    # two sides' copies of one as identical logic, they start equal.
     script += "sim -clock in_clk_i -resetn in_rst_ni -rstlen 2 -n 1 -w miter\n"
     config = os.path.join(work, "sequential.sby")
     with open(config, "w") as out:

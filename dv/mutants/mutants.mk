@@ -10,7 +10,7 @@ MUTANT_JOBS ?= $(NPROC)
 RESULTS ?= build/results.txt
 
 # Units whose own unit tests pass; their rows run in CI
-MUTANT_UNITS ?= cdiv p2pcam tx rx route order dwr drd outb err regs time
+MUTANT_UNITS ?= cdiv p2pcam tx rx route order dwr drd outb err regs time ptm
 
 .PHONY: mutants mutants-draw
 
