@@ -536,8 +536,8 @@ its third frame and the ``m43`` proof at its 52nd. The ``m43`` proof covers
 the small build only. The same proof at the large build's eight ports
 (``prove --sequential --top cal_ptm m43``) took about 2 minutes to build its
 model, and its PDR had reached only frame 2 after about 4 minutes more. It
-was stopped by hand to free the machine for the mutant runs, so no proof at
-eight ports is claimed.
+was stopped there, long before its one-hour limit, to free the machine for
+the mutant runs, so no proof at eight ports is claimed.
 
 To check the method, two trial mutants of ``cal_outb_cpl`` that change its
 outputs, put in a table under ``build/`` (``cpl_extra_q`` loaded with 0
@@ -602,7 +602,7 @@ What was run
 - ``prove --sequential m36`` and ``prove --sequential --top cal_ptm
   --parameter Build=BuildSmall m43`` on the RTL of ``89966f1``: both
   equivalent (see Equivalence proofs). The ``m43`` proof at eight ports was
-  stopped by hand without an answer. The trial mutants and ``m44`` failed
+  stopped early without an answer. The trial mutants and ``m44`` failed
   the same method, as they must.
 - ``run --jobs 1 --ids m43``, then ``run --jobs 1 --no-baseline --ids m37
   m38 m39 m40 m41 m42 m44``, on the same RTL with the new table: the ptm test
