@@ -10,7 +10,7 @@ left by the R4-2 and R4-4 fixes, and R5-4 was found by
 ``test_peer_requester_flush``. R6-1, R6-2 and R6-5 were found by
 ``test_contain_ur_bytes``, ``test_contain_return_read`` and
 ``test_mixed_random``, R6-3 and R6-4 were known issues of release 1.0,
-and R6-6 and R6-7 were found by reading the RTL.
+and R6-6 to R6-8 were found by reading the RTL.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -493,6 +493,26 @@ that covers it.
        older MemWr); assertions ``rdtxn_behind_posted``,
        ``port_cw_behind_posted``, ``fence_ordered`` and ``porder_counts``.
        No top-level test of the rule yet.
+   * - R6-8
+     - A device sends a one-beat posted write in the last cycle before
+       ``link_up_i`` falls. The receive unit judged a start beat by
+       ``link_up_i`` of the next cycle, so the write was dropped without a
+       log entry, while a TLP whose last beat came in the same cycle after
+       earlier beats was committed. A PTM Request in that cycle was
+       counted but never passed on for an answer, and a Request in the
+       last cycle before the port returned to normal could be counted
+       without being taken. The specification did not say which beats around a
+       link down are taken.
+     - low
+     - A beat is registered only with ``link_up_i`` high in its own cycle,
+       and a beat is taken when the port was normal with its link up in
+       that cycle and is still normal in the next, for start beats and PTM
+       counts alike. The rule is stated in the TLP stream section of the
+       interface specification.
+     - ``tb_rx`` unit test (link down edge: a write and a PTM Request in
+       each of the cycles X - 1, X and X + 1 around the fall, failing on
+       the old RTL for the write in X - 1); top-level
+       ``test_ptm_link_events``
 
 PTM root
 --------

@@ -150,6 +150,13 @@ header side channel and 256 bits of data.
   that the port advertises. The transmit stream moves a beat when
   ``valid`` and ``link_tx_ready_i`` are both high. While ``link_up_i`` is
   high a beat holds until it moves, also when the port leaves normal.
+* The receive unit takes a beat on ``link_rx_i[p]`` when ``link_up_i[p]``
+  is high in the beat's cycle and p is normal in that cycle and in the
+  next. Every other beat is dropped without a log entry, and a TLP that
+  loses a beat is discarded. At a surprise link down p is normal up to the
+  first cycle with ``link_up_i[p]`` low, so a beat in the cycle before it
+  is taken and a beat in that cycle or later is not. When p leaves normal
+  by containment, a beat in the last normal cycle is dropped too.
 * In every cycle that follows a cycle with ``link_up_i[p]`` low,
   ``link_tx_o[p]`` carries no valid beat. A beat that waits for ready when
   the link goes down is therefore withdrawn, and no beat of a TLP started
@@ -915,11 +922,8 @@ when ENABLE is clear, when it fails a receive check, or when it is a
 containment trigger. A Request in error is logged and, if its trigger is
 enabled, contains the port, like any posted TLP in error. A discarded
 Request neither replaces the pending Request nor changes the context. A
-Request whose beat the receive unit does not take (the port is not normal,
-or its link is down) is neither counted nor answered. A Request that
-arrives after a triggering TLP and before ``link_disable_o[p]`` rises is
-never answered, and is either counted as received and discarded or not
-counted at all.
+Request whose last beat the receive unit does not take (see "TLP stream")
+is neither counted nor answered.
 
 A PTM Response or ResponseD received by the root (a Msg or MsgD with code
 0x53) is counted in ``PTM_RESP_RECEIVED`` at its last beat, whether or not

@@ -723,8 +723,9 @@ Tests
      - Each outcome that the invalidation table allows for the beat's
        cycle and no other: an answer is exact as formed before the event,
        the next answer has no data and the one after is exact.
-       PTM_STATUS, LAST_T2 and LAST_T3, and the counts of each round, with
-       the Requests that the table leaves uncounted or either way.
+       PTM_STATUS, LAST_T2 and LAST_T3, and the counts of each round. A
+       Request whose beat is in the first cycle with link up low or later,
+       or after the trigger's last beat, must not be counted.
      - PTM-2
    * - ``test_ptm_malformed_trigger``
      - A PTM Request with TC 1, one with a payload dword and one with both,

@@ -174,7 +174,7 @@ endtask
 // Counters against what left the link: requests delivered, Responses seen and
 // Responses that may have been flushed after their push
 task automatic ptm_ev_check_counts(int unsigned p, string what, int unsigned requests, int unsigned responses,
-                                   int unsigned may_flush, int unsigned may_skip = 0);
+                                   int unsigned may_flush);
   int unsigned now_count[5];
   int unsigned delta[5];
   ptm_read_counts(p, now_count[0], now_count[1], now_count[2], now_count[3], now_count[4]);
@@ -186,16 +186,14 @@ task automatic ptm_ev_check_counts(int unsigned p, string what, int unsigned req
     cal_scoreboard_pkg::fail($sformatf("%s: port %0d REQUESTS %0d, RESPONSES %0d + REPLACED %0d + DISCARDED %0d",
                                        what, p, now_count[0], now_count[1], now_count[2], now_count[3]));
   end
-  if (delta[0] > requests || delta[0] + may_skip < requests || delta[2] != 0 || delta[4] != 0
-      || delta[1] < responses || delta[1] > responses + may_flush) begin
+  if (delta[0] != requests || delta[2] != 0 || delta[4] != 0 || delta[1] < responses
+      || delta[1] > responses + may_flush) begin
     cal_scoreboard_pkg::fail($sformatf({"%s: port %0d counted %0d requests, %0d responses, %0d replaced, ",
-                                        "%0d discarded, %0d received; expected %0d to %0d requests, %0d to %0d ",
+                                        "%0d discarded, %0d received; expected %0d requests, %0d to %0d ",
                                         "responses, no replaced or received"}, what, p, delta[0], delta[1], delta[2],
-                                       delta[3], delta[4], requests - may_skip, requests, responses,
-                                       responses + may_flush));
+                                       delta[3], delta[4], requests, responses, responses + may_flush));
   end
   if (delta[1] > responses) ptm_ev_flushed++;
-  if (delta[0] < requests) ptm_ev_not_counted++;
 endtask
 
 // ONE DIALOG ON A QUIET PORT
@@ -334,7 +332,6 @@ task automatic ptm_ev_round(int unsigned p, ptm_ev_kind_e kind, int offset, bit 
   bit must_answer;
   bit must_not_answer;
   bit counted;
-  bit maybe_counted;
   bit seen;
 
   // Idle port, then the Request and the event on their planned cycles
@@ -398,19 +395,11 @@ task automatic ptm_ev_round(int unsigned p, ptm_ev_kind_e kind, int offset, bit 
     PtmEvDisable:  must_not_answer = req_at >= x + 8;
     default:       must_not_answer = 0;
   endcase
+  // The receive unit takes no beat in the first cycle with link up low, nor
+  // any beat after the trigger's last beat
   counted = req_at != 0;
-  maybe_counted = 0;
-  // A beat that the link model drives in the first cycle with link up low is
-  // either taken or not; the specification does not say which
-  if (kind == PtmEvLinkDown && req_at >= x) begin
-    counted = 0;
-    maybe_counted = 1;
-  end
-  if (kind == PtmEvContain && req_at >= x) counted = 0;
-  if (kind == PtmEvContain && req_at > trigger.cycle && req_at < x) begin
-    counted = 0;
-    maybe_counted = 1;
-  end
+  if (kind == PtmEvLinkDown && req_at >= x) counted = 0;
+  if (kind == PtmEvContain && req_at > trigger.cycle) counted = 0;
 
   // The Request that met the event
   if (got.size() > (req_at != 0)) begin
@@ -475,12 +464,13 @@ task automatic ptm_ev_round(int unsigned p, ptm_ev_kind_e kind, int offset, bit 
   // The next answer follows the context as the event left it; the one after has data
   ptm_ev_dialog(p, {what, " next dialog"}, req_at, resp_at);
   ptm_ev_dialog(p, {what, " later dialog"}, req_at, resp_at);
-  if (req_at != 0 && !counted && !maybe_counted) begin
-    what = $sformatf("%s (Request beat at X + %0d, while the port is not normal, is not counted)", what, req_at - x);
+  if (req_at != 0 && !counted) begin
+    ptm_ev_not_counted++;
+    what = $sformatf("%s (Request beat at X %s %0d, not taken, is not counted)", what, req_at < x ? "-" : "+",
+                     req_at < x ? x - req_at : req_at - x);
   end
-  ptm_ev_check_counts(p, what, counted + maybe_counted + (late != null && late.cycle != 0) + 2, got.size() + 2,
-                      (kind == PtmEvLinkDown || kind == PtmEvContain) && got.size() == 0 && counted,
-                      maybe_counted);
+  ptm_ev_check_counts(p, what, counted + (late != null && late.cycle != 0) + 2, got.size() + 2,
+                      (kind == PtmEvLinkDown || kind == PtmEvContain) && got.size() == 0 && counted);
 endtask
 
 // Offsets around the Request's beat, around its Response's start beat and at

@@ -35,7 +35,7 @@ task automatic test_ptm_link_events();
   end
   $display("%s", $sformatf({"ptm_link_events: %0d rounds, Request answered in %0d (without data after the ",
                             "event in %0d, stored in %0d), dropped in %0d, answer flushed in %0d, Request not ",
-                            "counted in %0d"}, 3 * offsets.size(), ptm_ev_answered, ptm_ev_answered_late,
+                            "taken in %0d"}, 3 * offsets.size(), ptm_ev_answered, ptm_ev_answered_late,
                            ptm_ev_stored_late, ptm_ev_dropped, ptm_ev_flushed, ptm_ev_not_counted));
   check_credits_returned();
   check_error_log();

@@ -124,11 +124,12 @@ module cal_rx
     beat_q.valid = beat_valid_q;
   end
 
+  // A beat in a cycle with the link down is dropped here
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_valid_q <= 1'b0;
     end else begin
-      beat_valid_q <= link_rx_i.valid;
+      beat_valid_q <= link_rx_i.valid && link_up_i;
     end
   end
 
@@ -156,6 +157,7 @@ module cal_rx
   logic      [DwordCountWidth-1:0]       cur_dwords_q;
   logic      [ BeatCountWidth-1:0]       cur_beat_q;
 
+  logic                                  port_open;
   logic                                  start;
   logic                                  sop_accept;
   logic                                  sop_overflow;
@@ -176,8 +178,11 @@ module cal_rx
   logic                                  commit;
   logic                                  cancel;
 
+  // A beat is taken when the port was normal with its link up in the beat's
+  // cycle and is still normal in the next
+  assign port_open = advertised_q && (ctl_i.state == PortNormal) && !ctl_i.flush;
   assign start = beat_q.valid && beat_q.sop;
-  assign sop_accept = start && normal_up && advertised_q && !ctl_i.flush;
+  assign sop_accept = start && port_open;
 
   always_comb begin
     sop_overflow = 1'b0;
@@ -696,15 +701,11 @@ module cal_rx
   logic [63:0] ptm_cycles_q;
   logic [TimeEpochWidth-1:0] ptm_epoch_q;
 
-  // A PTM message of a port that is not normal is discarded with the rest of
-  // its traffic and not counted
-  logic ptm_port_normal;
-
-  assign ptm_port_normal = (ctl_i.state == PortNormal) && !ctl_i.flush;
-  assign ptm_last = beat_q.valid && beat_q.eop && info.ptm_req && ptm_port_normal;
-  assign ptm_resp_last = beat_q.valid && beat_q.eop && info.ptm_resp && ptm_port_normal;
-  assign ptm_accept = eop && info.ptm_req && (err_kind == ErrNone) && ptm_port_normal &&
-                      ptm_enable_i;
+  // A PTM message whose last beat is not taken is discarded with the rest of
+  // the port's traffic and not counted
+  assign ptm_last = beat_q.valid && beat_q.eop && info.ptm_req && port_open;
+  assign ptm_resp_last = beat_q.valid && beat_q.eop && info.ptm_resp && port_open;
+  assign ptm_accept = eop && info.ptm_req && (err_kind == ErrNone) && port_open && ptm_enable_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -1807,6 +1807,80 @@ module tb_rx;
              PtmLatency);
   endtask
 
+  // LINK DOWN EDGE
+  // The link drops in cycle X, and the port leaves normal with its flush in
+  // X + 1, as the containment unit does. A one-beat write or PTM Request
+  // whose beat is in X - 1 is taken, one in X or X + 1 is not.
+  task automatic test_link_down_edge();
+    tlp_hdr_t request;
+    tlp_hdr_t write;
+    int waited;
+    request = msg_hdr(dev_rid(PortIndex), MsgPtmReq, 3'b100);
+    ptm_enable = 1'b1;
+
+    for (int offset = -1; offset <= 1; offset++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        string where;
+        where = (offset < 0) ? "X - 1" : (offset == 0) ? "X" : "X + 1";
+        write = mem_hdr(1'b1, 64'h5000_3000 + 64'(256 * (2 * (offset + 1) + kind)), 4,
+                        dev_rid(PortIndex));
+        random_payload(payload, 4);
+        drain($sformatf("before the link down, beat at %s", where));
+
+        // Credits of the taken beat return at the next link up
+        ptm_expect_seen   = (offset < 0);
+        ptm_expect_valid  = (offset < 0);
+        ptm_expect_credit = 1'b0;
+        fork
+          begin
+            repeat (1 + offset) @(negedge clk);
+            if (kind == 0 && offset < 0) begin
+              send_good(write, payload, 0);
+            end else begin
+              ignore_credits = 1'b1;
+              if (kind == 0) begin
+                send(write, payload, 0);
+              end else begin
+                payload.delete();
+                send(request, payload, 0);
+              end
+              ignore_credits = 1'b0;
+            end
+          end
+          begin
+            @(negedge clk);
+            link_up = 1'b0;
+            @(negedge clk);
+            ctl = '{state: PortDown, flush: 1'b1};
+            @(negedge clk);
+            ctl = '{state: PortDown, flush: 1'b0};
+          end
+        join
+
+        // The taken write drains before the port is normal again
+        waited = 0;
+        while ((expected[0].size() != 0 || held.size() != 0 || p_release) && waited < 4000) begin
+          @(negedge clk);
+          waited++;
+        end
+        repeat (8) @(negedge clk);
+        if (head_valid != '0 || expected[0].size() != 0) begin
+          fail($sformatf("beat at %s: heads %b, %0d posted writes not popped", where, head_valid,
+                         expected[0].size()));
+        end
+        ptm_expect_seen   = 1'b1;
+        ptm_expect_credit = 1'b1;
+        ptm_expect_valid  = 1'b1;
+        ctl = '{state: PortNormal, flush: 1'b0};
+        @(negedge clk);
+        link_up = 1'b1;
+        repeat (4) @(negedge clk);
+      end
+    end
+    drain("link down edge");
+    $display("link down edge: beats in X - 1 taken, in X and X + 1 dropped");
+  endtask
+
   // MAIN
   int seed;
 
@@ -1847,6 +1921,7 @@ module tb_rx;
     test_cam_answer_behind_head();
     test_ur_completion_fields();
     test_ptm();
+    test_link_down_edge();
 
     $display("pops %0d, error reports %0d, completion requests %0d, CAM lookups %0d", pops_seen,
              errors_seen, syn_seen, lookups);
