@@ -302,8 +302,8 @@ A late completion can wait in the target's completion queue past the end
 of the quarantine, for example while the requester grants no completion
 credits. The quarantine ends at the tick in which the record's deadline
 passes. The receive unit counts a completion in ``cpl_count_i`` two cycles
-after its last beat at the port (``CommitLatency``), so the record stays live
-for two more cycles and then reads its target's counts, with the tick
+after its last beat at the port (``RxCommitLatency`` in ``cal_pkg``), so the
+record stays live for two more cycles and then reads its target's counts, with the tick
 delayed by a two-stage shift register and the deadline compared with
 ``now_q``. If the queue is empty the record is released. Otherwise it is
 held, keeps the commit count of that cycle and is released when the queue's
@@ -454,9 +454,9 @@ Known weaknesses
 * A completion that the device sends more than one timeout period after
   its read was closed is checked like any other, and matches a new read
   with the same triple.
-* ``CommitLatency`` restates the receive unit's delay from a completion's
-  last beat to its commit count. No assertion ties the two units together,
-  and the unit test checks the boundary against its own model of that delay.
+* The unit test checks the boundary against its own model of the receive
+  unit's delay (``RxCommitLatency``, shared with the receive unit, whose
+  assertion ``rx_cpl_commit_latency`` holds its commit count to it).
 * A slot with completions in transit cannot be allocated, so a requester
   whose egress queue is stalled with peer completions in it has fewer read
   slots until the queue moves or the port is flushed.

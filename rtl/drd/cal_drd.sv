@@ -99,20 +99,20 @@ module cal_drd
 
   // RECORD EXPIRY
   // A quarantine ends at its tick, but the record takes its target's commit count
-  // CommitLatency cycles later, when the completions whose last beat the port had
+  // RxCommitLatency cycles later, when the completions whose last beat the port had
   // by the tick are counted. By then now_q holds the now_next of the tick.
-  logic [CommitLatency-1:0] expiry_pipe_q;
+  logic [RxCommitLatency-1:0] expiry_pipe_q;
   logic record_expiry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       expiry_pipe_q <= '0;
     end else begin
-      expiry_pipe_q <= CommitLatency'({expiry_pipe_q, tick_i});
+      expiry_pipe_q <= RxCommitLatency'({expiry_pipe_q, tick_i});
     end
   end
 
-  assign record_expiry = expiry_pipe_q[CommitLatency-1];
+  assign record_expiry = expiry_pipe_q[RxCommitLatency-1];
 
   `CAL_ASSERT(expiry_ticks_apart, tick_i |-> (expiry_pipe_q == '0))
 

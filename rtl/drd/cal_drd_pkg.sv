@@ -15,7 +15,6 @@ package cal_drd_pkg;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned InflightWidth = 4;  // accepted peer completions not yet queued
   localparam int unsigned QueuedWidth = 5;  // peer completions in the requester's egress queue
-  localparam int unsigned CommitLatency = 2;  // last beat at a port to its completion commit count
 
   // Completion RAM depth of one channel in beats: the block's share of
   // ports x slots x 512 B, rounded up to whole macro rows.

@@ -67,6 +67,7 @@ package cal_pkg;
   localparam int unsigned RxCplBeats = 128;
   localparam int unsigned RxDataPtrWidth = 9;
   localparam int unsigned RxCplCountWidth = $clog2(RxCplHdrs) + 1;
+  localparam int unsigned RxCommitLatency = 2;  // last beat at link_rx to the completion commit count
 
   // Order stamps count posted entries modulo 2^StampWidth
   localparam int unsigned StampWidth = 8;

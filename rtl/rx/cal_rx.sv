@@ -757,6 +757,11 @@ module cal_rx
               32'(StampWidth'(posted_count_q - posted_pops_q)) <= PostedHdrs)
   `CAL_ASSERT(rx_cpl_pops_behind_commits,
               32'(RxCplCountWidth'(cpl_count_q.committed - cpl_count_q.popped)) <= CplHdrs)
+  // The read unit's quarantine record reads this count RxCommitLatency cycles
+  // after a last beat, so the count must move exactly then
+  `CAL_ASSERT(rx_cpl_commit_latency, $changed(cpl_count_q.committed)
+                                     |-> $past(link_rx_i.valid && link_rx_i.eop && link_up_i,
+                                               RxCommitLatency))
   `CAL_ASSERT_KNOWN(rx_err_known, err_o.valid)
   `CAL_ASSERT_KNOWN(rx_route_known, route_valid_o)
   `CAL_ASSERT_KNOWN(rx_ptm_known, {ptm_rx_o.seen, ptm_rx_o.valid, ptm_rx_o.resp_seen})
