@@ -487,6 +487,7 @@ module tb_top
       "test_ptm_request_length": return 1'b1;
       "test_ptm_enable_window": return 1'b1;
       "test_cpu_np_after_mmio": return 1'b1;
+      "test_quarantine_end": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -605,5 +606,8 @@ module tb_top
 
   `include "test_cpu_np_after_mmio.svh"
   `CAL_TEST_PROCESS(test_cpu_np_after_mmio)
+
+  `include "test_quarantine_end.svh"
+  `CAL_TEST_PROCESS(test_quarantine_end)
 
 endmodule
