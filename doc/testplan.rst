@@ -443,6 +443,30 @@ Tests
        gets exactly one completion, with its own data, and nothing of the
        first read's. The filling reads get all their bytes.
      -
+   * - ``test_quarantine_end``
+     - ``CPL_TIMEOUT`` of 300. Port 0 reads 64 bytes of port 1 eight times,
+       1,500 cycles apart and with different tags, and port 1 does not
+       answer. From each Completer Abort the test takes the closing tick C
+       and the end of the quarantine E = C + 90 x 300. Port 1's device then
+       sends the late answer to the read with its last beat in one of the
+       cycles E - 4 to E + 3, one round per cycle. Nothing waits ahead of it
+       in port 1's receive queue, and port 0 reads the same 64 bytes again
+       with the same tag once port 1's completion credits are all back.
+       Eight more rounds (reads 2,500 cycles apart) do the same while port
+       0's partner withholds completion credits, with six 256-byte reads of
+       port 0 answered ahead of the late completion as in
+       ``test_peer_stale_cpl``, and the credits come back after the new read
+       has been answered. Port 1 answers the new read with new data once a
+       new transmit record shows it.
+     - The late completion's last beat is in the cycle intended. In the
+       held rounds the completion ahead of it has not left port 1's receive
+       queue when the new read reaches port 1. The new read gets exactly
+       one completion and no abort. It carries the new data, except in the
+       held rounds with the last beat in E + 1 or later, where the late
+       completion is the new read's data. Each round logs exactly one
+       unexpected completion on port 1, the first-error log holds its
+       header, and port 0 logs none.
+     - R6-6
    * - ``test_egress_stall_np``
      - ``EGRESS_STALL_LIMIT`` of 200. The target's partner withholds
        non-posted credits while peer writes to it flow, with four peer
@@ -1127,20 +1151,6 @@ Not written yet
   new data, for the second, and the old completion must be logged as
   unexpected on the peer's port. Until it is written, the fix is checked by
   the ``tb_drd`` held quarantine phase and the ``tb_rx`` completion counts.
-* R6-6, the last cycles of a quarantine. Port 0 reads a peer and the read
-  times out, or its requester or target is flushed, so that the end of the
-  quarantine follows from ``doc/interface.rst`` as a tick cycle E. The
-  peer's device sends a late completion for it with its last beat on the
-  peer's ``link_rx_i`` in one of the cycles E - 2 to E + 1, while port 0's
-  partner withholds completion credits so that it stays queued until the
-  new read has reached the peer.
-  Port 0 then reads the peer again with the same requester ID, tag and
-  address, and the device answers with new data. For a last beat in E or
-  earlier the old completion must be logged as unexpected on the peer's
-  port and the new read must get only the new data. For E + 1 the old
-  completion is the new read's data. Until it is written, the boundary is
-  checked by the ``tb_drd`` quarantine end phase, against that test's model
-  of the receive unit's commit delay.
 
 Known weaknesses of the environment
 -----------------------------------
@@ -1190,6 +1200,12 @@ Known weaknesses of the environment
   waits in the target's receive queue.
 * The link-disable delay counts from the cycle in which the trigger's last
   beat is on the link to the first cycle with ``link_disable_o`` high.
+* The tick at which a peer read times out is not visible at the ports.
+  ``test_quarantine_end`` takes the latest tick before its Completer Abort
+  starts on the requester's link. This holds while the abort leaves less
+  than 90 cycles after the tick, and the test prints the ticks it took.
+  An abort slower than that would move E one tick late and fail the held
+  rounds with a last beat in E or earlier.
 * The expiry cycle of a completion timeout is not visible at the ports.
   ``test_cpl_timeout_same_cycle`` takes it from a calibration read and
   assumes that R leaves as many cycles after the expiry as after a
