@@ -123,6 +123,15 @@ task automatic quar_end_batch(int unsigned requester, int unsigned target, bit h
   end
 endtask
 
+// Completions with the tag that left port p from record index first on
+function automatic int unsigned quar_end_tag_cpls(int unsigned p, bit [7:0] tag, int unsigned first);
+  int unsigned n = 0;
+  for (int i = first; i < link_tx_rec[p].size(); i++) begin
+    if (ref_class(link_tx_rec[p][i].hdr) == ClassCpl && ref_tag(link_tx_rec[p][i].hdr) == tag) n++;
+  end
+  return n;
+endfunction
+
 // A late completion with its last beat at end_tick + offset, then a new read of the same triple
 task automatic quar_end_round(int unsigned requester, int unsigned target, bit held, cal_tlp first,
                               longint unsigned end_tick, int offset);
@@ -246,7 +255,20 @@ task automatic quar_end_round(int unsigned requester, int unsigned target, bit h
   end
   wait_cycles(50);
   if (held) link_fc_hold_class[requester] = '0;
-  wait_idle(6000);
+  for (int w = 0; w < 2000 && quar_end_tag_cpls(requester, tag, cpl_seen) == 0; w++) @(posedge clk);
+  wait_cycles(100);
+
+  // A round that failed leaves the model's expectation of its answer behind,
+  // which would hold the later rounds; it has been reported by now
+  for (int i = cal_scoreboard_pkg::exp_tx[requester].size() - 1; i >= 0; i--) begin
+    if (ref_class(cal_scoreboard_pkg::exp_tx[requester][i].hdr) == ClassCpl
+        && ref_tag(cal_scoreboard_pkg::exp_tx[requester][i].hdr) == tag) begin
+      cal_scoreboard_pkg::exp_tx[requester].delete(i);
+      cal_scoreboard_pkg::exp_tx_src[requester].delete(i);
+      cal_scoreboard_pkg::exp_tx_opt[requester].delete(i);
+    end
+  end
+  wait_idle(2000);
 
   // REQUESTER'S COMPLETIONS WITH THE TAG
   got = 0;
