@@ -202,9 +202,9 @@ task automatic quar_end_round(int unsigned requester, int unsigned target, bit h
     cal_scoreboard_pkg::fail($sformatf("%s: the target's link was still busy before the late completion", what));
   end
   place_tlp(target, late, arrival - beats + 1);
-  @(posedge clk);
-  late_cplh = longint'(fc_used[target][FcCplh]);
   while (cal_scoreboard_pkg::now < arrival + 2) @(posedge clk);
+  // Header credits used up to and including the late completion
+  late_cplh = longint'(fc_used[target][FcCplh]);
   if (late.cycle != arrival) begin
     cal_scoreboard_pkg::fail($sformatf("%s: last beat of the late completion in cycle %0d, wanted %0d", what,
                                        late.cycle, arrival));
