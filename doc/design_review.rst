@@ -465,8 +465,11 @@ that covers it.
      - ``tb_drd`` unit test (quarantine end, last beat two cycles before to
        one cycle after the ending tick, which fails on the old RTL in the
        second simulator for the cycle before and the tick's cycle);
-       assertion ``expiry_ticks_apart``. No top-level test yet
-       (``testplan.rst``)
+       assertion ``expiry_ticks_apart``; top-level
+       ``test_quarantine_end`` in both builds (last beat four cycles
+       before to three after the ending tick, after a timeout), whose
+       queued rounds for the cycle before and the tick's cycle fail on
+       the old RTL in the second simulator in both builds
    * - R6-7
      - The CPU writes a descriptor into a card's memory window and then
        writes a configuration register of the card. The MemWr still waits
