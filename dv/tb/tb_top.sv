@@ -489,6 +489,7 @@ module tb_top
       "test_cpu_np_after_mmio": return 1'b1;
       "test_contain_last_cpl_flush": return 1'b1;
       "test_stuck_credits": return 1'b1;
+      "test_quarantine_end": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -613,5 +614,8 @@ module tb_top
 
   `include "test_stuck_credits.svh"
   `CAL_TEST_PROCESS(test_stuck_credits)
+
+  `include "test_quarantine_end.svh"
+  `CAL_TEST_PROCESS(test_quarantine_end)
 
 endmodule
