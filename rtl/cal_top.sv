@@ -183,6 +183,7 @@ module cal_top
   egr_beat_t     [NumPorts-1:0]                              cpu_cpl;
   logic                                                      outb_push_valid;
   logic                                                      outb_push_ready;
+  logic                                                      outb_push_full;
   egr_beat_t                                                 outb_push;
   err_report_t   [NumPorts-1:0]                              outb_err;
 
@@ -418,6 +419,7 @@ module cal_top
       .intx_o           (intx_update),
       .outb_push_valid_i(outb_push_valid),
       .outb_push_ready_o(outb_push_ready),
+      .outb_push_full_o (outb_push_full),
       .outb_push_i      (outb_push),
       .drd_push_valid_i (drd_push_valid),
       .drd_push_ready_o (drd_push_ready),
@@ -554,6 +556,7 @@ module cal_top
       .cpu_r_o      (cpu_r_o),
       .push_valid_o (outb_push_valid),
       .push_ready_i (outb_push_ready),
+      .push_full_i  (outb_push_full),
       .push_o       (outb_push),
       .cpl_valid_i  (cpu_cpl_valid),
       .cpl_ready_o  (cpu_cpl_ready),

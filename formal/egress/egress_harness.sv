@@ -45,6 +45,7 @@ module egress_harness
       .weight_i    (weight_i),
       .src_valid_i (src_valid_i),
       .src_ready_o (src_ready),
+      .outb_full_o (),
       .src_beat_i  (src_beat_i),
       .src_peer_i  (src_peer_i),
       .src_orphan_i(src_orphan_i),

@@ -28,6 +28,7 @@ module cal_order_egress
     input  peer_cpl_rsp_t [NumPorts-1:0]                peer_rsp_i,
     input  logic                                        outb_push_valid_i,
     output logic                                        outb_push_ready_o,
+    output logic                                        outb_push_full_o,
     input  egr_beat_t                                   outb_push_i,
     input  logic          [NumPorts-1:0]                drd_push_valid_i,
     output logic          [NumPorts-1:0]                drd_push_ready_o,
@@ -87,6 +88,7 @@ module cal_order_egress
   // PER-PORT SOURCE VECTORS
   logic [NumPorts-1:0][NumSources-1:0] port_valid;
   logic [NumPorts-1:0][NumSources-1:0] port_ready;
+  logic [NumPorts-1:0] port_outb_full;
   egr_beat_t [NumPorts-1:0][NumSources-1:0] port_beat;
   logic [NumSources-2:0][3:0] weights;
 
@@ -193,9 +195,11 @@ module cal_order_egress
       end
     end
     outb_push_ready_o = 1'b0;
+    outb_push_full_o  = 1'b0;
     for (int unsigned port = 0; port < NumPorts; port++) begin
       if (outb_push_i.dest_port == PortIdxWidth'(port)) begin
         outb_push_ready_o = port_ready[port][OutbSource];
+        outb_push_full_o  = port_outb_full[port];
       end
       drd_push_ready_o[port] = port_ready[port][DrdSource];
       err_syn_ready_o[port]  = port_ready[port][SynSource];
@@ -217,6 +221,7 @@ module cal_order_egress
         .weight_i    (weights),
         .src_valid_i (port_valid[port]),
         .src_ready_o (port_ready[port]),
+        .outb_full_o (port_outb_full[port]),
         .src_beat_i  (port_beat[port]),
         .src_peer_i  (source_peer),
         .src_orphan_i(source_orphan),
@@ -262,6 +267,10 @@ module cal_order_egress
   end
   `CAL_ASSERT(egr_outb_dest_range,
               outb_push_valid_i |-> {1'b0, outb_push_i.dest_port} < (PortIdxWidth + 1)'(NumPorts))
-  `CAL_ASSERT_HANDSHAKE(egr_outb_handshake, outb_push_valid_i, outb_push_ready_o, outb_push_i)
+  // The CPU path may withdraw a start beat that does not fit
+  `CAL_ASSERT(
+      egr_outb_handshake,
+      outb_push_valid_i && !outb_push_ready_o && !outb_push_full_o |=> outb_push_valid_i && $stable
+      (outb_push_i))
 
 endmodule

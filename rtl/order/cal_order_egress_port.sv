@@ -20,6 +20,7 @@ module cal_order_egress_port
     input  logic         [NumSources-2:0][3:0] weight_i,
     input  logic         [NumSources-1:0]      src_valid_i,
     output logic         [NumSources-1:0]      src_ready_o,
+    output logic                               outb_full_o,   // outbound start beat does not fit
     input  egr_beat_t    [NumSources-1:0]      src_beat_i,
     input  peer_ref_t    [NumSources-1:0]      src_peer_i,    // at the start beat
     input  logic         [NumSources-1:0]      src_orphan_i,
@@ -124,16 +125,19 @@ module cal_order_egress_port
   // SOURCE REQUESTS
   // A source asks for the port only with a start beat whose whole TLP fits.
   logic [NumSources-1:0] sop_req;
+  logic [NumSources-1:0] fits;
 
   always_comb begin
     for (int unsigned source = 0; source < NumSources; source++) begin
       tlp_class_e cls;
-      logic fits;
       cls = src_beat_i[source].cls;
-      fits = hdr_room[cls] && (data_free_q[cls] >= tlp_beats(src_beat_i[source].hdr));
-      sop_req[source] = src_valid_i[source] && src_beat_i[source].sop && (fits || !normal);
+      fits[source] = hdr_room[cls] && (data_free_q[cls] >= tlp_beats(src_beat_i[source].hdr));
+      sop_req[source] = src_valid_i[source] && src_beat_i[source].sop && (fits[source] || !normal);
     end
   end
+
+  assign outb_full_o = src_valid_i[OutbSource] && src_beat_i[OutbSource].sop && !fits[OutbSource] &&
+      normal;
 
   // SOURCE ARBITRATION
   // Synthesized completions win over every other source; the rest share by weight.

@@ -38,6 +38,7 @@ module cal_outb
     output axi_r_t                       cpu_r_o,
     output logic                         push_valid_o,
     input  logic                         push_ready_i,
+    input  logic                         push_full_i,
     output egr_beat_t                    push_o,
     input  logic        [  NumPorts-1:0] cpl_valid_i,
     output logic        [  NumPorts-1:0] cpl_ready_o,
@@ -257,44 +258,50 @@ module cal_outb
   egr_beat_t posted_beat;
   logic posted_grant;
   logic posted_sent;
+  logic posted_start_sent;
+  logic posted_bounce;
+  logic posted_other;
 
   cal_outb_wr #(
       .NumPorts  (NumPorts),
       .CpuIdWidth(CpuIdWidth),
       .PortWrites(PortWrites)
   ) u_wr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfg_i          (cfg_i),
-      .port_normal_i  (port_normal),
-      .cpu_awvalid_i  (cpu_awvalid_i),
-      .cpu_awready_o  (cpu_awready_o),
-      .cpu_awid_i     (cpu_awid_i),
-      .cpu_aw_i       (cpu_aw_i),
-      .cpu_wvalid_i   (cpu_wvalid_i),
-      .cpu_wready_o   (cpu_wready_o),
-      .cpu_w_i        (cpu_w_i),
-      .cpu_bvalid_o   (cpu_bvalid_o),
-      .cpu_bready_i   (cpu_bready_i),
-      .cpu_bid_o      (cpu_bid_o),
-      .cpu_bresp_o    (cpu_bresp_o),
-      .cfg_req_valid_o(wr_cfg_valid),
-      .cfg_req_o      (wr_cfg_req),
-      .cfg_grant_i    (wr_cfg_grant),
-      .cw_push_o      (cw_push),
-      .cw_req_o       (cw_req),
-      .cw_ahead_o     (cw_ahead),
-      .cw_full_i      (cw_full),
-      .cw_pop_i       (cw_pop),
-      .wdone_valid_i  (wdone_sel_valid),
-      .wdone_txn_i    (wdone_sel_txn),
-      .wdone_resp_i   (wdone_sel_resp),
-      .push_valid_o   (posted_valid),
-      .push_o         (posted_beat),
-      .push_ready_i   (posted_grant),
-      .posted_sent_i  (posted_sent),
-      .posted_done_o  (posted_done),
-      .rd_ahead_o     (rd_ahead)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg_i),
+      .port_normal_i      (port_normal),
+      .cpu_awvalid_i      (cpu_awvalid_i),
+      .cpu_awready_o      (cpu_awready_o),
+      .cpu_awid_i         (cpu_awid_i),
+      .cpu_aw_i           (cpu_aw_i),
+      .cpu_wvalid_i       (cpu_wvalid_i),
+      .cpu_wready_o       (cpu_wready_o),
+      .cpu_w_i            (cpu_w_i),
+      .cpu_bvalid_o       (cpu_bvalid_o),
+      .cpu_bready_i       (cpu_bready_i),
+      .cpu_bid_o          (cpu_bid_o),
+      .cpu_bresp_o        (cpu_bresp_o),
+      .cfg_req_valid_o    (wr_cfg_valid),
+      .cfg_req_o          (wr_cfg_req),
+      .cfg_grant_i        (wr_cfg_grant),
+      .cw_push_o          (cw_push),
+      .cw_req_o           (cw_req),
+      .cw_ahead_o         (cw_ahead),
+      .cw_full_i          (cw_full),
+      .cw_pop_i           (cw_pop),
+      .wdone_valid_i      (wdone_sel_valid),
+      .wdone_txn_i        (wdone_sel_txn),
+      .wdone_resp_i       (wdone_sel_resp),
+      .push_valid_o       (posted_valid),
+      .push_o             (posted_beat),
+      .push_ready_i       (posted_grant),
+      .posted_sent_i      (posted_sent),
+      .posted_start_sent_i(posted_start_sent),
+      .posted_bounce_i    (posted_bounce),
+      .posted_other_o     (posted_other),
+      .posted_done_o      (posted_done),
+      .rd_ahead_o         (rd_ahead)
   );
 
   // CONFIGURATION WRITE ANSWERS
@@ -336,6 +343,8 @@ module cal_outb
   assign cfgbus_req_o = cfgbus_req_q;
 
   // EGRESS PUSH
+  // A posted start beat that does not fit its egress port is handed back to the write
+  // segmenter when other TLPs wait, so that one port's posted credits hold no other port.
   logic out_valid_q;
   egr_beat_t out_q;
   logic out_tagged_q;
@@ -344,20 +353,25 @@ module cal_outb
   logic locked_q;
   logic [SourceWidth-1:0] push_rr_q;
   logic out_load;
+  logic out_start_posted;
+  logic locked;
   logic [NumSources-1:0] push_req;
   logic grant_valid;
   logic [SourceWidth-1:0] grant_idx;
   logic [PortIdxWidth-1:0] grant_port;
 
-  assign out_load = !out_valid_q || push_ready_i;
+  assign out_start_posted = out_valid_q && !out_tagged_q && out_q.sop;
+  assign posted_bounce = out_start_posted && push_full_i && ((issue_valid != '0) || posted_other);
+  assign out_load = !out_valid_q || push_ready_i || posted_bounce;
+  assign locked = locked_q && !posted_bounce;
 
   always_comb begin
     logic [SourceWidth-1:0] src;
-    push_req = {posted_valid, issue_valid};
+    push_req = {posted_valid && !posted_bounce, issue_valid};
     grant_valid = 1'b0;
     grant_idx = '0;
     src = '0;
-    if (locked_q) begin
+    if (locked) begin
       grant_valid = posted_valid;
       grant_idx   = SourceWidth'(PostedSource);
     end else begin
@@ -389,26 +403,29 @@ module cal_outb
       out_slot_q <= '0;
       locked_q <= 1'b0;
       push_rr_q <= '0;
-    end else if (out_load) begin
-      out_valid_q <= grant_valid;
-      if (grant_valid) begin
-        push_rr_q <= grant_idx;
-        if (grant_idx == SourceWidth'(PostedSource)) begin
-          out_q <= posted_beat;
-          out_tagged_q <= 1'b0;
-          locked_q <= !posted_beat.eop;
-        end else begin
-          out_q <= '0;
-          out_q.dest_port <= grant_port;
-          out_q.cls <= ClassNonPosted;
-          out_q.sop <= 1'b1;
-          out_q.eop <= 1'b1;
-          out_q.dw_valid <= issue_write[psel(grant_port)] ? 8'h01 : 8'h00;
-          out_q.hdr <= issue_hdr[psel(grant_port)];
-          out_q.data <= DataWidth'(issue_wdata[psel(grant_port)]);
-          out_tagged_q <= 1'b1;
-          out_port_q <= grant_port;
-          out_slot_q <= issue_slot[psel(grant_port)];
+    end else begin
+      if (out_load) begin
+        out_valid_q <= grant_valid;
+        locked_q <= 1'b0;
+        if (grant_valid) begin
+          push_rr_q <= grant_idx;
+          if (grant_idx == SourceWidth'(PostedSource)) begin
+            out_q <= posted_beat;
+            out_tagged_q <= 1'b0;
+            locked_q <= !posted_beat.eop;
+          end else begin
+            out_q <= '0;
+            out_q.dest_port <= grant_port;
+            out_q.cls <= ClassNonPosted;
+            out_q.sop <= 1'b1;
+            out_q.eop <= 1'b1;
+            out_q.dw_valid <= issue_write[psel(grant_port)] ? 8'h01 : 8'h00;
+            out_q.hdr <= issue_hdr[psel(grant_port)];
+            out_q.data <= DataWidth'(issue_wdata[psel(grant_port)]);
+            out_tagged_q <= 1'b1;
+            out_port_q <= grant_port;
+            out_slot_q <= issue_slot[psel(grant_port)];
+          end
         end
       end
     end
@@ -421,11 +438,16 @@ module cal_outb
     sent = '0;
     sent[psel(out_port_q)] = out_valid_q && push_ready_i && out_tagged_q;
   end
-  assign sent_slot   = out_slot_q;
+  assign sent_slot = out_slot_q;
   assign posted_sent = out_valid_q && push_ready_i && !out_tagged_q && out_q.eop;
+  assign posted_start_sent = out_start_posted && push_ready_i;
 
   // ASSERTIONS
-  `CAL_ASSERT_HANDSHAKE(outb_push_handshake, push_valid_o, push_ready_i, push_o)
+  // Only a posted start beat that does not fit is ever withdrawn
+  `CAL_ASSERT(outb_push_handshake,
+              push_valid_o && !push_ready_i && !posted_bounce |=> push_valid_o && $stable(push_o))
+  `CAL_ASSERT(outb_bounce_unfit, posted_bounce |-> !push_ready_i)
+  `CAL_COVER(outb_cover_bounce, posted_bounce)
   `CAL_ASSERT(outb_one_grant, $onehot0({posted_grant, issue_grant}))
   `CAL_ASSERT(outb_cfgbus_one_source, !(wr_cfg_grant && rd_cfg_grant))
   `CAL_ASSERT_KNOWN(outb_push_known, push_o, push_valid_o)

@@ -44,6 +44,9 @@ module cal_outb_wr
     output egr_beat_t                                     push_o,
     input  logic                                          push_ready_i,
     input  logic                                          posted_sent_i,
+    input  logic                                          posted_start_sent_i,
+    input  logic                                          posted_bounce_i,
+    output logic                                          posted_other_o,
     // ORDER BEHIND POSTED WRITES
     output logic        [   NumPorts-1:0]                 posted_done_o,
     output logic        [   NumPorts-1:0][AheadWidth-1:0] rd_ahead_o
@@ -327,30 +330,35 @@ module cal_outb_wr
   logic [TxnIdxWidth-1:0] seg_done_txn;
   axi_resp_e seg_done_resp;
   logic [PortIdxWidth-1:0] seg_done_port;
+  logic seg_done_held;
 
   cal_outb_wseg #(
       .NumPorts(NumPorts)
   ) u_wseg (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cfg_i        (cfg_i),
-      .port_normal_i(port_normal_i),
-      .beat_valid_i (cpu_wvalid_i && !cmd_empty && is_mmio),
-      .beat_ready_o (seg_ready),
-      .beat_data_i  (cpu_w_i.data),
-      .beat_strb_i  (cpu_w_i.strb & lane_mask),
-      .beat_row_i   (beat_addr[AddrWidth-1:5]),
-      .beat_last_i  (cpu_w_i.last),
-      .beat_narrow_i(cmd.size != 3'd5),
-      .beat_txn_i   (cmd.txn),
-      .beat_port_i  (cmd.dec.port),
-      .push_valid_o (push_valid_o),
-      .push_o       (push_o),
-      .push_ready_i (push_ready_i),
-      .done_valid_o (seg_done_valid),
-      .done_txn_o   (seg_done_txn),
-      .done_resp_o  (seg_done_resp),
-      .done_port_o  (seg_done_port)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg_i),
+      .port_normal_i (port_normal_i),
+      .beat_valid_i  (cpu_wvalid_i && !cmd_empty && is_mmio),
+      .beat_ready_o  (seg_ready),
+      .beat_data_i   (cpu_w_i.data),
+      .beat_strb_i   (cpu_w_i.strb & lane_mask),
+      .beat_row_i    (beat_addr[AddrWidth-1:5]),
+      .beat_last_i   (cpu_w_i.last),
+      .beat_narrow_i (cmd.size != 3'd5),
+      .beat_txn_i    (cmd.txn),
+      .beat_port_i   (cmd.dec.port),
+      .push_valid_o  (push_valid_o),
+      .push_o        (push_o),
+      .push_ready_i  (push_ready_i),
+      .done_valid_o  (seg_done_valid),
+      .done_txn_o    (seg_done_txn),
+      .done_resp_o   (seg_done_resp),
+      .done_port_o   (seg_done_port),
+      .done_held_o   (seg_done_held),
+      .start_sent_i  (posted_start_sent_i),
+      .start_bounce_i(posted_bounce_i),
+      .push_other_o  (posted_other_o)
   );
 
   // ORDER BEHIND POSTED WRITES
@@ -376,13 +384,14 @@ module cal_outb_wr
 
   assign cw_ahead_o = cw_ahead[psel(cmd.dec.port)];
 
-  // A write whose last TLP entered the push register is done once that TLP leaves it.
+  // A write whose last TLP of several beats entered the push register is done once that TLP
+  // leaves it. A one-beat TLP is done as it leaves.
   logic seg_beat_done;
   logic held_valid_q;
   logic [TxnIdxWidth-1:0] held_txn_q;
   axi_resp_e held_resp_q;
 
-  assign seg_beat_done = seg_done_valid && push_valid_o && push_ready_i;
+  assign seg_beat_done = seg_done_valid && seg_done_held;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -7,31 +7,36 @@ module cal_outb_wseg
 #(
     parameter int unsigned NumPorts = 8
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cal_cfg_t                     cfg_i,          // bus numbers and payload size only
+    input cal_cfg_t cfg_i,  // bus numbers and payload size only
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [    NumPorts-1:0] port_normal_i,
+    input logic [NumPorts-1:0] port_normal_i,
     // WRITE BEATS
-    input  logic                         beat_valid_i,
-    output logic                         beat_ready_o,
-    input  logic      [   DataWidth-1:0] beat_data_i,
-    input  logic      [   StrbWidth-1:0] beat_strb_i,
-    input  logic      [   AddrWidth-1:5] beat_row_i,
-    input  logic                         beat_last_i,
-    input  logic                         beat_narrow_i,
-    input  logic      [ TxnIdxWidth-1:0] beat_txn_i,
-    input  logic      [PortIdxWidth-1:0] beat_port_i,
+    input logic beat_valid_i,
+    output logic beat_ready_o,
+    input logic [DataWidth-1:0] beat_data_i,
+    input logic [StrbWidth-1:0] beat_strb_i,
+    input logic [AddrWidth-1:5] beat_row_i,
+    input logic beat_last_i,
+    input logic beat_narrow_i,
+    input logic [TxnIdxWidth-1:0] beat_txn_i,
+    input logic [PortIdxWidth-1:0] beat_port_i,
     // TLP BEATS
-    output logic                         push_valid_o,
-    output egr_beat_t                    push_o,
-    input  logic                         push_ready_i,
+    output logic push_valid_o,
+    output egr_beat_t push_o,
+    input logic push_ready_i,
     // WRITE DONE
-    output logic                         done_valid_o,
-    output logic      [ TxnIdxWidth-1:0] done_txn_o,
-    output axi_resp_e                    done_resp_o,
-    output logic      [PortIdxWidth-1:0] done_port_o
+    output logic done_valid_o,
+    output logic [TxnIdxWidth-1:0] done_txn_o,
+    output axi_resp_e done_resp_o,
+    output logic [PortIdxWidth-1:0] done_port_o,
+    output logic done_held_o,  // the write's last beat is in the push register
+    // START BEATS IN THE PUSH REGISTER
+    input logic start_sent_i,
+    input logic start_bounce_i,
+    output logic push_other_o
 );
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
@@ -71,9 +76,11 @@ module cal_outb_wseg
 
   // RING
   logic [RingRows-1:0][DataWidth-1:0] ring_q;
+  logic [RingRows-1:0][PortIdxWidth-1:0] row_port_q;
   logic [RingPtrWidth-1:0] wr_ptr_q;
   logic [RingPtrWidth-1:0] free_ptr_q;
   logic ring_full;
+  logic desc_full;
   logic beat_take;
 
   assign ring_full = ((wr_ptr_q - free_ptr_q) == RingPtrWidth'(RingRows));
@@ -97,7 +104,9 @@ module cal_outb_wseg
   logic [2:0] pos_q;
   logic seg_accept;
 
-  assign beat_ready_o = active_q && !ring_full && (!hold_valid_q || seg_accept);
+  // A beat is taken only with a free entry, so that a beat of another port never waits in the
+  // hold register behind entries that cannot be pushed.
+  assign beat_ready_o = active_q && !ring_full && !desc_full && (!hold_valid_q || seg_accept);
 
   // OPEN TLP
   logic open_q;
@@ -150,7 +159,6 @@ module cal_outb_wseg
   end
 
   // SEGMENT STEP
-  logic desc_full;
   logic desc_push;
   desc_t desc_new;
   logic continuing;
@@ -297,37 +305,92 @@ module cal_outb_wseg
     end
   end
 
-  // DESCRIPTORS
-  desc_t head;
-  logic desc_empty;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0] desc_count;  // occupancy is not needed
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic desc_pop;
+  // DESCRIPTOR STORE
+  // Entries stay in cut order with the oldest at index 0. A port's entries leave in order,
+  // but the engine may start a later port's entry while an older one waits for room at its
+  // egress port.
+  localparam int unsigned DescDepth = 4;
+  localparam int unsigned DescIdxWidth = $clog2(DescDepth);
 
-  cal_fifo #(
-      .Width($bits(desc_t)),
-      .Depth(4)
-  ) u_desc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .push_i     (desc_push),
-      .push_data_i(desc_new),
-      .full_o     (desc_full),
-      .pop_i      (desc_pop),
-      .pop_data_o (head),
-      .empty_o    (desc_empty),
-      .count_o    (desc_count)
-  );
+  desc_t [DescDepth-1:0] desc_q;
+  logic  [DescDepth-1:0] desc_valid_q;
+  logic  [DescDepth-1:0] tried_q;  // start beat returned by the push register
+
+  assign desc_full = desc_valid_q[DescDepth-1];
+
+  // ENGINE STATE
+  logic [3:0] beat_idx_q;  // next beat of a TLP of several beats, zero between TLPs
+  logic [DescIdxWidth-1:0] cur_q;
+  logic pend_q;  // a start beat waits in the push register
+  logic [DescIdxWidth-1:0] pend_idx_q;
+  logic pend_single_q;
+  logic [NumPorts-1:0] txn_err_q;
+  logic busy;
+
+  assign busy = (beat_idx_q != '0);
+
+  // ENTRY SELECTION
+  // A port's oldest entry may start. With a start beat pending, the entry after it counts as
+  // its port's oldest, because a start is granted only in a cycle in which the pending beat
+  // is taken.
+  logic [DescDepth-1:0] port_head;
+  logic [DescDepth-1:0] cand;
+  logic [DescDepth-1:0] untried;
+  logic [DescDepth-1:0] choice;
+  logic [DescIdxWidth-1:0] pick;
+  logic [DescIdxWidth-1:0] sel;
+  logic tried_clear;
+
+  always_comb begin
+    for (int unsigned k = 0; k < DescDepth; k++) begin
+      port_head[k] = desc_valid_q[k];
+      cand[k] = desc_valid_q[k] && !(pend_q && (pend_idx_q == DescIdxWidth'(k)));
+      for (int unsigned j = 0; j < k; j++) begin
+        if (desc_valid_q[j] && (desc_q[j].port == desc_q[k].port)) begin
+          port_head[k] = 1'b0;
+          if (!(pend_q && (pend_idx_q == DescIdxWidth'(j)))) begin
+            cand[k] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign untried = cand & ~tried_q;
+  assign choice = (untried != '0) ? untried : cand;
+  assign tried_clear = !busy && (cand != '0) && (untried == '0) && (tried_q != '0);
+
+  always_comb begin
+    pick = '0;
+    for (int k = DescDepth - 1; k >= 0; k--) begin
+      if (choice[k]) begin
+        pick = DescIdxWidth'(k);
+      end
+    end
+  end
+
+  assign sel = busy ? cur_q : pick;
+  assign push_other_o = pend_q && ((port_head & ~(DescDepth'(1) << pend_idx_q)) != '0);
 
   // PUSH ENGINE
-  logic [3:0] beat_idx_q;
-  logic txn_err_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t head;  // the finish reads its fields through rm_desc
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic have;
   logic [3:0] last_beat;
   logic is_last_beat;
   logic drop;
-  logic finish;
+  logic grant;
+  logic start_grant;
+  logic rm_pend;
+  logic rm_idle;
+  logic rm_multi;
+  logic remove;
+  logic [DescIdxWidth-1:0] rm_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t rm_desc;  // only the finish fields
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rm_drop;
   logic [3:0] row_lo;
   logic [3:0] row_hi;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -335,14 +398,28 @@ module cal_outb_wseg
   /* verilator lint_on UNUSEDSIGNAL */
   logic [3:0] rem_dwords;
 
+  assign head = desc_q[sel];
+  assign have = busy || (cand != '0);
   assign last_beat = 4'((head.len - 1'b1) >> 3);
   assign is_last_beat = (beat_idx_q == last_beat);
-  assign drop = !desc_empty && !head.null_tlp && (beat_idx_q == '0) && !port_normal_i[psel(
-      head.port
-  )];
-  assign push_valid_o = !desc_empty && !head.null_tlp && !drop;
-  assign finish = !desc_empty && (head.null_tlp || drop || (push_ready_i && is_last_beat));
-  assign desc_pop = finish;
+  assign drop = have && !busy && !head.null_tlp && !port_normal_i[psel(head.port)];
+  assign push_valid_o = have && !head.null_tlp && !drop;
+  assign grant = push_valid_o && push_ready_i;
+  assign start_grant = grant && !busy;
+
+  // A TLP leaves the store when its last beat is granted, or, for a one-beat TLP, when the
+  // push register hands it on.
+  assign rm_pend = pend_q && pend_single_q && start_sent_i;
+  assign rm_idle = have && !busy && !pend_q && (head.null_tlp || drop);
+  assign rm_multi = grant && busy && is_last_beat;
+  assign remove = rm_pend || rm_idle || rm_multi;
+  assign rm_idx = rm_pend ? pend_idx_q : sel;
+  assign rm_desc = desc_q[rm_idx];
+  assign rm_drop = rm_idle && drop;
+
+  function automatic logic [DescIdxWidth-1:0] after_remove(logic [DescIdxWidth-1:0] idx);
+    return (remove && (idx > rm_idx)) ? idx - 1'b1 : idx;
+  endfunction
 
   assign row_lo = head.start_pos[PosWidth-1:3] + beat_idx_q;
   assign row_hi = row_lo + 4'd1;
@@ -353,14 +430,14 @@ module cal_outb_wseg
     push_o = '0;
     push_o.dest_port = head.port;
     push_o.cls = ClassPosted;
-    push_o.sop = (beat_idx_q == '0);
+    push_o.sop = !busy;
     push_o.eop = is_last_beat;
     push_o.dw_valid = is_last_beat ? (8'hFF >> (4'd8 - rem_dwords)) : 8'hFF;
     // Lanes past the TLP's last dword hold stale ring rows
     for (int unsigned i = 0; i < BeatDwords; i++) begin
       push_o.data[32*i+:32] = push_o.dw_valid[i] ? pair[32*i+:32] : 32'h0;
     end
-    if (beat_idx_q == '0) begin
+    if (!busy) begin
       push_o.hdr = mem_hdr(
         1'b1,
         port_id(
@@ -376,26 +453,130 @@ module cal_outb_wseg
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      beat_idx_q <= '0;
-      txn_err_q  <= 1'b0;
-      free_ptr_q <= '0;
-    end else begin
-      if (finish) begin
-        beat_idx_q <= '0;
-        free_ptr_q <= head.free_to;
-        txn_err_q  <= head.txn_last ? 1'b0 : (txn_err_q || drop);
-      end else if (push_valid_o && push_ready_i) begin
-        beat_idx_q <= beat_idx_q + 1'b1;
+  // STORE UPDATE
+  desc_t [DescDepth-1:0] desc_d;
+  logic [DescDepth-1:0] desc_valid_d;
+  logic [DescDepth-1:0] tried_d;
+  logic placed;
+
+  always_comb begin
+    desc_d = desc_q;
+    desc_valid_d = desc_valid_q;
+    tried_d = tried_clear ? '0 : tried_q;
+    if (start_bounce_i && pend_q) begin
+      tried_d[pend_idx_q] = 1'b1;
+    end
+    if (remove) begin
+      for (int unsigned k = 0; k < DescDepth; k++) begin
+        if (DescIdxWidth'(k) >= rm_idx) begin
+          if (k + 1 < DescDepth) begin
+            desc_d[k] = desc_d[k+1];
+            desc_valid_d[k] = desc_valid_d[k+1];
+            tried_d[k] = tried_d[k+1];
+          end else begin
+            desc_valid_d[k] = 1'b0;
+            tried_d[k] = 1'b0;
+          end
+        end
+      end
+    end
+    placed = 1'b0;
+    if (desc_push) begin
+      for (int unsigned k = 0; k < DescDepth; k++) begin
+        if (!placed && !desc_valid_d[k]) begin
+          placed = 1'b1;
+          desc_d[k] = desc_new;
+          desc_valid_d[k] = 1'b1;
+          tried_d[k] = 1'b0;
+        end
       end
     end
   end
 
-  assign done_valid_o = finish && head.txn_last;
-  assign done_txn_o   = head.txn;
-  assign done_resp_o  = (txn_err_q || drop) ? AxiRespSlvErr : AxiRespOkay;
-  assign done_port_o  = head.port;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      desc_q <= '0;
+      desc_valid_q <= '0;
+      tried_q <= '0;
+    end else begin
+      desc_q <= desc_d;
+      desc_valid_q <= desc_valid_d;
+      tried_q <= tried_d;
+    end
+  end
+
+  // ENGINE UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_idx_q <= '0;
+      cur_q <= '0;
+      pend_q <= 1'b0;
+      pend_idx_q <= '0;
+      pend_single_q <= 1'b0;
+      txn_err_q <= '0;
+    end else begin
+      if (start_sent_i || start_bounce_i) begin
+        pend_q <= 1'b0;
+      end
+      if (start_bounce_i && pend_q && !pend_single_q) begin
+        beat_idx_q <= '0;
+      end
+      if (start_grant) begin
+        pend_q <= 1'b1;
+        pend_idx_q <= after_remove(sel);
+        pend_single_q <= (last_beat == '0);
+        cur_q <= after_remove(sel);
+        beat_idx_q <= (last_beat == '0) ? '0 : 4'd1;
+      end else if (grant) begin
+        beat_idx_q <= is_last_beat ? '0 : beat_idx_q + 1'b1;
+      end
+      if (remove) begin
+        txn_err_q[psel(rm_desc.port)] <= rm_desc.txn_last ?
+            1'b0 : (txn_err_q[psel(rm_desc.port)] || rm_drop);
+      end
+    end
+  end
+
+  assign done_valid_o = remove && rm_desc.txn_last;
+  assign done_txn_o   = rm_desc.txn;
+  assign done_resp_o  = (txn_err_q[psel(rm_desc.port)] || rm_drop) ? AxiRespSlvErr : AxiRespOkay;
+  assign done_port_o  = rm_desc.port;
+  assign done_held_o  = rm_multi;
+
+  // ROW RELEASE
+  // Rows are given back in ring order. A finished TLP releases every row of its port below
+  // its free pointer, and the free pointer passes one released row a cycle.
+  logic [RingRows-1:0] released_q;
+  logic [RingPtrWidth-1:0] rm_span;
+  logic reclaim;
+
+  assign rm_span = rm_desc.free_to - free_ptr_q;
+  assign reclaim = released_q[free_ptr_q[RingPtrWidth-2:0]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_port_q <= '0;
+      released_q <= '0;
+      free_ptr_q <= '0;
+    end else begin
+      if (beat_take) begin
+        row_port_q[wr_ptr_q[RingPtrWidth-2:0]] <= beat_port_i;
+      end
+      if (remove) begin
+        for (int unsigned k = 0; k < RingRows; k++) begin
+          logic [RingPtrWidth-2:0] row;
+          row = free_ptr_q[RingPtrWidth-2:0] + (RingPtrWidth - 1)'(k);
+          if ((RingPtrWidth'(k) < rm_span) && (row_port_q[row] == rm_desc.port)) begin
+            released_q[row] <= 1'b1;
+          end
+        end
+      end
+      if (reclaim) begin
+        released_q[free_ptr_q[RingPtrWidth-2:0]] <= 1'b0;
+        free_ptr_q <= free_ptr_q + 1'b1;
+      end
+    end
+  end
 
   // ASSERTIONS
   `CAL_ASSERT(wseg_desc_no_overflow, !(desc_push && desc_full))
@@ -403,7 +584,16 @@ module cal_outb_wseg
       wseg_len_in_range,
       desc_push && !desc_new.null_tlp |-> (desc_new.len != '0) && (desc_new.len <= LenWidth'(128)))
   `CAL_ASSERT(wseg_ring_order, (wr_ptr_q - free_ptr_q) <= RingPtrWidth'(RingRows))
-  `CAL_ASSERT_HANDSHAKE(wseg_push_handshake, push_valid_o, push_ready_i, push_o)
+  `CAL_ASSERT(wseg_beat_stable,
+              busy && push_valid_o && !push_ready_i && !start_bounce_i |=> push_valid_o && $stable
+              (push_o))
+  `CAL_ASSERT(wseg_start_after_sent, start_grant && pend_q |-> start_sent_i)
+  `CAL_ASSERT(wseg_pend_valid, pend_q |-> desc_valid_q[pend_idx_q])
+  `CAL_ASSERT(wseg_sent_pending, (start_sent_i || start_bounce_i) |-> pend_q)
+  `CAL_ASSERT(wseg_store_contiguous,
+              (desc_valid_q[DescDepth-1:1] & ~desc_valid_q[DescDepth-2:0]) == '0)
+  `CAL_COVER(wseg_cover_bounce, start_bounce_i)
+  `CAL_COVER(wseg_cover_pass, start_grant && (sel != '0))
   `CAL_COVER(wseg_cover_split_beat, step && desc_push && !seg_accept && !close_only)
 
 endmodule

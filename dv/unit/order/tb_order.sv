@@ -964,6 +964,7 @@ module tb_order;
       .peer_rsp_i       ('0),
       .outb_push_valid_i(outb_valid),
       .outb_push_ready_o(outb_ready),
+      .outb_push_full_o (),
       .outb_push_i      (outb_beat),
       .drd_push_valid_i (drd_valid),
       .drd_push_ready_o (drd_ready),

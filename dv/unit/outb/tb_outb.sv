@@ -102,6 +102,8 @@ module tb_outb;
   axi_r_t cpu_r;
   logic push_valid;
   logic push_ready;
+  logic push_full;
+  logic push_full_draw;
   egr_beat_t push;
   logic [NumPorts-1:0] cpl_valid;
   logic [NumPorts-1:0] cpl_ready;
@@ -141,6 +143,7 @@ module tb_outb;
     .cpu_r_o      (cpu_r),
     .push_valid_o (push_valid),
     .push_ready_i (push_ready),
+    .push_full_i  (push_full),
     .push_o       (push),
     .cpl_valid_i  (cpl_valid),
     .cpl_ready_o  (cpl_ready),
@@ -622,6 +625,11 @@ module tb_outb;
   endfunction
 
   // EGRESS QUEUE MODEL
+  // A stalled posted start beat is sometimes reported as not fitting, which lets the CPU
+  // path take it back.
+  assign push_full = push_valid && !push_ready && push.sop && (push.cls == ClassPosted) &&
+      push_full_draw;
+
   logic asm_active;
   tlp_hdr_t asm_hdr;
   int asm_port;
@@ -631,6 +639,7 @@ module tb_outb;
   always @(posedge clk) begin
     if (!rst_n) begin
       push_ready <= 1'b0;
+      push_full_draw <= 1'b0;
       asm_active = 1'b0;
     end else begin
       if (push_valid && push_ready) begin
@@ -667,6 +676,7 @@ module tb_outb;
         end
       end
       push_ready <= (urand(100) >= push_stall_pct);
+      push_full_draw <= (urand(100) < 50);
     end
   end
 

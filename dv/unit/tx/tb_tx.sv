@@ -412,6 +412,7 @@ module tb_tx;
       .peer_rsp_i       (peer_rsp),
       .outb_push_valid_i(outb_valid),
       .outb_push_ready_o(outb_ready),
+      .outb_push_full_o (),
       .outb_push_i      (outb_beat),
       .drd_push_valid_i (drd_valid),
       .drd_push_ready_o (drd_ready),
