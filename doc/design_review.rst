@@ -10,7 +10,8 @@ left by the R4-2 and R4-4 fixes, and R5-4 was found by
 ``test_peer_requester_flush``. R6-1, R6-2 and R6-5 were found by
 ``test_contain_ur_bytes``, ``test_contain_return_read`` and
 ``test_mixed_random``, R6-3 and R6-4 were known issues of release 1.0,
-and R6-6 and R6-7 were found by reading the RTL.
+R6-6 and R6-7 were found by reading the RTL, and R6-8 by
+``test_cpu_np_after_mmio``.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -493,6 +494,31 @@ that covers it.
        older MemWr); assertions ``rdtxn_behind_posted``,
        ``port_cw_behind_posted``, ``fence_ordered`` and ``porder_counts``.
        No top-level test of the rule yet.
+   * - R6-8
+     - A card stops granting posted credits while the CPU writes to it.
+       Its egress queue takes 16 MemWr and the 17th waits in the CPU path's
+       push register, which every CPU TLP passes in turn, and the write
+       ring behind it pushed in AW order. A read, configuration request or
+       MMIO write to any other port waited until the card's credits came
+       back, about 600 cycles in the test's rounds, against the 360 cycles
+       of the fan-in rule.
+     - high
+     - The egress port reports a CPU start beat that does not fit. The
+       push register then hands a posted start beat back to the write
+       segmenter whenever another TLP waits, and only such a beat is ever
+       withdrawn. The segmenter keeps its 4 cut TLPs in a store from
+       which each port's oldest may start, and gives ring rows back in
+       ring order once every TLP that used them has left. The cost is 4
+       descriptor tried bits, a 16-entry row-owner table, 16 release bits
+       and the selection over 4 entries. W still waits while the buffer is
+       full, which ``doc/interface.rst`` now states with its sizes, and a
+       write is ready for the fan-in rule at its last W.
+     - top-level ``test_cpu_np_after_mmio`` (known on the old RTL, the
+       other port's requests started up to about 605 cycles after their
+       handshakes); ``tb_outb`` with a random egress that reports
+       stalled posted start beats as not fitting; assertions
+       ``outb_push_handshake``, ``egr_outb_handshake``,
+       ``wseg_start_after_sent`` and ``wseg_beat_stable``
 
 PTM root
 --------

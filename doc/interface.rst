@@ -396,8 +396,9 @@ TLPs joined q's queues may leave in either order.
 
 Posted fan-in into a port therefore delays its reads and completions by a
 bounded amount. Take a host read completion (ready when the last R beat of
-its read has been accepted) or a CPU request to port q (ready at its AXI
-address handshake), while other ports send peer writes to q at any rate.
+its read has been accepted) or a CPU request to port q (a read ready at its
+AR handshake, a write at the later of its AW handshake and its last W
+handshake), while other ports send peer writes to q at any rate.
 If q's partner grants the credits the TLP needs, ``link_tx_ready_i[q]`` is
 high in at least half of the cycles and every ``WRR_WEIGHT`` is at its
 reset value, the TLP starts on ``link_tx_o[q]`` within 360 cycles (1 us)
@@ -1041,6 +1042,19 @@ AR while 16 reads answered without a TLP (decode errors, master aborts, root
 port headers, requests to a port that is not normal) wait for R, or while a
 root port header read waits for its bus, and AW and W while 32 writes that
 hold no tag wait for B, or while the posted write buffer is full.
+
+The posted write buffer keeps the W data of MMIO writes to every port until
+their TLPs have joined their egress queues. It holds 16 W beats, which are
+given back in W order, and 4 TLPs cut from them. A TLP that does not fit its
+egress queue waits in the buffer, and TLPs of other ports pass it. The
+buffer is full while it holds 4 TLPs or 16 beats. W is then held for writes
+to every port until a TLP leaves the buffer, or with 16 beats until every
+TLP of the oldest beat has left, and AW is held too once three accepted
+writes wait for W. Take one-beat writes to a port p whose posted queue is
+empty and whose partner grants no posted credits. The queue takes the first
+16, the buffer fills with the 20th, and the W of every later write to any
+port waits for p's credits. A read of another port q waits only when the
+order rule below puts it behind a write to q whose W is held in this way.
 
 R and B are returned in order per AXI ID and independent across IDs.
 

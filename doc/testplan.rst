@@ -587,10 +587,13 @@ Tests
        than that may leave in either order, and an MMIO read that does
        so returns the old data. Writes behind a request that waits for
        non-posted credits leave before the credits return. At the other
-       port both requests start within 360 cycles of their handshakes and
-       the read does not pass the write. B and R OKAY with the written
-       data or the device's configuration dword.
-     -
+       port the read starts within 360 cycles of its AR and the write
+       within 360 cycles of the later of its AW and last W, and the read
+       does not pass the write. That write's last W comes before the
+       posted credits return in rounds of up to 19 writes, and after them
+       from 20 writes on, when the posted write buffer is full. B and R
+       OKAY with the written data or the device's configuration dword.
+     - R6-8
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
        to channel 1, then B released one a cycle.
@@ -1040,7 +1043,7 @@ keep the old values and by one equivalent rewrite of the slot update in
 PTM root. Its two parts were stopped before their last seed, so the target
 wrote no ``results.txt``, and their counts come from the log of every run,
 each of which ends with ``TEST PASSED``. The sweep was not run after the
-fixes R6-6 and R6-7.
+fixes R6-6 to R6-8.
 
 Large seed 1031 failed in round 2 at port 1 (``not seen in order``). A CPU
 configuration write (CfgWr1) waited at the head of port 1's non-posted

@@ -10,6 +10,9 @@ localparam int unsigned AfterMmioHold = 600;
 localparam int unsigned AfterMmioIssueLimit = 2000;
 localparam int unsigned AfterMmioAnswerLimit = 4000;
 localparam longint unsigned AfterMmioOtherLimit = 360;  // address handshake to start beat at another port
+// Posted TLPs that the round's port queues at its egress, then TLPs the posted write buffer holds
+localparam int unsigned AfterMmioEgressPosted = 16;
+localparam int unsigned AfterMmioBufferTlps = 4;
 localparam bit [7:0] AfterMmioLaterId = 8'h40;
 localparam bit [7:0] AfterMmioOtherWriteId = 8'h50;
 localparam bit [7:0] AfterMmioOtherReadId = 8'h51;
@@ -72,6 +75,16 @@ function automatic longint unsigned after_mmio_write_accepted(bit [7:0] id);
     if (after_mmio_aw_ids[k] != id) continue;
     if (k >= after_mmio_wlast_at.size()) return 0;
     return (after_mmio_wlast_at[k] > after_mmio_aw_at[id]) ? after_mmio_wlast_at[k] : after_mmio_aw_at[id];
+  end
+  return 0;
+endfunction
+
+// Cycle of a write's last W handshake, 0 when not seen
+function automatic longint unsigned after_mmio_write_wlast(bit [7:0] id);
+  foreach (after_mmio_aw_ids[k]) begin
+    if (after_mmio_aw_ids[k] != id) continue;
+    if (k >= after_mmio_wlast_at.size()) return 0;
+    return after_mmio_wlast_at[k];
   end
   return 0;
 endfunction
@@ -355,8 +368,9 @@ function automatic void after_mmio_check_answers(string what, bit read_first);
   end
 endfunction
 
-// The other port's write and read leave within 1 us of their handshakes and are answered
-function automatic void after_mmio_check_other(string what, int unsigned start);
+// The other port's write and read leave within 1 us of their handshakes and are answered. The
+// write's W waits for the round's port only once the posted write buffer is full.
+function automatic void after_mmio_check_other(string what, int unsigned start, longint unsigned released);
   int unsigned q = after_mmio_other_port;
   cal_tlp want = after_mmio_expected_write(q, after_mmio_other_addr, after_mmio_other_data);
   tlp_hdr_t want_read = ref_cfg_hdr(0, 0, after_mmio_other_target, 12'h008, own_id(q), 8'h0, 4'hF);
@@ -371,6 +385,21 @@ function automatic void after_mmio_check_other(string what, int unsigned start);
   longint unsigned c[$];
   int b = cpu_b_index(AfterMmioOtherWriteId);
   bit [255:0] want_data = '0;
+  longint unsigned write_wlast = after_mmio_write_wlast(AfterMmioOtherWriteId);
+  bit buffer_full = !after_mmio_later_first &&
+      (after_mmio_writes >= AfterMmioEgressPosted + AfterMmioBufferTlps);
+
+  if (write_wlast == 0) begin
+    cal_scoreboard_pkg::fail($sformatf("%s: no last W seen for the MMIO write to port %0d", what, q));
+  end else if (buffer_full && write_wlast <= released) begin
+    cal_scoreboard_pkg::fail($sformatf({"%s: the MMIO write to port %0d had its last W at %0d, before the ",
+                                        "posted credits returned at %0d, while the posted write buffer was full"},
+                                       what, q, write_wlast, released));
+  end else if (!buffer_full && write_wlast >= released) begin
+    cal_scoreboard_pkg::fail($sformatf({"%s: the last W of the MMIO write to port %0d waited until %0d, after ",
+                                        "the posted credits returned at %0d, with %0d writes to port %0d"},
+                                       what, q, write_wlast, released, after_mmio_writes, after_mmio_port));
+  end
 
   for (int i = start; i < link_tx_rec[q].size(); i++) begin
     cal_tlp t = link_tx_rec[q][i];
@@ -522,7 +551,7 @@ task automatic after_mmio_round(int unsigned round, after_mmio_kind_e kind, int 
            after_mmio_later_accepted(), later_at >= 0 ? link_tx_rec[p][later_at].cycle : 0, released);
   after_mmio_check_link(what, start_p, released);
   after_mmio_check_answers(what, later_at >= 0 && last_write_at >= 0 && later_at < last_write_at);
-  after_mmio_check_other(what, start_q);
+  after_mmio_check_other(what, start_q, released);
 endtask
 
 // TEST
