@@ -156,6 +156,20 @@ holds nothing for an offer it did not take, so nothing is lost that would
 have been sent. The assertions ``egr_drd_handshake`` and
 ``egr_syn_handshake`` state this exception.
 
+``outb_push`` has a second exception. The egress port raises
+``outb_push_full`` while the start beat offered on ``outb_push`` is of a
+TLP that does not fit its class queue. In such a cycle ``cal_outb`` may
+withdraw a posted start beat, and does so when another CPU TLP waits. The
+write segmenter (``cal_outb_wseg``) keeps the withdrawn TLP and offers it
+again later, and meanwhile offers the oldest TLP of another port. It holds
+its W beats in a ring of 16 rows and up to 4 cut TLPs in a store from which
+each port's oldest TLP may start. A TLP of one beat leaves the store when
+the egress port takes it, and a longer one when its last beat enters the
+push register, because only a start beat can be withdrawn. A finished TLP
+releases every row of its port below its free pointer, and the ring's free
+pointer passes one released row a cycle. The assertions
+``egr_outb_handshake`` and ``outb_push_handshake`` state this exception.
+
 Synthesized completions
 -----------------------
 

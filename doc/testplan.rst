@@ -94,6 +94,10 @@ beats of a 256-byte write while two reads of its data and a configuration
 read to the same port wait, and checks that a read to the next port is
 answered meanwhile. It then sends a write with a configuration write and a
 read right behind it. The phase checks 96 requests (review case R6-7).
+The egress model of ``tb_outb`` reports a stalled posted start beat as not
+fitting in about half of its stalled cycles, so the CPU path hands such
+beats back and pushes other ports' TLPs past them (R6-8). Per-port order
+and the order monitor hold through this.
 
 Checks made at the end of every test:
 
@@ -928,6 +932,12 @@ runs of ``test_reset_mid_traffic`` in both builds.
      - ``port_cover_timeout``: ``tb_outb``, ``test_cpl_timeout`` (small), ``test_cpl_timeout_same_cycle`` (small) and others; ``port_cover_report_wait``: ``test_cpl_timeout_same_cycle`` (small)
    * - ``wseg_cover_split_beat``
      - ``rtl/outb/cal_outb_wseg.sv``
+     - ``tb_outb``
+   * - ``wseg_cover_bounce``, ``wseg_cover_pass``
+     - ``rtl/outb/cal_outb_wseg.sv``
+     - ``tb_outb``
+   * - ``outb_cover_bounce``
+     - ``rtl/outb/cal_outb.sv``
      - ``tb_outb``
    * - ``chan_idle_grant``, ``chan_run_limit``
      - ``rtl/dwr/cal_dwr_chan.sv``

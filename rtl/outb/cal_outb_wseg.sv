@@ -590,6 +590,7 @@ module cal_outb_wseg
   `CAL_ASSERT(wseg_start_after_sent, start_grant && pend_q |-> start_sent_i)
   `CAL_ASSERT(wseg_pend_valid, pend_q |-> desc_valid_q[pend_idx_q])
   `CAL_ASSERT(wseg_sent_pending, (start_sent_i || start_bounce_i) |-> pend_q)
+  `CAL_ASSERT(wseg_release_span, remove |-> rm_span <= RingPtrWidth'(RingRows))
   `CAL_ASSERT(wseg_store_contiguous,
               (desc_valid_q[DescDepth-1:1] & ~desc_valid_q[DescDepth-2:0]) == '0)
   `CAL_COVER(wseg_cover_bounce, start_bounce_i)
