@@ -96,8 +96,7 @@ answered meanwhile. It then sends a write with a configuration write and a
 read right behind it. The phase checks 96 requests (review case R6-7).
 The egress model of ``tb_outb`` reports a stalled posted start beat as not
 fitting in about half of its stalled cycles, so the CPU path hands such
-beats back and pushes other ports' TLPs past them (R6-8). Per-port order
-and the order monitor hold through this.
+beats back and pushes other ports' TLPs past them (R6-8).
 
 Checks made at the end of every test:
 
