@@ -10,7 +10,8 @@ left by the R4-2 and R4-4 fixes, and R5-4 was found by
 ``test_peer_requester_flush``. R6-1, R6-2 and R6-5 were found by
 ``test_contain_ur_bytes``, ``test_contain_return_read`` and
 ``test_mixed_random``, R6-3 and R6-4 were known issues of release 1.0,
-and R6-6 to R6-8 were found by reading the RTL.
+R6-6 to R6-8 were found by reading the RTL, R6-9 by
+``test_cpu_np_after_mmio``, and R6-10 to R6-12 by ``test_stuck_credits``.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -522,6 +523,64 @@ that covers it.
        each of the cycles X - 1, X and X + 1 around the fall, failing on
        the old RTL for the write in X - 1); top-level
        ``test_ptm_link_events``
+   * - R6-9
+     - A card stops granting posted credits while the CPU writes to it.
+       Its egress queue takes 16 MemWr and the 17th waits in the CPU path's
+       push register, which every CPU TLP passes in turn, and the write
+       ring behind it pushed in AW order. A read, configuration request or
+       MMIO write to any other port waited until the card's credits came
+       back, about 600 cycles in the test's rounds, against the 360 cycles
+       of the fan-in rule.
+     - high
+     - The egress port reports a CPU start beat that does not fit. The
+       push register then hands a posted start beat back to the write
+       segmenter whenever another TLP waits, and only such a beat is ever
+       withdrawn. The segmenter keeps its 4 cut TLPs in a store from
+       which each port's oldest may start, and gives ring rows back in
+       ring order once every TLP that used them has left. The cost is 4
+       descriptor tried bits, a 16-entry row-owner table, 16 release bits
+       and the selection over 4 entries. W still waits while the buffer is
+       full, which ``doc/interface.rst`` now states with its sizes, and a
+       write is ready for the fan-in rule at its last W.
+     - top-level ``test_cpu_np_after_mmio`` (known on the old RTL, the
+       other port's requests started up to about 605 cycles after their
+       handshakes); ``tb_outb`` with a random egress that reports
+       stalled posted start beats as not fitting; assertions
+       ``outb_push_handshake``, ``egr_outb_handshake``,
+       ``wseg_start_after_sent`` and ``wseg_beat_stable``
+   * - R6-10
+     - Found by ``test_stuck_credits``. One port's partner stops granting
+       posted or non-posted credits, and 2 to 4 CPU reads or configuration
+       requests to that port wait in the block (behind two MMIO writes that
+       wait for its posted credits, or for room in its non-posted queue).
+       CPU requests to every other port then wait too, until the egress
+       stall contains the stuck port, up to about 1,700 cycles after their
+       address handshakes where the specification allows 360.
+     - medium
+     - None yet. The data stays correct and the stuck port is contained
+       within the egress stall limit.
+     - top-level ``test_stuck_credits`` (known in both builds)
+   * - R6-11
+     - Found by ``test_stuck_credits`` (large build). The assertion
+       ``wseg_push_handshake`` of the CPU path's posted write segmenter
+       fails in the cycle in which the stuck port's ``link_disable_o``
+       rises while MMIO writes to it wait for the egress push. Whether the
+       push offer may be withdrawn at its port's flush is not specified in
+       ``doc/microarchitecture.rst``.
+     - medium
+     - None yet. The cause is not found.
+     - top-level ``test_stuck_credits`` (known in both builds)
+   * - R6-12
+     - Found by ``test_stuck_credits``. The stuck port's partner stops
+       granting completion credits, and completions that a healthy port's
+       device sends to the stuck port's requester wait at the healthy port
+       for room in the stuck port's queue. A host read completion of the
+       healthy port then waits until the stuck port is contained, although
+       the specification holds back only that source's later TLPs to the
+       same port.
+     - medium
+     - None yet. The cause is not found.
+     - top-level ``test_stuck_credits`` (known in both builds)
 
 PTM root
 --------

@@ -94,6 +94,9 @@ beats of a 256-byte write while two reads of its data and a configuration
 read to the same port wait, and checks that a read to the next port is
 answered meanwhile. It then sends a write with a configuration write and a
 read right behind it. The phase checks 96 requests (review case R6-7).
+The egress model of ``tb_outb`` reports a stalled posted start beat as not
+fitting in about half of its stalled cycles, so the CPU path hands such
+beats back and pushes other ports' TLPs past them (R6-9).
 
 Checks made at the end of every test:
 
@@ -620,10 +623,13 @@ Tests
        than that may leave in either order, and an MMIO read that does
        so returns the old data. Writes behind a request that waits for
        non-posted credits leave before the credits return. At the other
-       port both requests start within 360 cycles of their handshakes and
-       the read does not pass the write. B and R OKAY with the written
-       data or the device's configuration dword.
-     -
+       port the read starts within 360 cycles of its AR and the write
+       within 360 cycles of the later of its AW and last W, and the read
+       does not pass the write. That write's last W comes before the
+       posted credits return in rounds of up to 19 writes, and after them
+       from 20 writes on, when the posted write buffer is full. B and R
+       OKAY with the written data or the device's configuration dword.
+     - R6-9
    * - ``test_stuck_credits``
      - ``EGRESS_STALL_LIMIT`` of 2,000 and ``CPL_TIMEOUT`` of 200. Four
        rounds, each with a random stuck port whose partner grants no more
@@ -1004,6 +1010,12 @@ runs of ``test_reset_mid_traffic`` in both builds.
    * - ``wseg_cover_split_beat``
      - ``rtl/outb/cal_outb_wseg.sv``
      - ``tb_outb``
+   * - ``wseg_cover_bounce``, ``wseg_cover_pass``
+     - ``rtl/outb/cal_outb_wseg.sv``
+     - ``tb_outb``
+   * - ``outb_cover_bounce``
+     - ``rtl/outb/cal_outb.sv``
+     - ``tb_outb``
    * - ``chan_idle_grant``, ``chan_run_limit``
      - ``rtl/dwr/cal_dwr_chan.sv``
      - ``chan_idle_grant``: ``tb_dwr``, ``test_posted_random`` (small), ``test_msi`` (small) and others; ``chan_run_limit``: ``tb_dwr``, ``test_rx_credit_fill`` (small), ``test_order_unsigned_wrap`` (small) and others
@@ -1118,7 +1130,7 @@ keep the old values and by one equivalent rewrite of the slot update in
 PTM root. Its two parts were stopped before their last seed, so the target
 wrote no ``results.txt``, and their counts come from the log of every run,
 each of which ends with ``TEST PASSED``. The sweep was not run after the
-fixes R6-6 and R6-7.
+fixes R6-6 to R6-8.
 
 Large seed 1031 failed in round 2 at port 1 (``not seen in order``). A CPU
 configuration write (CfgWr1) waited at the head of port 1's non-posted
