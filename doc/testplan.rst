@@ -1119,18 +1119,49 @@ the counts and builds below, and it was not finished:
        ``SWEEP_FIRST_SEED=1031``)
      - 1031 to 1037, of 1031 to 1050
      - 7 passed (seed 1031 with the egress fix), the rest not run
-   * - Verilator, large build
-     - none
-     - not run. Its image compile at ``-O1`` was stopped to leave the
-       cores to a CI run
+   * - Second simulator, large build (commit ``89966f1``,
+       ``SWEEP_FIRST_SEED=1038``)
+     - 1038 to 1050
+     - 12 passed, seed 1047 failed
+   * - Verilator, small build (images of commit ``9996546``)
+     - 1163 to 1200
+     - 38 passed
+   * - Verilator, large build (images of commit ``9996546``)
+     - 1001 to 1006 and 1101 to 1102, of 1001 to 1200
+     - 8 passed, the rest not run
 
 The first two commits differ in the RTL only by parameters whose defaults
 keep the old values and by one equivalent rewrite of the slot update in
 ``cal_drd_slots``. Commit ``baf869b`` holds the fixes R6-1 to R6-5 and the
-PTM root. Its two parts were stopped before their last seed, so the target
-wrote no ``results.txt``, and their counts come from the log of every run,
-each of which ends with ``TEST PASSED``. The sweep was not run after the
-fixes R6-6 to R6-8.
+PTM root, and commits ``9996546`` and ``89966f1`` also hold R6-6 and R6-7,
+with the same RTL and testbench. The two parts of ``baf869b`` were stopped
+before their last seed, so the target wrote no ``results.txt``, and their
+counts come from the log of every run, each of which ends with ``TEST
+PASSED``. Seed 1047 of the second simulator was stopped once by mistake
+and then run alone with the target, which failed it.
+
+The Verilator parts of ``89966f1`` were started with ``make test-sweep``,
+whose images are built at ``-O1``. On the loaded machine the two top
+testbench compiles had not finished after an hour, and they were stopped.
+The runs were then made with the unoptimized images of ``make test``
+(with coverage) that a clean-clone run of ``.ci/run`` had built from commit
+``9996546``, whose RTL and testbench are those of ``89966f1``. Each image
+was called with the sweep's seed and plusargs, and a run passed when it
+exited with 0 and its log held ``TEST PASSED``, the rule of
+``dv/run_tests.py``. A large-build run took 510 to 746 s there, and a
+small-build run about 100 s. The large build in Verilator stopped at 8 of
+its 200 seeds, for lack of time. No part of the sweep was run after the
+fixes R6-8 and R6-9, which change ``cal_rx``, ``cal_outb`` and
+``cal_order``.
+
+Large seed 1047 (second simulator, commit ``89966f1``) fails in round 1,
+which contains port 1. A Completer Abort for requester ``0x211d`` tag
+``0xab`` with a byte count of 128 leaves port 1 at cycle 34,758, which the
+model does not expect, and the model later waits for a UR for the same
+read from cycle 38,774, which never comes, so the traffic does not drain.
+The cause is not found yet. Because a test added to the testbench changes
+the random streams of the second simulator, the seed gives other traffic
+on later commits, so it is not a directed run in CI.
 
 Large seed 1031 failed in round 2 at port 1 (``not seen in order``). A CPU
 configuration write (CfgWr1) waited at the head of port 1's non-posted
