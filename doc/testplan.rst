@@ -1154,14 +1154,23 @@ its 200 seeds, for lack of time. No part of the sweep was run after the
 fixes R6-8 and R6-9, which change ``cal_rx``, ``cal_outb`` and
 ``cal_order``.
 
-Large seed 1047 (second simulator, commit ``89966f1``) fails in round 1,
-which contains port 1. A Completer Abort for requester ``0x211d`` tag
-``0xab`` with a byte count of 128 leaves port 1 at cycle 34,758, which the
-model does not expect, and the model later waits for a UR for the same
-read from cycle 38,774, which never comes, so the traffic does not drain.
-The cause is not found yet. Because a test added to the testbench changes
-the random streams of the second simulator, the seed gives other traffic
-on later commits, so it is not a directed run in CI.
+Large seed 1047 (second simulator, commit ``89966f1``) failed, and the
+fault was in the test. In round 2 port 5 goes down with its link-down
+trigger enabled and is released. A peer read from port 1 (requester
+``0x211d``, tag ``0xab``, 128 bytes) was routed in the first cycles after
+port 5 was normal again and left port 5 correctly, but the test reset the
+point from which port 5's device model answers only after it had polled
+the port state, released the port and written its register, so the model
+skipped that read. The read timed out after 18,012 cycles, and the design
+answered it with a Completer Abort and logged the timeout, as the
+specification requires. The scoreboard does not model a peer read that
+times out, so it took the abort as unexpected and later, at port 5's
+containment in round 5, waited for a UR for the read. The test now resets
+the device models' marks once the port is drained, before its release,
+because nothing leaves the port until it is normal again. The seed is in
+``dv/tests/long.txt`` for ``make test-long``. A test added to the testbench
+changes the random streams of the second simulator, so on later commits
+the seed gives other traffic, and its passes there do not show the fix.
 
 Large seed 1031 failed in round 2 at port 1 (``not seen in order``). A CPU
 configuration write (CfgWr1) waited at the head of port 1's non-posted

@@ -610,6 +610,16 @@ task automatic mix_contain_event(int unsigned v, mix_event_e kind);
   end
   if (kind == MixEvFlush && link_disable[v]) cal_scoreboard_pkg::fail($sformatf("%s: link disable set", what));
 
+  // Requests sent before the flush are never answered, and nothing leaves the port
+  // until it is normal again, so the devices serve from here. Taken later, the mark
+  // would also skip a request sent in the first cycles after the release.
+  dev_served[v] = link_tx_rec[v].size();
+  peer_dev_served[v] = link_tx_rec[v].size();
+  mix_cfgwr_seen[v] = link_tx_rec[v].size();
+  dev_silent[v] = 0;
+  dev_cfg_silent[v] = 0;
+  peer_dev_silent[v] = 0;
+
   if (kind == MixEvFlush) cal_scoreboard_pkg::release_at_link_up[v] = 1;
   if (kind inside {MixEvLinkDown, MixEvFlush}) link_want_up[v] = 1;
   if (kind != MixEvFlush) release_and_check(v, what);
@@ -617,13 +627,6 @@ task automatic mix_contain_event(int unsigned v, mix_event_e kind);
   if (at == 0) cal_scoreboard_pkg::fail($sformatf("%s: not normal again, PORT_STATE 0x%08h", what, state));
   cal_scoreboard_pkg::release_port(v);
   u_apb.apb_write(port_reg(v, 4), 32'hA3);
-  // Completions still queued for the port's old requests would now be unexpected
-  dev_served[v] = link_tx_rec[v].size();
-  peer_dev_served[v] = link_tx_rec[v].size();
-  mix_cfgwr_seen[v] = link_tx_rec[v].size();
-  dev_silent[v] = 0;
-  dev_cfg_silent[v] = 0;
-  peer_dev_silent[v] = 0;
   mix_hold[v] = 0;
 endtask
 
