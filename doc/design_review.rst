@@ -11,7 +11,7 @@ left by the R4-2 and R4-4 fixes, and R5-4 was found by
 ``test_contain_ur_bytes``, ``test_contain_return_read`` and
 ``test_mixed_random``, R6-3 and R6-4 were known issues of release 1.0,
 R6-6 to R6-8 were found by reading the RTL, R6-9 by
-``test_cpu_np_after_mmio``, and R6-10 to R6-12 by ``test_stuck_credits``.
+``test_cpu_np_after_mmio``, and R6-10 to R6-13 by ``test_stuck_credits``.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -568,7 +568,8 @@ that covers it.
        push offer may be withdrawn at its port's flush is not specified in
        ``doc/microarchitecture.rst``.
      - medium
-     - None yet. The cause is not found.
+     - None yet. The cause is not found. It did not fire after the R6-9
+       fix in the CI run of commit ``d740f66``.
      - top-level ``test_stuck_credits`` (known in both builds)
    * - R6-12
      - Found by ``test_stuck_credits``. The stuck port's partner stops
@@ -580,6 +581,16 @@ that covers it.
        same port.
      - medium
      - None yet. The cause is not found.
+     - top-level ``test_stuck_credits`` (known in both builds)
+   * - R6-13
+     - Found by ``test_stuck_credits`` (large build, second simulator).
+       After the rounds that withhold completion credits, a port's device
+       gets completions for reads for which the model expected a UR, and 7
+       to 17 TLPs that the model expects at that port never leave, so the
+       traffic does not drain in the test's limit.
+     - unknown
+     - None yet. Whether the design or the model is wrong has not been
+       analysed.
      - top-level ``test_stuck_credits`` (known in both builds)
 
 PTM root

@@ -645,8 +645,8 @@ Tests
        Type 1 configuration reads and writes to every port. While the
        stuck port is normal, the CPU sends it at most 8 MMIO writes in a
        round, so that fewer than 16 wait for its posted credits at any
-       time (17 or more hold other ports' requests in the shared MMIO
-       write ring, a known issue), at most 3 reads and one configuration
+       time (before R6-9, 17 or more held other ports' requests in
+       the shared MMIO write ring), at most 3 reads and one configuration
        write, and it keeps at most 6 reads and
        configuration writes open to each healthy port. The other ports'
        partners grant every credit and hold ready high in at least 75% of
@@ -671,8 +671,11 @@ Tests
        ordering rules hold them behind the write. Credits and error logs
        after every round. Known in both builds (``dv/tests/list.txt``):
        CPU requests to healthy ports and host read completions of healthy
-       ports wait for the stuck port's containment, and the large build
-       fails the assertion ``wseg_push_handshake`` at the containment.
+       ports wait for the stuck port's containment, and in the large
+       build a port's device gets completions after the UR that the model
+       expected while TLPs that the model expects never leave (R6-10 to
+       R6-13). Before R6-9 the large build also failed the assertion
+       ``wseg_push_handshake`` at the containment.
      -
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
