@@ -15,19 +15,23 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
 from core_pool import Pool, machine_cores, own_make_env  # noqa: E402
+from verilator_build import move_sequences_to_slow, unit_commands  # noqa: E402
 
 BUILD_DEFINE = {"large": "0", "small": "1"}
 COVERAGE_SCOPE = "dv/coverage/scope.vlt"
 COVERAGE_POINTS = "dv/coverage/cal_covers.sv"
-OPTIMIZED_IMAGES = {"unit_outb"}
+# Every line and branch point of rtl/ in the large build is also a point of
+# the small build, so the large image carries the cover points alone. make
+# coverage fails when a point of either build is missing from the data.
+COVER_POINTS_ONLY = {"top_large"}
 
 
-def run(cmd, log, timeout):
+def run(cmd, log, timeout, append=False):
     # Each command gets its own process group, so that a time-out also ends the
     # compiler and make processes under the verilator wrapper. The log ends
     # with the wall and CPU time of the command and everything it waited for.
     start = time.time()
-    with open(log, "w") as out:
+    with open(log, "a" if append else "w") as out:
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
                                 start_new_session=True, env=own_make_env())
         while True:
@@ -78,32 +82,49 @@ class Runner:
         log = os.path.join(obj, "compile.log")
         if self.args.sim != "verilator":
             return obj, 0, log
-        # The top testbench is most of the C++ compile, so it is cut into more
-        # groups than compile jobs to keep every core busy until it links.
-        groups = ["--output-groups", str(3 * jobs)] if top == "tb_top" else []
+        if top != "tb_top":
+            verilate, build, optimized = unit_commands(top[len("tb_"):], obj, jobs,
+                                                       self.coverage, self.args.optimize)
+        else:
+            verilate, build = self.top_commands(name, files, top, params, obj, jobs)
+            optimized = True
+        # Data of an earlier image would be merged with this one's
+        shutil.rmtree(os.path.join(obj, "coverage"), ignore_errors=True)
+        rc = run(verilate, log, self.args.compile_timeout)
+        if rc != 0 or self.args.verilate_only:
+            return obj, rc, log
+        if optimized:
+            try:
+                moved = move_sequences_to_slow(obj, top)
+            except (OSError, ValueError, RuntimeError) as error:
+                with open(log, "a") as out:
+                    out.write("could not sort the C++ files: %s\n" % error)
+                return obj, 1, log
+            with open(log, "a") as out:
+                out.write("%d C++ files of tests compiled at OPT_SLOW\n" % moved)
+        return obj, run(build, log, self.args.compile_timeout, append=True), log
+
+    def top_commands(self, name, files, top, params, obj, jobs):
         # Line, branch and cover points of the RTL only; the scope file turns
         # them off in the testbench, which keeps its compile and runs fast.
         coverage = []
         points = []
-        if self.coverage:
+        if self.coverage or self.args.verilate_only:
             coverage = ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
+            if name in COVER_POINTS_ONLY and not self.args.verilate_only:
+                coverage = ["--coverage-user", COVERAGE_SCOPE]
             # The cover points bind into the design, so they follow its packages
-            if top == "tb_top":
-                points = [COVERAGE_POINTS]
-        # Unoptimized C++ compiles in about a third of the CPU time of -O1.
-        # The images whose runs simulate long stretches of time keep -O1,
-        # because unoptimized they ran several times slower.
-        optimize = "OPT_FAST=-O0 OPT_SLOW=-O0"
-        if name in OPTIMIZED_IMAGES or self.args.optimize:
-            optimize = "OPT_FAST=-O1 OPT_SLOW=-O0"
-        cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-               "-Wno-style", "-j", str(jobs)] + groups + coverage + [
-               "--output-split", "20000", "--output-split-cfuncs", "5000",
-               "-MAKEFLAGS", optimize, "--top-module", top,
-               "-Mdir", obj, "-o", "sim"] + params + files + points
-        # Data of an earlier image would be merged with this one's
-        shutil.rmtree(os.path.join(obj, "coverage"), ignore_errors=True)
-        return obj, run(cmd, log, self.args.compile_timeout), log
+            points = [COVERAGE_POINTS]
+        # Small C++ files, one per few thousand statements, so that the jobs
+        # stay busy to the end. The design is compiled at -O1 and the tests
+        # unoptimized (move_sequences_to_slow).
+        verilate = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
+                    "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(jobs)] + coverage + [
+                    "--output-split", "4000", "--output-split-cfuncs", "1000",
+                    "--top-module", top, "-Mdir", obj, "-o", "sim"] + params + files + points
+        build = ["make", "-C", obj, "-f", "V%s.mk" % top, "-j", str(jobs),
+                 "OPT_FAST=-O1", "OPT_SLOW=-O0"]
+        return verilate, build
 
     @staticmethod
     def coverage_file(obj, label, seed):
@@ -221,6 +242,9 @@ class Runner:
                 if held is not None:
                     self.budget.release(held)
             futures = []
+            if self.args.verilate_only:
+                self.record("verilate/" + image, 0, rc == 0, False, log)
+                return futures
             runs = [(entry, seed) for entry in runs_of[image] for seed in entry[4]]
             # The second simulator compiles in a run and keeps the image in a
             # cache in the image folder. The first run goes alone, so that the
@@ -292,6 +316,9 @@ def parse():
     parser.add_argument("--optimize", action="store_true",
                         help="build every Verilator image at -O1, for long runs")
     parser.add_argument("--list", action="store_true", help="print the runs and stop")
+    parser.add_argument("--verilate-only", action="store_true",
+                        help="write the C++ of each image with full coverage and stop, "
+                             "for the point list of make coverage")
     parser.add_argument("--compile-timeout", type=int, default=5400,
                         help="seconds before a compile counts as failed")
     parser.add_argument("--runs", default=os.path.join("dv", "tests", "list.txt"),

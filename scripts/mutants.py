@@ -13,6 +13,7 @@ import sys
 import time
 
 from core_pool import Pool, machine_cores, own_make_env
+from verilator_build import move_sequences_to_slow, unit_commands
 
 # Shared with the test runners that CI starts alongside
 CORES = None
@@ -509,12 +510,12 @@ def list_candidates(args):
 
 
 # RUN
-def run_command(cmd, cwd, log, timeout):
+def run_command(cmd, cwd, log, timeout, append=False):
     """Returns the exit code, or None when the wall-clock limit ends the whole process group.
 
     The log ends with the wall and CPU time of the command and all it waited for."""
     start = time.time()
-    with open(log, "w") as out:
+    with open(log, "a" if append else "w") as out:
         process = subprocess.Popen(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
                                    start_new_session=True, env=own_make_env())
         while True:
@@ -566,16 +567,16 @@ def build_and_test(work, test, seed, args):
 def build_and_test_held(work, test, seed, args):
     obj = os.path.join(work, "obj")
     name = os.path.basename(test)
-    # One C++ file per part of the model, not one group of them, so that the
-    # compiler cache gives a mutant every file that it shares with the
-    # baseline build of its unit and only the changed ones are compiled. The
-    # C++ is not optimized, because a unit test runs for seconds and its
-    # compile takes minutes.
-    cmd = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint",
-           "-Wno-style", "-O2", "-j", "1", "--output-groups", "0",
-           "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0", "--top-module", "tb_" + name,
-           "-Mdir", obj, "-o", "sim", "-f", os.path.join(test, "files.f")]
-    rc = run_command(cmd, work, os.path.join(work, "compile.log"), args.compile_timeout)
+    compile_log = os.path.join(work, "compile.log")
+    verilate, build, optimized = unit_commands(name, obj, 1)
+    rc = run_command(verilate, work, compile_log, args.compile_timeout)
+    if rc is None:
+        return "timeout"
+    if rc != 0:
+        return "no-build"
+    if optimized:
+        move_sequences_to_slow(obj, "tb_" + name)
+    rc = run_command(build, work, compile_log, args.compile_timeout, append=True)
     if rc is None:
         return "timeout"
     if rc != 0:
