@@ -20,19 +20,21 @@ include syn/asap7.mk
 -include dv/tests/long.mk
 -include syn/pnr.mk
 
-.PHONY: all ci checks lint test test-alt coverage elab format clean results-reset synth
+.PHONY: all ci checks lint test test-alt test-alt-large coverage elab format clean results-reset synth
 
 all: lint test elab
 
-# Everything CI runs, in one results file. The checks, the simulations and
-# the mutants run side by side and draw on one pool of NPROC cores, and
-# coverage merges what the Verilator tests wrote. The checks hold one core of
-# the pool and run one after the other, so that the proofs are not slowed
-# past their time limits.
+# Everything CI runs, in one results file. The checks, the simulations, the
+# mutants and the coverage point lists run side by side and draw on one pool
+# of NPROC cores, and coverage merges what the Verilator tests wrote. The
+# checks hold one core of the pool and run one after the other, so that the
+# proofs are not slowed past their time limits. make regress (dv/tests/long.mk)
+# holds the runs that CI leaves out.
 ci: results-reset
 	-rm -rf $(CORE_POOL)
 	-CAL_CORE_POOL=$(CORE_POOL) CAL_CORES=$(NPROC) \
-	  $(MAKE) --no-print-directory -k -j 4 --output-sync=target checks test test-alt mutants
+	  $(MAKE) --no-print-directory -k -j 5 --output-sync=target checks test test-alt mutants \
+	  $(COVERAGE_POINTS)
 	-$(MAKE) --no-print-directory coverage
 
 checks:
@@ -69,9 +71,15 @@ format:
 test:
 	python3 dv/run_tests.py --sim verilator --jobs $(JOBS) --results $(RESULTS)
 
-# The second simulator runs the same unit and top-level tests
+# The second simulator runs the same unit tests and the small build's
+# top-level tests. Its large-build runs are in make regress.
 test-alt:
-	python3 dv/run_tests.py --sim alt --jobs $(JOBS) --results $(RESULTS) --build-dir build/test
+	python3 dv/run_tests.py --sim alt --jobs $(JOBS) --results $(RESULTS) --build-dir build/test \
+	  --tests '^(unit|top/small)/'
+
+test-alt-large:
+	python3 dv/run_tests.py --sim alt --only top --jobs $(JOBS) --results $(RESULTS) \
+	  --build-dir build/test --tests '^top/large/'
 
 # COVERAGE
 # Line and branch coverage of rtl/ and the cover points, merged over every
@@ -82,9 +90,21 @@ test-alt:
 COVERAGE_LIMIT ?= 90
 COVERAGE_TESTS ?=
 
-coverage:
+# The large build's image holds only the cover points, so the check compares
+# the data with the points of both top images written with full coverage,
+# which are verilated for it and not compiled. A list that could not be
+# written fails the check.
+COVERAGE_POINTS := build/coverage/points/verilator/done
+COVERAGE_INPUTS := $(shell find rtl dv/tb dv/coverage -type f 2>/dev/null)
+
+$(COVERAGE_POINTS): $(COVERAGE_INPUTS) dv/run_tests.py
+	@rm -rf $(dir $@)
+	-python3 dv/run_tests.py --sim verilator --only top --verilate-only --jobs 1 \
+	  --build-dir build/coverage/points && touch $@
+
+coverage: $(COVERAGE_POINTS)
 	python3 scripts/coverage.py --limit $(COVERAGE_LIMIT) --results $(RESULTS) \
-	  $(if $(COVERAGE_TESTS),--tests '$(COVERAGE_TESTS)')
+	  --points $(dir $(COVERAGE_POINTS)) $(if $(COVERAGE_TESTS),--tests '$(COVERAGE_TESTS)')
 
 # ELABORATION
 elab:

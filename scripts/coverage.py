@@ -72,6 +72,46 @@ def cover_name(fields):
     return fields.get("o", hier)
 
 
+# POINT LISTS
+# The C++ of a fully instrumented image names every point it holds, in one
+# call of __vlCoverInsert a point and instance.
+INSERT = re.compile(r'__vlCoverInsert\([^,()]+, [^,()]+, [^,()]+, "((?:[^"\\]|\\.)*)", (\d+), '
+                    r'(\d+), "((?:[^"\\]|\\.)*)", "((?:[^"\\]|\\.)*)", '
+                    r'"((?:[^"\\]|\\.)*)", "((?:[^"\\]|\\.)*)"')
+
+
+def listed_points(folder):
+    """The points of one image as the fields of its coverage data."""
+    points = []
+    for name in sorted(os.listdir(folder)):
+        if not name.endswith(".cpp"):
+            continue
+        with open(os.path.join(folder, name), errors="replace") as f:
+            for match in INSERT.finditer(f.read()):
+                path, line, column, hier, page, comment, lines = match.groups()
+                fields = {"f": path, "l": line, "n": column, "h": hier.lstrip("."),
+                          "page": page, "o": comment, "t": page.split("/")[0][2:]}
+                if lines:
+                    fields["S"] = lines
+                points.append(fields)
+    return points
+
+
+def point_keys(fields):
+    """The keys that the figures count a point under."""
+    kind = fields.get("t")
+    path = source_path(fields.get("f", ""))
+    if kind in ("user", "covergroup"):
+        return [("cover", path, cover_name(fields))]
+    if kind not in ("line", "branch") or not path.startswith("rtl/"):
+        return []
+    keys = [("line", path, number) for number in line_numbers(fields)]
+    if kind == "branch":
+        keys.append(("branch", path, int(fields["l"]), int(fields.get("n", "0")),
+                     fields.get("o", "")))
+    return keys
+
+
 # EXCLUSIONS
 class Exclusions:
     def __init__(self, path):
@@ -133,6 +173,8 @@ def main():
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--limit", type=float, default=90.0)
+    parser.add_argument("--points", default="build/coverage/points/verilator",
+                        help="folder of the fully instrumented C++ of each top image")
     parser.add_argument("--results", default="")
     args = parser.parse_args()
 
@@ -173,12 +215,47 @@ def main():
     subprocess.run(["verilator_coverage", "--write-info", os.path.join(out, "merged.info"), merged],
                    cwd=ROOT, check=True)
 
+    # Every point of either build must be in the data, whichever image it
+    # came from, so that no line of rtl/ that a build uses goes unmeasured
+    merged_points = read_points(merged)
+    measured = set()
+    for fields, _ in merged_points:
+        measured.update(point_keys(fields))
+    builds = sorted(set(label.split("/")[1] for label, _, _ in found
+                        if label.startswith("top/")))
+    if not args.tests:
+        builds = ["large", "small"]
+    absent = []
+    listed = 0
+    unlisted = []
+    for build in builds:
+        folder = os.path.join(ROOT, args.points, "top_" + build)
+        keys = set()
+        if os.path.isdir(folder):
+            for fields in listed_points(folder):
+                keys.update(point_keys(fields))
+        if not keys:
+            unlisted.append(build)
+            print("no point list of the %s build in %s" % (build, os.path.relpath(folder, ROOT)))
+            continue
+        listed += len(keys)
+        for key in sorted(keys - measured, key=str):
+            absent.append("%s build: %s" % (build, " ".join(str(part) for part in key)))
+    for name in absent[:40]:
+        print("point not measured: %s" % name)
+    if len(absent) > 40:
+        print("... and %d more points not measured" % (len(absent) - 40))
+    record(bool(builds) and not unlisted and not absent, "points",
+           "%d of %d points of the %s build%s in the data"
+           % (listed - len(absent), listed, " and ".join(builds) or "no",
+              "s" if len(builds) > 1 else ""))
+
     exclusions = Exclusions(os.path.join(ROOT, args.exclusions))
     lines = {}      # (file, line) -> hit
     branches = {}   # (file, line, column, arm) -> count
     covers = {}     # (file, name) -> count
     excluded = {"line": 0, "branch": 0, "user": 0}
-    for fields, count in read_points(merged):
+    for fields, count in merged_points:
         kind = fields.get("t")
         path = source_path(fields.get("f", ""))
         if kind in ("user", "covergroup"):
