@@ -82,26 +82,23 @@ class Runner:
         log = os.path.join(obj, "compile.log")
         if self.args.sim != "verilator":
             return obj, 0, log
-        if top != "tb_top":
-            verilate, build, optimized = unit_commands(top[len("tb_"):], obj, jobs,
-                                                       self.coverage, self.args.optimize)
-        else:
+        if top == "tb_top":
             verilate, build = self.top_commands(name, files, top, params, obj, jobs)
-            optimized = True
+        else:
+            verilate, build = unit_commands(top[len("tb_"):], obj, jobs, self.coverage)
         # Data of an earlier image would be merged with this one's
         shutil.rmtree(os.path.join(obj, "coverage"), ignore_errors=True)
         rc = run(verilate, log, self.args.compile_timeout)
         if rc != 0 or self.args.verilate_only:
             return obj, rc, log
-        if optimized:
-            try:
-                moved = move_sequences_to_slow(obj, top)
-            except (OSError, ValueError, RuntimeError) as error:
-                with open(log, "a") as out:
-                    out.write("could not sort the C++ files: %s\n" % error)
-                return obj, 1, log
+        try:
+            moved = move_sequences_to_slow(obj, top)
+        except (OSError, ValueError, RuntimeError) as error:
             with open(log, "a") as out:
-                out.write("%d C++ files of tests compiled at OPT_SLOW\n" % moved)
+                out.write("could not sort the C++ files: %s\n" % error)
+            return obj, 1, log
+        with open(log, "a") as out:
+            out.write("%d C++ files of tests compiled at OPT_SLOW\n" % moved)
         return obj, run(build, log, self.args.compile_timeout, append=True), log
 
     def top_commands(self, name, files, top, params, obj, jobs):
@@ -120,8 +117,9 @@ class Runner:
         # unoptimized (move_sequences_to_slow).
         verilate = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert",
                     "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", str(jobs)] + coverage + [
-                    "--output-split", "4000", "--output-split-cfuncs", "1000",
-                    "--top-module", top, "-Mdir", obj, "-o", "sim"] + params + files + points
+                    "--output-groups", "0", "--output-split", "4000",
+                    "--output-split-cfuncs", "1000", "--top-module", top, "-Mdir", obj,
+                    "-o", "sim"] + params + files + points
         build = ["make", "-C", obj, "-f", "V%s.mk" % top, "-j", str(jobs),
                  "OPT_FAST=-O1", "OPT_SLOW=-O0"]
         return verilate, build
@@ -313,8 +311,6 @@ def parse():
                         help="cores that one run of the second simulator takes")
     parser.add_argument("--no-coverage", action="store_true",
                         help="build the Verilator images without coverage")
-    parser.add_argument("--optimize", action="store_true",
-                        help="build every Verilator image at -O1, for long runs")
     parser.add_argument("--list", action="store_true", help="print the runs and stop")
     parser.add_argument("--verilate-only", action="store_true",
                         help="write the C++ of each image with full coverage and stop, "
@@ -325,8 +321,8 @@ def parse():
                         help="file of top-level runs to take, relative to the repository")
     parser.add_argument("--plusarg", action="append", default=[],
                         help="plusarg given to every top-level run, may be repeated")
-    # The large build's longest containment runs take about 20 minutes in an unoptimized
-    # Verilator image on a loaded machine
+    # The large build's longest containment runs took about 20 minutes in an image whose
+    # design was unoptimized, on a loaded machine
     parser.add_argument("--run-timeout", type=int, default=2400)
     return parser.parse_args()
 

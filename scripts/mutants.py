@@ -568,14 +568,13 @@ def build_and_test_held(work, test, seed, args):
     obj = os.path.join(work, "obj")
     name = os.path.basename(test)
     compile_log = os.path.join(work, "compile.log")
-    verilate, build, optimized = unit_commands(name, obj, 1)
+    verilate, build = unit_commands(name, obj, 1)
     rc = run_command(verilate, work, compile_log, args.compile_timeout)
     if rc is None:
         return "timeout"
     if rc != 0:
         return "no-build"
-    if optimized:
-        move_sequences_to_slow(obj, "tb_" + name)
+    move_sequences_to_slow(obj, "tb_" + name)
     rc = run_command(build, work, compile_log, args.compile_timeout, append=True)
     if rc is None:
         return "timeout"

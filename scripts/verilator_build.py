@@ -48,20 +48,18 @@ def move_sequences_to_slow(obj, top):
 
 # UNIT TESTBENCHES
 COVERAGE_SCOPE = "dv/coverage/scope.vlt"
-# Units whose runs simulate long stretches of time. Their design is compiled
-# at -O1 and their tests unoptimized, because unoptimized they ran several
-# times slower than they took to compile.
-OPTIMIZED_UNITS = {"outb"}
 
 
-def unit_commands(name, obj, jobs, coverage=True, optimize=False):
+def unit_commands(name, obj, jobs, coverage=True):
     """The verilation and the C++ build of one unit testbench, run from the
     folder that holds rtl/ and dv/.
 
     make test and the mutant runs build with the same commands, so that each
     takes from the compiler cache what the other compiled. One C++ file per
     part of the model, not one group of them, lets a mutant take every file
-    that it shares with the baseline build of its unit."""
+    that it shares with the baseline build of its unit. As in the top
+    testbench, the design is compiled at -O1 and the tests unoptimized
+    (move_sequences_to_slow)."""
     top = "tb_" + name
     verilate = ["verilator", "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal",
                 "-Wno-lint", "-Wno-style", "-O2", "-j", str(jobs), "--output-groups", "0"]
@@ -69,7 +67,6 @@ def unit_commands(name, obj, jobs, coverage=True, optimize=False):
         verilate += ["--coverage-line", "--coverage-user", COVERAGE_SCOPE]
     verilate += ["--top-module", top, "-Mdir", obj, "-o", "sim",
                  "-f", os.path.join("dv", "unit", name, "files.f")]
-    level = "-O1" if optimize or name in OPTIMIZED_UNITS else "-O0"
     build = ["make", "-C", obj, "-f", "V%s.mk" % top, "-j", str(jobs),
-             "OPT_FAST=" + level, "OPT_SLOW=-O0"]
-    return verilate, build, level == "-O1"
+             "OPT_FAST=-O1", "OPT_SLOW=-O0"]
+    return verilate, build

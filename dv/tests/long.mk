@@ -45,7 +45,7 @@ test-sweep:
 	done
 	@status=0; \
 	if [ -s $(SWEEP_DIR)/verilator.txt ]; then \
-	  python3 dv/run_tests.py --sim verilator --only top --no-coverage --optimize --jobs $(SWEEP_JOBS) \
+	  python3 dv/run_tests.py --sim verilator --only top --no-coverage --jobs $(SWEEP_JOBS) \
 	    --top-compile-jobs $(SWEEP_JOBS) --build-dir $(SWEEP_DIR) --results $(SWEEP_RESULTS) \
 	    --runs $(SWEEP_DIR)/verilator.txt --run-timeout 7200 \
 	    --plusarg +mixed_txns=$(LONG_TXNS) --plusarg +mixed_rounds=$(LONG_ROUNDS) || status=1; \
