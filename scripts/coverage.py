@@ -228,12 +228,19 @@ def main():
     absent = []
     listed = 0
     unlisted = []
+    # A point in a function of a package has no instance, and Verilator 5.052
+    # writes no such point into the data of a run, so no image measures it.
+    # They are printed and left out.
+    package_points = set()
     for build in builds:
         folder = os.path.join(ROOT, args.points, "top_" + build)
         keys = set()
         if os.path.isdir(folder):
             for fields in listed_points(folder):
-                keys.update(point_keys(fields))
+                if fields["h"]:
+                    keys.update(point_keys(fields))
+                else:
+                    package_points.update(point_keys(fields))
         if not keys:
             unlisted.append(build)
             print("no point list of the %s build in %s" % (build, os.path.relpath(folder, ROOT)))
@@ -241,14 +248,17 @@ def main():
         listed += len(keys)
         for key in sorted(keys - measured, key=str):
             absent.append("%s build: %s" % (build, " ".join(str(part) for part in key)))
+    package_points -= measured
+    for key in sorted(package_points, key=str):
+        print("point in a package, in no run's data: %s" % " ".join(str(part) for part in key))
     for name in absent[:40]:
         print("point not measured: %s" % name)
     if len(absent) > 40:
         print("... and %d more points not measured" % (len(absent) - 40))
     record(bool(builds) and not unlisted and not absent, "points",
-           "%d of %d points of the %s build%s in the data"
+           "%d of %d points of the %s build%s in the data, %d points in packages left out"
            % (listed - len(absent), listed, " and ".join(builds) or "no",
-              "s" if len(builds) > 1 else ""))
+              "s" if len(builds) > 1 else "", len(package_points)))
 
     exclusions = Exclusions(os.path.join(ROOT, args.exclusions))
     lines = {}      # (file, line) -> hit
