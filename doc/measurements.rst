@@ -51,15 +51,16 @@ CI run time
 -----------
 
 CI is arranged as below at the time of writing, and the runs that follow
-differ from it where they say so. The job counts follow ``nproc``. ``make ci`` runs the checks (lint, elaboration and the proofs),
-the Verilator tests, the second simulator and the mutants side by side, and
-all four draw their jobs from one pool of ``nproc`` cores (lock files in
-``build/cores``), so together they never run more jobs than there are
-cores. The checks hold one core and run one after the other, so that the
-proofs are not slowed past their time limits. The two top-level compiles
-are served ahead of every other waiting job and split the cores between
-them. They run outside the job server of the calling make, because under it
-each compile ran one C++ job at a time.
+differ from it where they say so. The job counts follow ``nproc``. ``make
+ci`` runs the checks (lint, elaboration and the proofs), the Verilator
+tests, the second simulator and the mutants side by side, and all four draw
+their jobs from one pool of ``nproc`` cores (lock files in ``build/cores``),
+so together they never run more jobs than there are cores. The checks hold
+one core and run one after the other, so that the proofs are not slowed
+past their time limits. The two top-level compiles are served ahead of
+every other waiting job and split the cores between them. They run outside
+the job server of the calling make, because under it each compile ran one
+C++ job at a time.
 
 The Verilator images are compiled with the C++ optimization off
 (``OPT_FAST=-O0``), apart from ``tb_outb``, which keeps ``-O1`` because its
