@@ -156,7 +156,9 @@ Global registers
      - 360000
      - Cycles that one class (posted, non-posted or completion) of a port
        may hold a TLP without sending one before an egress stall is
-       reported (1 ms at reset). Zero disables the detector
+       reported (1 ms at reset). A class that has already waited as long
+       as a newly written limit is reported at once. Zero disables the
+       detector
 
 Per-port registers
 ------------------

@@ -28,10 +28,12 @@ module cal_tx_stall
   // COUNTERS
   // A class counts while it holds a TLP and sends nothing. The compare is made
   // on the incremented value, so a limit of N fires in the Nth waiting cycle.
+  // It is a threshold, so a limit written below a running count fires at once.
+  // A hit parks the count at all ones, which marks the wait as reported.
   always_comb begin
     for (int unsigned cls = 0; cls < NumClasses; cls++) begin
       hit[cls] = active_i && queued_i[cls] && !sent_i[cls] && (limit_i != '0) &&
-          ((count_q[cls] + 1'b1) == limit_i);
+          (count_q[cls] != '1) && ((count_q[cls] + 1'b1) >= limit_i);
     end
   end
 
@@ -42,6 +44,8 @@ module cal_tx_stall
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
         if (!active_i || !queued_i[cls] || sent_i[cls]) begin
           count_q[cls] <= '0;
+        end else if (hit[cls]) begin
+          count_q[cls] <= '1;
         end else if (count_q[cls] != '1) begin
           count_q[cls] <= count_q[cls] + 1'b1;
         end
@@ -66,5 +70,8 @@ module cal_tx_stall
   // ASSERTIONS
   `CAL_ASSERT(stall_pulse_has_class, stall_o |-> class_o != '0)
   `CAL_ASSERT(stall_quiet_when_idle, !active_i |=> !stall_o)
+  for (genvar cls = 0; cls < NumClasses; cls++) begin : gen_checks
+    `CAL_ASSERT(stall_once_per_wait, hit[cls] |=> !hit[cls])
+  end
 
 endmodule

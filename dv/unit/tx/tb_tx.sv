@@ -1550,6 +1550,43 @@ module tb_tx;
         end
       end
     end
+    // R6-16: the limit is written below the count that a waiting class has
+    // reached. The stall is reported within two cycles of the write, once.
+    begin
+      tlp_c request;
+      int unsigned joined;
+      int unsigned lowered;
+      cfg.egress_stall_limit = 24'(4 * StallLimit);
+      stall_count[3] = 0;
+      ready_percent[3] = 100;
+      infinite[3] = '0;
+      credit_hold[3][ClassNonPosted] = 1'b1;
+      hdr_limit[3][ClassNonPosted] = hdr_used[3][ClassNonPosted];
+      request = nonposted(3);
+      send_queue[OutbSource].push_back(request);
+      while (send_queue[OutbSource].size() != 0) begin
+        @(posedge clk);
+      end
+      joined = request.push_cycle;
+      while (cycle < joined + 2 * StallLimit) begin
+        @(posedge clk);
+      end
+      cfg.egress_stall_limit = 24'(StallLimit);
+      lowered = cycle;
+      repeat (4 * StallLimit) @(posedge clk);
+      $display("tb_tx: limit lowered below a running count, %0d stall reports, the first %0d %s",
+               stall_count[3], int'(stall_cycle[3]) - int'(lowered), "cycles after the write");
+      if (stall_count[3] != 1 || stall_classes[3] != 3'b010) begin
+        fail($sformatf("port 3: %0d stall reports, classes %b, expected one non-posted",
+                       stall_count[3], stall_classes[3]));
+      end else if (stall_cycle[3] < lowered || stall_cycle[3] > lowered + 2) begin
+        fail($sformatf("port 3: stall reported %0d cycles after the limit was lowered",
+                       int'(stall_cycle[3]) - int'(lowered)));
+      end
+      release_hold(3, ClassNonPosted);
+      hdr_limit[3][ClassNonPosted] += 4;
+      wait_drained(20000);
+    end
     cfg.egress_stall_limit = '0;
 
     // A request held for credits while more than 2048 younger writes pass it is
