@@ -521,7 +521,15 @@ module cal_drd
   end
 
   // SYNTHESIZED COMPLETIONS
-  // Closures wait in their slots; one a cycle moves to the output register.
+  // Closures wait in their slots, and one at a time is offered on syn_o. The
+  // slot is freed only when cal_err takes the offer. An offer refused for
+  // SynOfferCycles cycles makes way for another waiting closure, because the
+  // requester's queue in cal_err may stay full while its link grants no
+  // completion credits, and it must not hold the closures of other ports.
+  localparam int unsigned SynOfferCycles = 4;
+  localparam int unsigned SynWaitWidth = $clog2(SynOfferCycles);
+
+  logic [NumPorts-1:0][NumSlots-1:0] syn_wait;
   logic [NumPorts-1:0] syn_any;
   logic [NumPorts-1:0][SlotSelWidth-1:0] syn_first;
   logic [PortSelWidth-1:0] syn_ptr_q;
@@ -529,16 +537,36 @@ module cal_drd
   logic [PortSelWidth-1:0] syn_pick_port;
   logic syn_valid_q;
   syn_cpl_t syn_q;
+  logic [SlotIdxWidth-1:0] syn_slot_q;
+  err_type_e syn_err_q;
+  logic [SynWaitWidth-1:0] syn_refused_q;
   err_report_t err_q;
-  logic syn_take;
+  logic syn_accept;
+  logic syn_flushed;
+  logic syn_swap;
+  logic syn_load_new;
   slot_t syn_entry;
+
+  assign syn_accept = syn_valid_q && syn_ready_i;
+  assign syn_flushed = syn_valid_q && flush[PortSelWidth'(syn_q.port)];
+
+  // The closure on offer is not picked again
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        syn_wait[p][s] = (slot[p][s].state == SlotSyn) && !flush[p] &&
+            !(syn_valid_q && (syn_q.port == PortIdxWidth'(p)) &&
+              (syn_slot_q == SlotIdxWidth'(s)));
+      end
+    end
+  end
 
   always_comb begin
     syn_any   = '0;
     syn_first = '0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
       for (int unsigned s = 0; s < NumSlots; s++) begin
-        if (!syn_any[p] && (slot[p][s].state == SlotSyn) && !flush[p]) begin
+        if (!syn_any[p] && syn_wait[p][s]) begin
           syn_any[p]   = 1'b1;
           syn_first[p] = SlotSelWidth'(s);
         end
@@ -562,25 +590,35 @@ module cal_drd
     end
   end
 
-  assign syn_take  = syn_pick_valid && (!syn_valid_q || syn_ready_i);
+  assign syn_swap = syn_valid_q && !syn_ready_i && (32'(syn_refused_q) == SynOfferCycles - 1);
+  assign syn_load_new = syn_pick_valid &&
+      (!syn_valid_q || syn_accept || syn_flushed || syn_swap);
   assign syn_entry = slot[syn_pick_port][syn_first[syn_pick_port]];
 
+  // A closure whose requester is flushed is freed by the flush itself
   always_comb begin
     syn_load = '0;
-    syn_load.valid = syn_take;
-    syn_load.port = PortIdxWidth'(syn_pick_port);
-    syn_load.slot = SlotIdxWidth'(syn_first[syn_pick_port]);
+    syn_load.valid = syn_accept && !syn_flushed;
+    syn_load.port = syn_q.port;
+    syn_load.slot = syn_slot_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       syn_valid_q <= 1'b0;
       syn_q <= '0;
+      syn_slot_q <= '0;
+      syn_err_q <= ErrNone;
+      syn_refused_q <= '0;
       syn_ptr_q <= '0;
       err_q <= '0;
     end else begin
-      err_q.valid <= 1'b0;
-      if (syn_take) begin
+      err_q.valid <= syn_accept && (syn_err_q != ErrNone);
+      err_q.port <= syn_q.port;
+      err_q.err <= syn_err_q;
+      err_q.has_hdr <= 1'b0;
+      err_q.hdr <= '0;
+      if (syn_load_new) begin
         syn_valid_q <= 1'b1;
         syn_q.port <= PortIdxWidth'(syn_pick_port);
         syn_q.requester_id <= syn_entry.requester_id;
@@ -590,14 +628,14 @@ module cal_drd
         syn_q.status <= syn_entry.status;
         syn_q.byte_count <= syn_entry.unsent[ByteCountWidth-1:0];
         syn_q.lower_addr <= syn_entry.unsent_addr;
+        syn_slot_q <= SlotIdxWidth'(syn_first[syn_pick_port]);
+        syn_err_q <= syn_entry.err;
+        syn_refused_q <= '0;
         syn_ptr_q <= (32'(syn_pick_port) == NumPorts - 1) ? '0 : syn_pick_port + 1'b1;
-        err_q.valid <= (syn_entry.err != ErrNone);
-        err_q.port <= PortIdxWidth'(syn_pick_port);
-        err_q.err <= syn_entry.err;
-        err_q.has_hdr <= 1'b0;
-        err_q.hdr <= '0;
-      end else if (syn_ready_i) begin
+      end else if (syn_accept || syn_flushed) begin
         syn_valid_q <= 1'b0;
+      end else if (syn_valid_q && (32'(syn_refused_q) != SynOfferCycles - 1)) begin
+        syn_refused_q <= syn_refused_q + 1'b1;
       end
     end
   end
@@ -638,7 +676,13 @@ module cal_drd
   assign port_busy_o = busy_q;
 
   // ASSERTIONS
-  `CAL_ASSERT_HANDSHAKE(syn_stable, syn_valid_o, syn_ready_i, syn_o)
+  // An offer is held until it is taken, unless it makes way for another
+  // closure or its requester is flushed.
+  `CAL_ASSERT(syn_stable,
+              syn_valid_o && !syn_ready_i && !syn_swap && !syn_flushed |=>
+              syn_valid_o && $stable(syn_o))
+  `CAL_ASSERT(syn_offer_waits,
+              syn_valid_o |-> slot[PortSelWidth'(syn_o.port)][syn_slot_q].state == SlotSyn)
   `CAL_ASSERT(rready_never_drops, active_q |=> &mem_rready_o)
   `CAL_ASSERT_KNOWN(push_valid_known, push_valid_o)
   `CAL_ASSERT_KNOWN(syn_valid_known, syn_valid_o)

@@ -564,11 +564,19 @@ module tb_drd;
   endtask
 
   // SYNTHESIZED COMPLETION AND ERROR MONITORS
+  // A requester whose synthesized completion queue is full refuses every offer
+  // for it, as cal_err does, and takes those of other requesters.
   int unsigned syn_pct;
+  logic syn_ready_pick;
+  bit syn_full[NumPorts];
+
+  always_comb begin
+    syn_ready = syn_ready_pick && !(syn_valid && syn_full[syn.port]);
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      syn_ready <= 1'b0;
+      syn_ready_pick <= 1'b0;
     end else begin
       if (syn_valid && syn_ready) begin
         syn_exp_t exp;
@@ -605,7 +613,7 @@ module tb_drd;
           syn_open--;
         end
       end
-      syn_ready <= (urand(100) < syn_pct);
+      syn_ready_pick <= (urand(100) < syn_pct);
       if (err.valid) begin
         err_seen[err.err]++;
       end
@@ -873,6 +881,7 @@ module tb_drd;
       in_flight_max[p] = 0;
       host_open[p] = 0;
       in_tlp[p] = 1'b0;
+      syn_full[p] = 1'b0;
       for (int t = 0; t < 256; t++) begin
         host_exp[p][t].valid = 1'b0;
         syn_exp[p][t].valid  = 1'b0;
@@ -969,6 +978,7 @@ module tb_drd;
     run_peer_basic();
     run_peer_timeout();
     run_target_containment();
+    run_syn_full_requester();
     run_requester_flush();
     run_requester_flush_reread();
     run_flush_mid_push();
@@ -1070,6 +1080,37 @@ module tb_drd;
     queue_chk(6, 1, 221, 16, 1'b0, 1'b0);
     queue_chk(4, 1, 222, 4, 1'b1, 1'b1);
     wait_idle("target containment");
+  endtask
+
+  // FULL SYNTHESIZED COMPLETION QUEUE OF ONE REQUESTER
+  // R6-15: port 3's queue in cal_err stays full while a target flush closes
+  // its peer read. The UR of port 1's read to the contained target and the
+  // Completer Abort of port 5's host read still come at once.
+  task automatic run_syn_full_requester();
+    int unsigned abort_tag;
+    syn_full[3] <= 1'b1;
+    queue_peer_read(3, 6, 240, 48'h0000_0999_0000, 64);
+    wait_cycles(10);
+    expect_syn(3, 240, CplUr, 64, 7'h00, cycle, '1);
+    @(posedge clk);
+    ctl[6] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[6] <= '{state: PortContained, flush: 1'b0};
+    wait_cycles(20);
+    expect_syn(1, 241, CplUr, 32, 7'h20, cycle, cycle + 40);
+    queue_peer_read(1, 6, 241, 48'h0000_0999_1020, 32, 1'b0);
+    abort_tag = tag_next[5];
+    queue_host_read(5, 2, {20'h0, 16'h0999, 12'h200}, 100, 1'b1);
+    wait_cycles(200);
+    if (syn_exp[1][241].valid || syn_exp[5][abort_tag].valid) begin
+      fail("synthesized completions of other ports held behind a full queue");
+    end
+    if (!syn_exp[3][240].valid) begin
+      fail("port 3: synthesized completion taken while its queue was full");
+    end
+    ctl[6] <= '{state: PortNormal, flush: 1'b0};
+    syn_full[3] <= 1'b0;
+    wait_idle("full synthesized queue");
   endtask
 
   // EARLY CLOSURE WITH COMPLETIONS NOT YET SENT
