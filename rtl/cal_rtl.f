@@ -45,6 +45,7 @@ rtl/drd/cal_drd_pkg.sv
 rtl/drd/cal_drd_slots.sv
 rtl/drd/cal_drd_reader.sv
 rtl/drd/cal_drd_chan.sv
+rtl/drd/cal_drd_stage.sv
 rtl/drd/cal_drd_xbar.sv
 rtl/drd/cal_drd.sv
 rtl/outb/cal_outb_pkg.sv

@@ -123,14 +123,15 @@ module cal_drd
   issue_evt_t [NumChannels-1:0] issue;
   land_evt_t [NumChannels-1:0] land;
   start_evt_t [NumChannels-1:0] start;
-  slot_ref_t [NumChannels-1:0] done;
+  slot_ref_t [NumPorts-1:0] done;
   peer_evt_t [NumPorts-1:0] peer;
   slot_ref_t syn_load;
 
   cal_drd_slots #(
       .NumPorts   (NumPorts),
       .NumChannels(NumChannels),
-      .NumSlots   (NumSlots)
+      .NumSlots   (NumSlots),
+      .NumDone    (NumPorts)
   ) u_slots (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
@@ -332,7 +333,10 @@ module cal_drd
   // CHANNELS
   logic [NumChannels-1:0] want_valid;
   logic [NumChannels-1:0][PortIdxWidth-1:0] want_port;
+  logic [NumChannels-1:0][BeatCountWidth-1:0] want_beats;
   logic [NumChannels-1:0][NumPorts-1:0] bindable;
+  logic [NumPorts-1:0][StageCountWidth-1:0] stage_free;
+  logic [NumPorts-1:0] stage_hdr_room;
   logic [NumChannels-1:0] grant;
   logic [NumChannels-1:0] out_valid;
   out_beat_t [NumChannels-1:0] out_beat;
@@ -345,34 +349,37 @@ module cal_drd
         .NumSlots (NumSlots),
         .RingBeats(RingBeats)
     ) u_chan (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .active_i    (active_q),
-        .weight_i    (weight),
-        .discard_i   (discard),
-        .completer_i (completer),
-        .slot_i      (slot),
-        .pend_valid_i(pend_valid),
-        .pend_i      (pend_head),
-        .pend_pop_o  (pend_pop_chan[c]),
-        .arvalid_o   (mem_arvalid_o[c]),
-        .arready_i   (mem_arready_i[c]),
-        .arid_o      (mem_arid_o[c]),
-        .ar_o        (mem_ar_o[c]),
-        .rvalid_i    (mem_rvalid_i[c]),
-        .rready_o    (mem_rready_o[c]),
-        .rid_i       (mem_rid_i[c]),
-        .r_i         (mem_r_i[c]),
-        .issue_o     (issue[c]),
-        .land_o      (land[c]),
-        .start_o     (start[c]),
-        .want_valid_o(want_valid[c]),
-        .want_port_o (want_port[c]),
-        .bindable_i  (bindable[c]),
-        .grant_i     (grant[c]),
-        .out_valid_o (out_valid[c]),
-        .out_o       (out_beat[c]),
-        .out_pop_i   (out_pop[c])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .active_i        (active_q),
+        .weight_i        (weight),
+        .discard_i       (discard),
+        .completer_i     (completer),
+        .slot_i          (slot),
+        .pend_valid_i    (pend_valid),
+        .pend_i          (pend_head),
+        .pend_pop_o      (pend_pop_chan[c]),
+        .arvalid_o       (mem_arvalid_o[c]),
+        .arready_i       (mem_arready_i[c]),
+        .arid_o          (mem_arid_o[c]),
+        .ar_o            (mem_ar_o[c]),
+        .rvalid_i        (mem_rvalid_i[c]),
+        .rready_o        (mem_rready_o[c]),
+        .rid_i           (mem_rid_i[c]),
+        .r_i             (mem_r_i[c]),
+        .issue_o         (issue[c]),
+        .land_o          (land[c]),
+        .start_o         (start[c]),
+        .want_valid_o    (want_valid[c]),
+        .want_port_o     (want_port[c]),
+        .want_beats_o    (want_beats[c]),
+        .bindable_i      (bindable[c]),
+        .stage_free_i    (stage_free),
+        .stage_hdr_room_i(stage_hdr_room),
+        .grant_i         (grant[c]),
+        .out_valid_o     (out_valid[c]),
+        .out_o           (out_beat[c]),
+        .out_pop_i       (out_pop[c])
     );
   end
 
@@ -381,21 +388,23 @@ module cal_drd
       .NumPorts   (NumPorts),
       .NumChannels(NumChannels)
   ) u_xbar (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .discard_i   (discard),
-      .port_down_i (port_down),
-      .want_valid_i(want_valid),
-      .want_port_i (want_port),
-      .bindable_o  (bindable),
-      .grant_o     (grant),
-      .out_valid_i (out_valid),
-      .out_i       (out_beat),
-      .out_pop_o   (out_pop),
-      .done_o      (done),
-      .push_valid_o(push_valid_o),
-      .push_ready_i(push_ready_i),
-      .push_o      (push_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .discard_i       (discard),
+      .want_valid_i    (want_valid),
+      .want_port_i     (want_port),
+      .want_beats_i    (want_beats),
+      .bindable_o      (bindable),
+      .stage_free_o    (stage_free),
+      .stage_hdr_room_o(stage_hdr_room),
+      .grant_o         (grant),
+      .out_valid_i     (out_valid),
+      .out_i           (out_beat),
+      .out_pop_o       (out_pop),
+      .done_o          (done),
+      .push_valid_o    (push_valid_o),
+      .push_ready_i    (push_ready_i),
+      .push_o          (push_o)
   );
 
   // PEER COMPLETION CHECK
@@ -547,7 +556,7 @@ module cal_drd
   logic syn_load_new;
   slot_t syn_entry;
 
-  assign syn_accept = syn_valid_q && syn_ready_i;
+  assign syn_accept  = syn_valid_q && syn_ready_i;
   assign syn_flushed = syn_valid_q && flush[PortSelWidth'(syn_q.port)];
 
   // The closure on offer is not picked again
@@ -591,8 +600,7 @@ module cal_drd
   end
 
   assign syn_swap = syn_valid_q && !syn_ready_i && (32'(syn_refused_q) == SynOfferCycles - 1);
-  assign syn_load_new = syn_pick_valid &&
-      (!syn_valid_q || syn_accept || syn_flushed || syn_swap);
+  assign syn_load_new = syn_pick_valid && (!syn_valid_q || syn_accept || syn_flushed || syn_swap);
   assign syn_entry = slot[syn_pick_port][syn_first[syn_pick_port]];
 
   // A closure whose requester is flushed is freed by the flush itself
@@ -679,8 +687,8 @@ module cal_drd
   // An offer is held until it is taken, unless it makes way for another
   // closure or its requester is flushed.
   `CAL_ASSERT(syn_stable,
-              syn_valid_o && !syn_ready_i && !syn_swap && !syn_flushed |=>
-              syn_valid_o && $stable(syn_o))
+              syn_valid_o && !syn_ready_i && !syn_swap && !syn_flushed |=> syn_valid_o && $stable
+              (syn_o))
   `CAL_ASSERT(syn_offer_waits,
               syn_valid_o |-> slot[PortSelWidth'(syn_o.port)][syn_slot_q].state == SlotSyn)
   `CAL_ASSERT(rready_never_drops, active_q |=> &mem_rready_o)

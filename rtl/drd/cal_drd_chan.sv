@@ -9,10 +9,10 @@ module cal_drd_chan
     parameter int unsigned NumPorts = 8,
     parameter int unsigned NumSlots = 32,
     parameter int unsigned RingBeats = 768,
-    localparam int unsigned OrderDepth = NumPorts * NumSlots,
+    localparam int unsigned Blocks = RingBeats / BlockBeats,
+    localparam int unsigned BlockSelWidth = $clog2(Blocks),
     localparam int unsigned RamAddrWidth = $clog2(RingBeats),
-    localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1,
-    localparam int unsigned OrderSelWidth = $clog2(OrderDepth)
+    localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
@@ -42,11 +42,14 @@ module cal_drd_chan
     output land_evt_t  land_o,
     output start_evt_t start_o,
 
-    // Port binding for read-out
-    output logic                    want_valid_o,
-    output logic [PortIdxWidth-1:0] want_port_o,
-    input  logic [    NumPorts-1:0] bindable_i,
-    input  logic                    grant_i,
+    // Port binding for read-out, with room in the port's staging buffer
+    output logic                                           want_valid_o,
+    output logic [  PortIdxWidth-1:0]                      want_port_o,
+    output logic [BeatCountWidth-1:0]                      want_beats_o,
+    input  logic [      NumPorts-1:0]                      bindable_i,
+    input  logic [      NumPorts-1:0][StageCountWidth-1:0] stage_free_i,
+    input  logic [      NumPorts-1:0]                      stage_hdr_room_i,
+    input  logic                                           grant_i,
 
     // Output queue towards the crossbar
     output logic      out_valid_o,
@@ -54,9 +57,9 @@ module cal_drd_chan
     input  logic      out_pop_i
 );
 
-  // The ring must hold the longest read, 512 bytes from any dword
-  `CAL_STATIC_ASSERT(RingBeats > MaxReadBytes / BeatBytes,
-                     "cal_drd_chan ring shorter than one read")
+  // Every port can hold a block while another port holds its limit
+  `CAL_STATIC_ASSERT((Blocks >= NumPorts) && (Blocks < (1 << BlockIdxWidth)),
+                     "cal_drd_chan block count out of range")
 
   // RESET RELEASE
   logic rready_q;
@@ -72,16 +75,20 @@ module cal_drd_chan
   // R is taken in every cycle out of reset; space was reserved before AR issue.
   assign rready_o = rready_q;
 
-  // RING SPACE AND RELEASE ORDER
-  logic [RingAddrWidth-1:0] write_ptr_q;
-  logic [RingCountWidth-1:0] used_q;
-  logic [OrderDepth-1:0][BeatCountWidth-1:0] order_beats_q;
-  logic [OrderDepth-1:0] order_done_q;
-  logic [OrderIdxWidth-1:0] order_wr_q;
-  logic [OrderIdxWidth-1:0] order_rd_q;
-  logic [OrderIdxWidth:0] order_count_q;
-  logic order_pop;
-  logic order_full;
+  // COMPLETION RAM BLOCKS
+  // Each read takes one block of BlockBeats beats at AR issue and returns it
+  // when its data has been read out or dropped, in any order, so one port's
+  // unread data never holds the space of later reads of other ports. A port
+  // holds at most PortBlocks blocks, which leaves one for every other port.
+  localparam int unsigned PortBlocks =
+      (Blocks - NumPorts + 1 < NumSlots) ? Blocks - NumPorts + 1 : NumSlots;
+  localparam int unsigned HeldWidth = $clog2(NumSlots + 1);
+
+  logic [Blocks-1:0] free_q;
+  logic [Blocks-1:0][PortSelWidth-1:0] block_port_q;
+  logic [NumPorts-1:0][HeldWidth-1:0] held_q;
+  logic any_free;
+  logic [BlockIdxWidth-1:0] first_free;
 
   logic ar_load;
   logic [PortSelWidth-1:0] ar_port;
@@ -90,61 +97,63 @@ module cal_drd_chan
   logic [NumPorts-1:0] ar_grant;
 
   logic land_release;
-  logic [OrderIdxWidth-1:0] land_release_order;
+  logic [BlockIdxWidth-1:0] land_release_block;
   logic drop_release;
-  logic [OrderIdxWidth-1:0] drop_release_order;
+  logic [BlockIdxWidth-1:0] drop_release_block;
   logic read_release;
-  logic [OrderIdxWidth-1:0] read_release_order;
+  logic [BlockIdxWidth-1:0] read_release_block;
 
-  function automatic logic [OrderIdxWidth-1:0] order_next(logic [OrderIdxWidth-1:0] idx);
-    return (32'(idx) == OrderDepth - 1) ? '0 : idx + 1'b1;
-  endfunction
-
-  function automatic logic [RingAddrWidth-1:0] ring_add(logic [RingAddrWidth-1:0] addr,
-                                                        logic [BeatCountWidth-1:0] step);
-    logic [RingCountWidth-1:0] sum;
-    sum = RingCountWidth'(addr) + RingCountWidth'(step);
-    if (32'(sum) >= RingBeats) begin
-      sum = sum - RingCountWidth'(RingBeats);
+  always_comb begin
+    any_free   = 1'b0;
+    first_free = '0;
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      if (!any_free && free_q[b]) begin
+        any_free   = 1'b1;
+        first_free = BlockIdxWidth'(b);
+      end
     end
-    return RingAddrWidth'(sum);
-  endfunction
+  end
 
-  assign order_full = (32'(order_count_q) == OrderDepth);
-  assign order_pop  = (order_count_q != '0) && order_done_q[OrderSelWidth'(order_rd_q)];
+  // Blocks returned this cycle, and the count of each port
+  logic [Blocks-1:0] released;
+  logic [NumPorts-1:0][1:0] port_released;
+
+  always_comb begin
+    released = '0;
+    if (land_release) begin
+      released[BlockSelWidth'(land_release_block)] = 1'b1;
+    end
+    if (drop_release) begin
+      released[BlockSelWidth'(drop_release_block)] = 1'b1;
+    end
+    if (read_release) begin
+      released[BlockSelWidth'(read_release_block)] = 1'b1;
+    end
+    port_released = '0;
+    for (int unsigned b = 0; b < Blocks; b++) begin
+      if (released[b]) begin
+        port_released[block_port_q[b]] = port_released[block_port_q[b]] + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      used_q <= '0;
-      order_beats_q <= '0;
-      order_done_q <= '0;
-      order_wr_q <= '0;
-      order_rd_q <= '0;
-      order_count_q <= '0;
+      free_q <= '1;
+      block_port_q <= '0;
+      held_q <= '0;
     end else begin
-      if (ar_load) begin
-        write_ptr_q <= ring_add(write_ptr_q, pend_i[ar_port].beats);
-        order_beats_q[OrderSelWidth'(order_wr_q)] <= pend_i[ar_port].beats;
-        order_wr_q <= order_next(order_wr_q);
-      end
-      if (order_pop) begin
-        order_rd_q <= order_next(order_rd_q);
-      end
-      used_q <= used_q + (ar_load ? RingCountWidth'(pend_i[ar_port].beats) : '0) -
-          (order_pop ? RingCountWidth'(order_beats_q[OrderSelWidth'(order_rd_q)]) : '0);
-      order_count_q <= order_count_q + (OrderIdxWidth + 1)'(ar_load) -
-          (OrderIdxWidth + 1)'(order_pop);
-      // Done marks from landing, dropped heads and finished read-outs
-      for (int unsigned i = 0; i < OrderDepth; i++) begin
-        if ((land_release && (land_release_order == OrderIdxWidth'(i))) ||
-            (drop_release && (drop_release_order == OrderIdxWidth'(i))) ||
-            (read_release && (read_release_order == OrderIdxWidth'(i)))) begin
-          order_done_q[i] <= 1'b1;
-        end else if ((order_pop && (order_rd_q == OrderIdxWidth'(i))) ||
-                     (ar_load && (order_wr_q == OrderIdxWidth'(i)))) begin
-          order_done_q[i] <= 1'b0;
+      for (int unsigned b = 0; b < Blocks; b++) begin
+        if (ar_load && (first_free == BlockIdxWidth'(b))) begin
+          free_q[b] <= 1'b0;
+          block_port_q[b] <= ar_port;
+        end else if (released[b]) begin
+          free_q[b] <= 1'b1;
         end
+      end
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        held_q[p] <= held_q[p] + HeldWidth'(ar_load && (ar_port == PortSelWidth'(p))) -
+            HeldWidth'(port_released[p]);
       end
     end
   end
@@ -152,7 +161,7 @@ module cal_drd_chan
   // AR ARBITRATION
   for (genvar p = 0; p < NumPorts; p++) begin : gen_ar_req
     assign ar_req[p] = active_i && pend_valid_i[p] && (32'(pend_i[p].chan) == Chan) &&
-        (32'(used_q) + 32'(pend_i[p].beats) <= RingBeats) && !order_full;
+        any_free && (32'(held_q[p]) < PortBlocks);
   end
 
   cal_wrr_arb #(
@@ -206,8 +215,8 @@ module cal_drd_chan
     issue_o.valid = ar_load;
     issue_o.port = PortIdxWidth'(ar_port);
     issue_o.slot = pend_i[ar_port].slot;
-    issue_o.base = write_ptr_q;
-    issue_o.order = order_wr_q;
+    issue_o.base = RingAddrWidth'(32'(first_free) * BlockBeats);
+    issue_o.block = first_free;
   end
 
   // R LANDING
@@ -248,7 +257,7 @@ module cal_drd_chan
   assign land_entry = land_id_ok ? slot_i[PortSelWidth'(land_port)][land_slot] : '0;
   assign land_we = r_valid_q && land_id_ok && (land_entry.state == SlotIssued);
   assign land_err = (r_q.resp == AxiRespSlvErr) || (r_q.resp == AxiRespDecErr);
-  assign land_addr = RamAddrWidth'(ring_add(land_entry.base, land_entry.count));
+  assign land_addr = RamAddrWidth'(land_entry.base + RingAddrWidth'(land_entry.count));
 
   always_comb begin
     land_outcome = LandMore;
@@ -264,7 +273,7 @@ module cal_drd_chan
   end
 
   assign land_release = land_we && ((land_outcome == LandDiscard) || (land_outcome == LandAbort));
-  assign land_release_order = land_entry.order;
+  assign land_release_block = land_entry.block;
 
   always_comb begin
     land_o = '0;
@@ -340,9 +349,15 @@ module cal_drd_chan
   logic [SlotIdxWidth-1:0] start_slot;
   slot_t start_entry;
 
+  // A read-out starts only when the port's staging buffer can take all of it,
+  // so the output queue never waits for a port's egress queue.
+  logic [NumPorts-1:0][BeatCountWidth-1:0] head_beats;
+
   for (genvar p = 0; p < NumPorts; p++) begin : gen_heads
+    assign head_beats[p] = read_out_beats(slot_i[p][landed_head[p]].length);
     assign head_drop[p] = !landed_empty[p] && (slot_i[p][landed_head[p]].drop || discard_i[p]);
-    assign eligible[p]  = !landed_empty[p] && !head_drop[p] && bindable_i[p];
+    assign eligible[p] = !landed_empty[p] && !head_drop[p] && bindable_i[p] &&
+        stage_hdr_room_i[p] && (StageCountWidth'(head_beats[p]) <= stage_free_i[p]);
   end
 
   always_comb begin
@@ -375,6 +390,7 @@ module cal_drd_chan
 
   assign want_valid_o = active_i && reader_can_start && !drop_any && eligible_any;
   assign want_port_o  = PortIdxWidth'(want_port);
+  assign want_beats_o = head_beats[want_port];
   assign start_drop   = active_i && drop_any;
   assign start_norm   = want_valid_o && grant_i;
   assign start_port   = start_drop ? drop_port : want_port;
@@ -389,7 +405,7 @@ module cal_drd_chan
   end
 
   assign drop_release = start_drop;
-  assign drop_release_order = start_entry.order;
+  assign drop_release_block = start_entry.block;
 
   always_comb begin
     start_o = '0;
@@ -420,10 +436,10 @@ module cal_drd_chan
       .start_beats_i  (start_entry.beats),
       .start_offset_i (start_entry.offset),
       .start_length_i (start_entry.length),
-      .start_order_i  (start_entry.order),
+      .start_block_i  (start_entry.block),
       .start_hdr_i    (cpld_header(completer_i[start_port], start_entry)),
       .release_o      (read_release),
-      .release_order_o(read_release_order),
+      .release_block_o(read_release_block),
       .ram_re_o       (ram_re),
       .ram_raddr_o    (ram_raddr),
       .ram_rdata_i    (ram_rdata),
@@ -439,9 +455,16 @@ module cal_drd_chan
               land_we |-> (r_q.last == (land_entry.count == land_entry.beats - 1'b1)))
   `CAL_ASSERT(r_on_own_channel, land_we |-> 32'(land_entry.chan) == Chan)
   `CAL_ASSERT(landed_no_overflow, !(|(landed_push & landed_full)))
-  `CAL_ASSERT(ring_within_size, 32'(used_q) <= RingBeats)
   `CAL_ASSERT(rready_held, rready_q |=> rready_q)
-  `CAL_ASSERT(release_ports_distinct,
-              !(land_release && drop_release && land_release_order == drop_release_order))
+  `CAL_ASSERT(land_within_block, land_we |-> land_entry.count < BeatCountWidth'(BlockBeats))
+  `CAL_ASSERT(release_held_land, land_release |-> !free_q[BlockSelWidth'(land_release_block)])
+  `CAL_ASSERT(release_held_drop, drop_release |-> !free_q[BlockSelWidth'(drop_release_block)])
+  `CAL_ASSERT(release_held_read, read_release |-> !free_q[BlockSelWidth'(read_release_block)])
+  `CAL_ASSERT(
+      release_blocks_distinct,
+      !(land_release && drop_release && land_release_block == drop_release_block) && !(land_release && read_release && land_release_block == read_release_block) && !(drop_release && read_release && drop_release_block == read_release_block))
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_held_checks
+    `CAL_ASSERT(held_within_limit, 32'(held_q[p]) <= PortBlocks)
+  end
 
 endmodule

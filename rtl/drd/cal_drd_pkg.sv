@@ -4,8 +4,8 @@ package cal_drd_pkg;
 
   // SIZES
   localparam int unsigned RingAddrWidth = 10;
-  localparam int unsigned RingCountWidth = RingAddrWidth + 1;
-  localparam int unsigned OrderIdxWidth = 8;
+  localparam int unsigned BlockIdxWidth = 6;
+  localparam int unsigned BlockBeats = 17;  // longest read: 512 bytes from any dword
   localparam int unsigned BeatCountWidth = 5;
   localparam int unsigned DwOffsetWidth = 3;
   localparam int unsigned RemainWidth = ByteCountWidth + 1;
@@ -13,8 +13,17 @@ package cal_drd_pkg;
   localparam int unsigned MaxReadDwords = MaxReadBytes / 4;
   localparam int unsigned RingMacroDepth = 128;
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned StageBeats = 32;  // read data held per port towards its egress queue
+  localparam int unsigned StageHdrs = 4;
+  localparam int unsigned StageCountWidth = $clog2(StageBeats + 1);
+  localparam int unsigned StageHdrWidth = $clog2(StageHdrs + 1);
   localparam int unsigned InflightWidth = 4;  // accepted peer completions not yet queued
   localparam int unsigned QueuedWidth = 5;  // peer completions in the requester's egress queue
+
+  // Beats pushed for a host read of length dwords
+  function automatic logic [BeatCountWidth-1:0] read_out_beats(logic [LengthWidth-1:0] length);
+    return BeatCountWidth'(((LengthWidth + 1)'(length) + (LengthWidth + 1)'(BeatDwords - 1)) >> 3);
+  endfunction
 
   // Completion RAM depth of one channel in beats: the block's share of
   // ports x slots x 512 B, rounded up to whole macro rows.
@@ -46,7 +55,7 @@ package cal_drd_pkg;
     logic [ChanIdxWidth-1:0]   chan;
     logic [RingAddrWidth-1:0]  base;
     logic [BeatCountWidth-1:0] count;         // beats landed
-    logic [OrderIdxWidth-1:0]  order;         // entry in the channel's release order
+    logic [BlockIdxWidth-1:0]  block;         // completion RAM block
     logic [BeatCountWidth-1:0] beats;
     logic [DwOffsetWidth-1:0]  offset;        // dword of the first byte in its beat
     logic [LengthWidth-1:0]    length;
@@ -90,7 +99,7 @@ package cal_drd_pkg;
     logic [PortIdxWidth-1:0]  port;
     logic [SlotIdxWidth-1:0]  slot;
     logic [RingAddrWidth-1:0] base;
-    logic [OrderIdxWidth-1:0] order;
+    logic [BlockIdxWidth-1:0] block;
   } issue_evt_t;
 
   typedef enum logic [1:0] {
@@ -142,6 +151,19 @@ package cal_drd_pkg;
     logic [SlotIdxWidth-1:0] slot;
     egr_beat_t               beat;
   } out_beat_t;
+
+  // Staging buffer entries: data beats in RAM, one header per read in flops
+  typedef struct packed {
+    logic                  sop;
+    logic                  eop;
+    logic [BeatDwords-1:0] dw_valid;
+    logic [DataWidth-1:0]  data;
+  } stage_beat_t;
+
+  typedef struct packed {
+    logic [SlotIdxWidth-1:0] slot;
+    tlp_hdr_t                hdr;
+  } stage_hdr_t;
 
   // HELPERS
   function automatic logic [1:0] first_enabled(logic [3:0] be);

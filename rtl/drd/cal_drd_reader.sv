@@ -21,12 +21,12 @@ module cal_drd_reader
     input  logic     [BeatCountWidth-1:0] start_beats_i,
     input  logic     [ DwOffsetWidth-1:0] start_offset_i,
     input  logic     [   LengthWidth-1:0] start_length_i,
-    input  logic     [ OrderIdxWidth-1:0] start_order_i,
+    input  logic     [ BlockIdxWidth-1:0] start_block_i,
     input  tlp_hdr_t                      start_hdr_i,
 
-    // Ring release after the last read
+    // Block release after the last read
     output logic                     release_o,
-    output logic [OrderIdxWidth-1:0] release_order_o,
+    output logic [BlockIdxWidth-1:0] release_block_o,
 
     // Completion RAM read port
     output logic                    ram_re_o,
@@ -55,7 +55,7 @@ module cal_drd_reader
   logic [RingAddrWidth-1:0] cur_addr_q;
   logic [BeatCountWidth-1:0] cur_index_q;
   logic [BeatCountWidth-1:0] cur_beats_q;
-  logic [OrderIdxWidth-1:0] cur_order_q;
+  logic [BlockIdxWidth-1:0] cur_block_q;
   read_meta_t cur_meta_q;
 
   logic meta_valid_q;
@@ -80,11 +80,7 @@ module cal_drd_reader
   assign ram_re_o = issue;
   assign ram_raddr_o = RamAddrWidth'(cur_addr_q);
   assign release_o = issue_last;
-  assign release_order_o = cur_order_q;
-
-  function automatic logic [RingAddrWidth-1:0] ring_next(logic [RingAddrWidth-1:0] addr);
-    return (32'(addr) == RingBeats - 1) ? '0 : addr + 1'b1;
-  endfunction
+  assign release_block_o = cur_block_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -92,24 +88,24 @@ module cal_drd_reader
       cur_addr_q  <= '0;
       cur_index_q <= '0;
       cur_beats_q <= '0;
-      cur_order_q <= '0;
+      cur_block_q <= '0;
       cur_meta_q  <= '0;
     end else if (start_i) begin
       cur_valid_q <= 1'b1;
       cur_addr_q <= start_base_i;
       cur_index_q <= '0;
       cur_beats_q <= start_beats_i;
-      cur_order_q <= start_order_i;
+      cur_block_q <= start_block_i;
       cur_meta_q.port <= start_port_i;
       cur_meta_q.slot <= start_slot_i;
       cur_meta_q.index <= '0;
       cur_meta_q.last <= 1'b0;
       cur_meta_q.offset <= start_offset_i;
-      cur_meta_q.outs <= BeatCountWidth'(((LengthWidth + 1)'(start_length_i) + (LengthWidth + 1)'(7)) >> 3);
+      cur_meta_q.outs <= read_out_beats(start_length_i);
       cur_meta_q.length <= start_length_i;
       cur_meta_q.hdr <= start_hdr_i;
     end else if (issue) begin
-      cur_addr_q  <= ring_next(cur_addr_q);
+      cur_addr_q  <= cur_addr_q + 1'b1;
       cur_index_q <= cur_index_q + 1'b1;
       if (issue_last) begin
         cur_valid_q <= 1'b0;

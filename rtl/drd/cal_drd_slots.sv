@@ -7,7 +7,8 @@ module cal_drd_slots
 #(
     parameter int unsigned NumPorts = 8,
     parameter int unsigned NumChannels = 6,
-    parameter int unsigned NumSlots = 32
+    parameter int unsigned NumSlots = 32,
+    parameter int unsigned NumDone = NumChannels  // read-outs that can end in one cycle
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -22,7 +23,7 @@ module cal_drd_slots
     input  issue_evt_t    [ NumChannels-1:0]               issue_i,
     input  land_evt_t     [ NumChannels-1:0]               land_i,
     input  start_evt_t    [ NumChannels-1:0]               start_i,
-    input  slot_ref_t     [ NumChannels-1:0]               done_i,
+    input  slot_ref_t     [     NumDone-1:0]               done_i,
     input  peer_evt_t     [    NumPorts-1:0]               peer_i,
     input  peer_push_t    [    NumPorts-1:0]               push_i,
     input  peer_sent_t    [    NumPorts-1:0]               sent_i,
@@ -119,10 +120,12 @@ module cal_drd_slots
             start_hit = 1'b1;
             start_sel = start_i[c];
           end
+        end
+        for (int unsigned d = 0; d < NumDone; d++) begin
           if (hits(
-                  done_i[c].valid,
-                  done_i[c].port,
-                  done_i[c].slot,
+                  done_i[d].valid,
+                  done_i[d].port,
+                  done_i[d].slot,
                   PortIdxWidth'(p),
                   SlotIdxWidth'(s)
               )) begin
@@ -217,7 +220,7 @@ module cal_drd_slots
             if (issue_hit) begin
               nxt.state = SlotIssued;
               nxt.base  = issue_sel.base;
-              nxt.order = issue_sel.order;
+              nxt.block = issue_sel.block;
               nxt.count = '0;
               nxt.drop  = flush_i[p];
             end else if (flush_i[p]) begin
@@ -374,8 +377,11 @@ module cal_drd_slots
                 land_i[c].valid |-> slot_q[land_i[c].port][land_i[c].slot].state == SlotIssued)
     `CAL_ASSERT(start_to_landed,
                 start_i[c].valid |-> slot_q[start_i[c].port][start_i[c].slot].state == SlotLanded)
+  end
+
+  for (genvar d = 0; d < NumDone; d++) begin : gen_done_checks
     `CAL_ASSERT(done_to_pushing,
-                done_i[c].valid |-> slot_q[done_i[c].port][done_i[c].slot].state == SlotPushing)
+                done_i[d].valid |-> slot_q[done_i[d].port][done_i[d].slot].state == SlotPushing)
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_sent_checks

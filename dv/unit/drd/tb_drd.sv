@@ -299,6 +299,7 @@ module tb_drd;
   int unsigned port_last_push[NumPorts];
   int unsigned port_tlps[NumPorts];
   int unsigned push_pct;
+  bit push_stop[NumPorts];  // the port's egress queue takes nothing
 
   // Expected synthesized completions, checked by port and tag
   typedef struct {
@@ -451,7 +452,7 @@ module tb_drd;
         if (push_valid[p] && push_ready[p]) begin
           check_push(p, push[p]);
         end
-        push_ready[p] <= (urand(100) < push_pct);
+        push_ready[p] <= (urand(100) < push_pct) && !push_stop[p];
       end
     end
   end
@@ -882,6 +883,7 @@ module tb_drd;
       host_open[p] = 0;
       in_tlp[p] = 1'b0;
       syn_full[p] = 1'b0;
+      push_stop[p] = 1'b0;
       for (int t = 0; t < 256; t++) begin
         host_exp[p][t].valid = 1'b0;
         syn_exp[p][t].valid  = 1'b0;
@@ -975,6 +977,8 @@ module tb_drd;
     end
     wait_idle("R errors");
 
+    run_stalled_port();
+
     run_peer_basic();
     run_peer_timeout();
     run_target_containment();
@@ -999,6 +1003,40 @@ module tb_drd;
     $display("TEST PASSED");
     $finish;
   end
+
+  // ONE PORT'S EGRESS QUEUE STOPPED
+  // R6-14: port 1's egress queue takes nothing while 32 of its reads land on
+  // channel 0. Port 0's reads on the same channel are read out and release
+  // their RAM space around the data that port 1 leaves in it.
+  task automatic run_stalled_port();
+    int unsigned start;
+    mem_latency = 30;
+    arready_pct = 100;
+    rvalid_pct = 100;
+    push_pct = 100;
+    push_stop[1] <= 1'b1;
+    for (int i = 0; i < NumSlots; i++) begin
+      queue_host_read(1, 0, {20'h0, 16'(1200 + i), 12'h0}, 512, 1'b0);
+    end
+    wait_cycles(600);
+    start = cycle;
+    for (int i = 0; i < 48; i++) begin
+      queue_host_read(0, 0, {20'h0, 16'(1300 + i), 12'h0 + 12'(4 * i)}, 512 - 4 * i, 1'b0);
+    end
+    while ((host_open[0] != 0 || req_q[0].size() != 0) && (cycle - start < 4000)) begin
+      @(posedge clk);
+    end
+    $display("stalled port: 48 reads of port 0 on its channel done in %0d cycles", cycle - start);
+    if (host_open[0] != 0 || req_q[0].size() != 0) begin
+      fail($sformatf("stalled port: %0d reads of port 0 still open after %0d cycles",
+                     host_open[0], cycle - start));
+    end
+    push_stop[1] <= 1'b0;
+    wait_idle("stalled port");
+    arready_pct = 80;
+    rvalid_pct = 90;
+    push_pct = 80;
+  endtask
 
   // PEER SLOT: ACCEPT, LAST, UNEXPECTED
   task automatic run_peer_basic();
