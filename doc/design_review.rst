@@ -11,7 +11,9 @@ left by the R4-2 and R4-4 fixes, and R5-4 was found by
 ``test_contain_ur_bytes``, ``test_contain_return_read`` and
 ``test_mixed_random``, R6-3 and R6-4 were known issues of release 1.0,
 R6-6 to R6-8 were found by reading the RTL, R6-9 by
-``test_cpu_np_after_mmio``, and R6-10 to R6-13 by ``test_stuck_credits``.
+``test_cpu_np_after_mmio``, R6-10 to R6-13 by ``test_stuck_credits``, and
+R6-14 to R6-16 by reading the RTL, R6-14 and R6-16 confirmed by a probe
+simulation before the fix.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -592,6 +594,63 @@ that covers it.
      - None yet. Whether the design or the model is wrong has not been
        analysed.
      - top-level ``test_stuck_credits`` (known in both builds)
+   * - R6-14
+     - One port's partner withholds completion or posted credits and the
+       port's 1 KB of egress completion payload is full. The next host read
+       of that port's device starts its read-out on channel c, its first beat
+       does not fit, and c's four-entry output queue stops, so every later
+       read-out on c waits, for every port. The completion RAM was released
+       in AR order, so once it filled no read was issued on c at all. A
+       healthy port's host read completions then waited until the stuck port
+       was contained (up to ``EGRESS_STALL_LIMIT`` cycles) where the
+       specification allows 360. A probe showed it: a read of port 0 on
+       channel 0 was not pushed in 5,000 cycles while port 1's data on that
+       channel was not taken.
+     - high
+     - Each port has a staging buffer of 32 beats and 4 headers between the
+       channels and its egress queue. A channel starts a read-out only when
+       the port's buffer has room for all of it, and reserves that room at
+       the grant, so the output queues never wait for an egress queue and a
+       read-out for a full port is passed over. The completion RAM is split
+       into blocks of 17 beats with a free map. A read takes one block at AR
+       issue and returns it after its read-out or drop, in any order. A port
+       holds at most ``Blocks - ports + 1`` blocks of a channel (14 of 15 in
+       the small build, no limit in the large build).
+     - ``tb_drd`` stalled-port phase (port 1 takes nothing while 32 of its
+       reads land on channel 0, and 48 reads of port 0 on that channel must
+       finish within 4,000 cycles; about 850 after the fix, never before);
+       assertions ``stage_reserve_fits``, ``pop_from_owner``,
+       ``held_within_limit``
+   * - R6-15
+     - A port's 32-entry synthesized completion queue in ``cal_err`` is full
+       because its partner withholds completion credits while its device
+       keeps sending requests that get UR. When a target flush or timeout
+       then closes one of that port's peer reads, the closure waited in
+       ``cal_drd``'s single ``syn_o`` register, and the UR and Completer
+       Abort closures of every other port waited behind it, against the
+       1 us answer of the containment rules.
+     - high
+     - The closure stays in its slot until ``cal_err`` takes it, and the
+       register only offers it. An offer that is refused for 4 cycles makes
+       way for another waiting closure (round robin over requester ports),
+       and an offer whose requester is flushed is withdrawn.
+     - ``tb_drd`` full synthesized queue phase (port 3 refuses every offer
+       while port 1's UR and port 5's Completer Abort must come within 40
+       and 200 cycles); assertions ``syn_stable``, ``syn_offer_waits``
+   * - R6-16
+     - The egress stall timer compared count + 1 with the limit for
+       equality. A limit written below the count that a waiting class had
+       already reached was never met, so the stall was reported only if
+       the class sent and waited again, and the stuck port was never
+       contained. A probe showed no stall in 200,000 cycles after the limit
+       went from 20,000 to 5,000 at count 10,000.
+     - medium
+     - The timer compares count + 1 >= limit and parks the count at all
+       ones once it has reported, so each wait is reported once. A limit of
+       zero still disables it.
+     - ``tb_tx`` phase that lowers the limit from 1,600 to 400 at count
+       800 and expects one non-posted stall within two cycles; assertion
+       ``stall_once_per_wait``
 
 PTM root
 --------

@@ -7,18 +7,20 @@ completion RAM and is pushed to the requester port's egress queue as a
 single read descriptor. A peer read takes a slot as well, but only to track
 the completions that the target returns through the block.
 
-The unit is split into five modules:
+The unit is split into six modules:
 
 * ``cal_drd`` allocates slots, runs the peer completion check and the
   synthesized completion queue.
 * ``cal_drd_slots`` holds the slot table and the quarantine records. Every
   slot transition is made in its single update stage.
-* ``cal_drd_chan`` (one per channel) arbitrates AR, reserves RAM space,
+* ``cal_drd_chan`` (one per channel) arbitrates AR, allocates RAM blocks,
   lands R beats and chooses the next landed read to stream out.
 * ``cal_drd_reader`` reads the channel RAM, realigns the data and queues
   the egress beats.
 * ``cal_drd_xbar`` binds each port to one channel at a time and moves the
-  channel's beats to the port's egress push.
+  channel's beats into the port's staging buffer.
+* ``cal_drd_stage`` (one per port) holds read data for the port's egress
+  push.
 
 Slots
 -----
@@ -78,21 +80,26 @@ whole 128-deep rows of the register-file macro:
      - 256 beats (8 KB)
      - 24 KB
 
-The RAM is used as a ring. At AR issue the read's beats are reserved at the
-ring's write pointer, and the AR is only issued when the ring has room, so
-RREADY is held high from the first cycle after reset and every R beat is
-written the cycle after it arrives. A read of up to 128 dwords covers at most
-17 beats (an unaligned start in its first 32-byte line). Space is released in
-reservation order through a small order queue per channel. A read whose data
-has been streamed out (or dropped) marks its entry done, and the head entry
-returns its beats to the ring. A slow burst therefore holds back the release
-of later reads on the same channel, but never their landing or read-out.
+The RAM is split into blocks of 17 beats, the most that a read of up to
+128 dwords covers (an unaligned start in its first 32-byte line). That gives
+45 blocks a channel in the large build and 15 in the small build. A free map
+and a first-free encoder give a read its block at AR issue, and the AR is
+only issued when a block is free, so RREADY is held high from the first
+cycle after reset and every R beat is written the cycle after it arrives. A
+block returns to the map when its read has been streamed out (the last RAM
+read), dropped at the landed queue head, or closed by an R error, in any
+order. One port's unread data therefore holds only its own blocks.
+
+A port holds at most ``Blocks - ports + 1`` blocks of a channel, so every
+other port keeps at least one. That limit is 14 in the small build, and in
+the large build it is above the 32 slots of a port and never reached.
 
 AR issue
 --------
 
 Each port queues its host reads in arrival order. A channel's arbiter sees
-every port whose queue head targets that channel and fits in the ring, and
+every port whose queue head targets that channel while a block is free and
+the port is below its block limit, and
 picks one by weighted round robin per request (``wrr_weight`` of the port,
 through ``cal_wrr_arb``). The AR is registered:
 
@@ -122,14 +129,22 @@ per channel and port, so a busy port never blocks other ports on the same
 channel).
 
 Every cycle a channel whose reader can start proposes one port with a
-landed read (round robin), and every port grants one proposing channel
-(round robin). A granted channel binds the port until the last beat of that
-read is pushed, so the beats of one completion are never interleaved with
-another in the egress queue. The reader streams one RAM read per cycle,
-back to back across reads, and shifts each pair of beats so that payload
-dword 0 of the request is dword 0 of the first pushed beat. A four-entry
-output queue per channel absorbs ``push_ready_i`` stalls. A RAM read is only
-issued when the queue has room for every beat in flight.
+landed read that fits the port's staging buffer (round robin), and every
+port grants one proposing channel (round robin). The grant reserves the
+read's beats and one header in the buffer. A granted channel binds the port
+until the last beat of that read is in the buffer, so the beats of one
+completion are never interleaved with another. The reader streams one RAM
+read per cycle, back to back across reads, and shifts each pair of beats so
+that payload dword 0 of the request is dword 0 of the first pushed beat. Its
+four-entry output queue moves into the staging buffers in every cycle,
+because their space was reserved.
+
+Each port's staging buffer holds 32 beats (a RAM behind the streaming
+wrapper) and 4 headers with their slots, and pushes to the egress queue as
+``push_ready_i`` allows. A port whose egress queue takes nothing fills only
+its own buffer. Its later reads stay landed in their blocks, and the
+channels pass them over and stream other ports' reads. The slot is freed
+when its last beat leaves the buffer.
 
 Read descriptor
 ---------------
@@ -332,19 +347,27 @@ When the requesting port is flushed, its queued host reads are dropped and
 its slots close without completions. Its open peer reads are quarantined
 and cancelled as above. Reads already sent to memory still
 retire: R is always accepted, the data is written and then discarded, and
-the RAM space and slot are released. Beats of a port that is not normal are
-discarded at the crossbar. A completion whose first beat the egress queue has
-taken is still pushed to its last beat after a flush, because the queue stays
-bound to it until then and drops its beats.
+the RAM block and slot are released. Beats of a port that is not normal are
+discarded at the port's staging buffer. A completion whose first beat the
+egress queue has taken is still pushed to its last beat after a flush,
+because the queue stays bound to it until then and drops its beats.
 
 Synthesized completions
 -----------------------
 
 Several slots can close in one cycle (a target flush closes every slot
-aimed at it), so closures wait in their slots in the Syn state. One a cycle
-moves to the registered ``syn_o`` (round robin over ports, lowest slot
-first) and frees its slot. The error report for that closure, if any, is
-given on ``err_o`` in the same cycle.
+aimed at it), so closures wait in their slots in the Syn state. The
+registered ``syn_o`` offers one of them (round robin over ports, lowest slot
+first), and the slot is freed when ``cal_err`` takes the offer. The error
+report for that closure, if any, is given on ``err_o`` in the next cycle.
+
+``cal_err`` refuses an offer while the requester's queue is full, which can
+last until that port is contained if its partner grants no completion
+credits. An offer refused for 4 cycles therefore makes way for another
+waiting closure, and the refused one is offered again later. An offer whose
+requester is flushed is withdrawn, because the flush frees its slot. These
+are the only cases in which an offer on ``syn_o`` changes before it is
+taken (assertion ``syn_stable``).
 
 Verification
 ------------
@@ -356,7 +379,9 @@ Every pushed header and data beat is checked against a testbench model of
 the request. It covers random host reads of 1 to 512 bytes at any alignment
 from all ports, small reads with in-order memory, one port's reads over all
 channels with equal latency and a check that RREADY never drops, 32 reads in
-flight per port, R errors, peer accept and last, unexpected completions,
+flight per port, R errors, a port whose egress queue takes nothing while
+another port reads on the same channel, a requester whose synthesized
+completion queue refuses every offer, peer accept and last, unexpected completions,
 timeout with quarantine and its expiry, containment of the target and a
 flush of the requester with reads in flight. The early closure phase checks
 that the slot named by every accepted answer is the same for one read and
@@ -426,9 +451,7 @@ two throughput runs, and the test fails otherwise.
 
 The specification sets no read throughput target. Eight ports share six
 channels here, so the memory side allows at most 24 bytes per cycle per port,
-and a Gen4 x4 link carries about 21.9 bytes per cycle at 360 MHz. With fully
-interleaved R every burst finishes late, and the ring's in-order release then
-holds space that later reads could use.
+and a Gen4 x4 link carries about 21.9 bytes per cycle at 360 MHz.
 
 Lint with Verilator ``-Wall`` and slang is clean for both builds, on the unit
 alone and inside ``cal_top`` with the other units at their committed
@@ -440,12 +463,13 @@ unit have not been run.
 Known weaknesses
 ----------------
 
-* A port whose egress queue stops taking beats stalls the channel that is
-  streaming to it, so other ports' reads on that channel wait until it
-  drains or the port is flushed.
-* A port whose queue head does not fit in its channel's ring blocks its
-  later reads to other channels, and a read of 17 beats can wait behind
-  smaller reads that keep fitting.
+* A port whose egress queue stops taking beats keeps its landed reads in
+  their blocks, up to its block limit on each channel, so other ports have
+  fewer blocks on that channel until it drains or is flushed. A port's queue
+  head that finds no block, or its port at the limit, blocks the port's
+  later reads to other channels.
+* A read of a few bytes takes a whole block of 17 beats, so at most 45
+  reads (15 in the small build) are in flight on one channel.
 * A peer read waits while every free slot of its port holds a live or held
   record, which can last one timeout period after a flush closed every open
   peer read of the port, and longer while the targets' completion queues

@@ -176,7 +176,12 @@ Synthesized completions
 ``cal_rx`` (a non-posted TLP in error), ``cal_order`` (route outcome UR or a
 contained target) and ``cal_drd`` (peer read timeout or containment) hand
 ``syn_cpl_t`` requests to ``cal_err``. ``cal_err`` queues them per
-requester port and offers them to the egress queues.
+requester port and offers them to the egress queues. ``drd_syn`` has an
+exception to the valid/ready rule: ``cal_drd`` may replace an offer that
+``cal_err`` refused for 4 cycles with another waiting closure, because a
+requester's full queue must not hold the closures of other ports, and it
+withdraws an offer in its requester's flush cycle. The closure stays in its
+read slot until it is taken.
 
 Containment tracking
 --------------------
