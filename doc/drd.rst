@@ -442,12 +442,15 @@ two throughput runs, and the test fails otherwise.
    * - Measurement
      - Result
    * - One port, 60 reads of 512 B over all six channels, latency 40 cycles
-     - 30.8 bytes per cycle pushed
+     - 30.7 bytes per cycle pushed
    * - Eight ports, 96 reads of 512 B each, latency 100 cycles, R beats
        interleaved across every ready ID
-     - 16.9 to 18.5 bytes per cycle per port
+     - 22.5 to 24.3 bytes per cycle per port
    * - The same with each burst returned whole (reordered across IDs)
-     - 19.6 to 20.4 bytes per cycle per port
+     - 22.0 to 23.3 bytes per cycle per port
+   * - Port 1 takes nothing while 32 of its 512 B reads wait on channel 0,
+       port 0 reads 48 times from 324 to 512 B on channel 0
+     - port 0 done in 816 cycles (limit 4,000)
 
 The specification sets no read throughput target. Eight ports share six
 channels here, so the memory side allows at most 24 bytes per cycle per port,
