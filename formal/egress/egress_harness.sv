@@ -46,6 +46,7 @@ module egress_harness
       .src_valid_i (src_valid_i),
       .src_ready_o (src_ready),
       .outb_full_o (),
+      .src_full_o  (),
       .src_beat_i  (src_beat_i),
       .src_peer_i  (src_peer_i),
       .src_orphan_i(src_orphan_i),

@@ -75,6 +75,7 @@ module cal_order
   // INGRESS PORTS
   logic [NumPorts-1:0] ing_push_valid;
   logic [NumPorts-1:0] ing_push_ready;
+  logic [NumPorts-1:0] ing_push_full;
   egr_beat_t [NumPorts-1:0] ing_push;
   logic [NumPorts-1:0] port_down;
   logic [NumPorts-1:0] ing_busy;
@@ -133,6 +134,7 @@ module cal_order
         .cpu_cpl_o       (cpu_cpl_o[p]),
         .push_valid_o    (ing_push_valid[p]),
         .push_ready_i    (ing_push_ready[p]),
+        .push_full_i     (ing_push_full[p]),
         .push_o          (ing_push[p]),
         .err_o           (err_o[p]),
         .syn_valid_o     (syn_valid_o[p]),
@@ -162,6 +164,7 @@ module cal_order
       .ctl_i            (ctl_i),
       .ing_push_valid_i (ing_push_valid),
       .ing_push_ready_o (ing_push_ready),
+      .ing_push_full_o  (ing_push_full),
       .ing_push_i       (ing_push),
       .peer_rsp_valid_i (peer_rsp_valid_i),
       .peer_rsp_i       (peer_rsp_i),

@@ -23,6 +23,7 @@ module cal_order_egress
     input  port_ctl_t     [NumPorts-1:0]                ctl_i,
     input  logic          [NumPorts-1:0]                ing_push_valid_i,
     output logic          [NumPorts-1:0]                ing_push_ready_o,
+    output logic          [NumPorts-1:0]                ing_push_full_o,
     input  egr_beat_t     [NumPorts-1:0]                ing_push_i,
     input  logic          [NumPorts-1:0]                peer_rsp_valid_i,
     input  peer_cpl_rsp_t [NumPorts-1:0]                peer_rsp_i,
@@ -89,6 +90,7 @@ module cal_order_egress
   logic [NumPorts-1:0][NumSources-1:0] port_valid;
   logic [NumPorts-1:0][NumSources-1:0] port_ready;
   logic [NumPorts-1:0] port_outb_full;
+  logic [NumPorts-1:0][NumSources-1:0] port_full;
   egr_beat_t [NumPorts-1:0][NumSources-1:0] port_beat;
   logic [NumSources-2:0][3:0] weights;
 
@@ -188,9 +190,11 @@ module cal_order_egress
   always_comb begin
     for (int unsigned source = 0; source < NumPorts; source++) begin
       ing_push_ready_o[source] = 1'b0;
+      ing_push_full_o[source]  = 1'b0;
       for (int unsigned port = 0; port < NumPorts; port++) begin
         if (ing_push_i[source].dest_port == PortIdxWidth'(port)) begin
           ing_push_ready_o[source] = port_ready[port][source];
+          ing_push_full_o[source]  = port_full[port][source];
         end
       end
     end
@@ -222,6 +226,7 @@ module cal_order_egress
         .src_valid_i (port_valid[port]),
         .src_ready_o (port_ready[port]),
         .outb_full_o (port_outb_full[port]),
+        .src_full_o  (port_full[port]),
         .src_beat_i  (port_beat[port]),
         .src_peer_i  (source_peer),
         .src_orphan_i(source_orphan),
@@ -238,8 +243,13 @@ module cal_order_egress
   for (genvar source = 0; source < NumPorts; source++) begin : gen_ing_checks
     `CAL_ASSERT(egr_ing_dest_range,
                 ing_push_valid_i[source] |-> {1'b0, ing_push_i[source].dest_port} < (PortIdxWidth + 1)'(NumPorts))
-    `CAL_ASSERT_HANDSHAKE(egr_ing_handshake, ing_push_valid_i[source], ing_push_ready_o[source],
-                          ing_push_i[source])
+    // An ingress port may withdraw a completion start beat that does not fit
+    `CAL_ASSERT(egr_ing_handshake,
+                ing_push_valid_i[source] && !ing_push_ready_o[source] && !(ing_push_full_o[source] &&
+                ing_push_i[source].sop && (ing_push_i[source].cls == ClassCpl)) |=>
+                ing_push_valid_i[source] && $stable(
+                    ing_push_i[source]
+                ))
   end
   // Read data and synthesized completions for a port are dropped at its source from
   // the flush cycle on, as the port drops them here, so an offer may fall in that cycle.

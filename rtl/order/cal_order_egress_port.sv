@@ -21,6 +21,7 @@ module cal_order_egress_port
     input  logic         [NumSources-1:0]      src_valid_i,
     output logic         [NumSources-1:0]      src_ready_o,
     output logic                               outb_full_o,   // outbound start beat does not fit
+    output logic         [NumSources-1:0]      src_full_o,    // a source's start beat does not fit
     input  egr_beat_t    [NumSources-1:0]      src_beat_i,
     input  peer_ref_t    [NumSources-1:0]      src_peer_i,    // at the start beat
     input  logic         [NumSources-1:0]      src_orphan_i,
@@ -138,6 +139,12 @@ module cal_order_egress_port
 
   assign outb_full_o = src_valid_i[OutbSource] && src_beat_i[OutbSource].sop && !fits[OutbSource] &&
       normal;
+
+  always_comb begin
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      src_full_o[source] = src_valid_i[source] && src_beat_i[source].sop && !fits[source] && normal;
+    end
+  end
 
   // SOURCE ARBITRATION
   // Synthesized completions win over every other source; the rest share by weight.

@@ -59,6 +59,7 @@ module cal_order_ingress
     output egr_beat_t cpu_cpl_o,
     output logic      push_valid_o,
     input  logic      push_ready_i,
+    input  logic      push_full_i,      // the offered start beat does not fit its queue
     output egr_beat_t push_o,
 
     // Errors, synthesized completions, INTx
@@ -207,6 +208,8 @@ module cal_order_ingress
   owner_e engine_owner;
   logic host_reads_idle;
   logic posted_stream;
+  logic engine_others_wait;
+  logic engine_withdraw;
 
   assign engine_req = {cpl_engine_req, np_engine_req, p_engine_req};
 
@@ -280,6 +283,8 @@ module cal_order_ingress
       .cmd_cpl_ram_i(engine_cpl_ram),
       .cmd_ptr_i    (engine_ptr),
       .read_done_o  (engine_read_done),
+      .others_wait_i(engine_others_wait),
+      .withdraw_o   (engine_withdraw),
       .p_rd_o       (engine_p_rd),
       .p_rd_grant_i (engine_p_grant),
       .p_data_i     (p_data_i),
@@ -287,11 +292,17 @@ module cal_order_ingress
       .cpl_data_i   (cpl_data_i),
       .push_valid_o (push_valid_o),
       .push_ready_i (push_ready_i),
+      .push_full_i  (push_full_i),
       .push_o       (push_o),
       .cpu_valid_o  (cpu_cpl_valid_o),
       .cpu_ready_i  (cpu_cpl_ready_i),
       .cpu_o        (cpu_cpl_o)
   );
+
+  // A peer completion whose queue has no room is handed back while a posted or
+  // non-posted TLP waits for the engine, because either may pass a completion. A
+  // port that left normal hands it back at once, so that it is dropped.
+  assign engine_others_wait = p_engine_req || np_engine_req || drop_mode;
 
   // A peer write has completed for the fences once its last beat is queued
   always_comb begin
@@ -654,6 +665,7 @@ module cal_order_ingress
       .engine_grant_i    (engine_grant[ClsCpl]),
       .engine_read_done_i(engine_read_done),
       .engine_owned_i    (owner_q == OwnerCpl),
+      .engine_withdraw_i (engine_withdraw),
       .peer_chk_valid_o  (peer_chk_valid_o),
       .peer_chk_ready_i  (peer_chk_ready_i),
       .peer_chk_o        (peer_chk_o),

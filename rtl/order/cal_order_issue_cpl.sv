@@ -20,6 +20,7 @@ module cal_order_issue_cpl
     input  logic          engine_grant_i,
     input  logic          engine_read_done_i,
     input  logic          engine_owned_i,      // the push engine serves this head
+    input  logic          engine_withdraw_i,   // the engine handed the completion back
     output logic          peer_chk_valid_o,
     input  logic          peer_chk_ready_i,
     output peer_cpl_chk_t peer_chk_o,
@@ -142,6 +143,8 @@ module cal_order_issue_cpl
         default: begin
           if (pop_o) begin
             cpl_state_q <= CplIdle;
+          end else if (engine_withdraw_i) begin
+            cpl_state_q <= CplPush;
           end
         end
       endcase
@@ -170,6 +173,9 @@ module cal_order_issue_cpl
   // ASSERTIONS
   `CAL_ASSERT(ingress_cpl_clear_held, head_valid_i && cpl_stamp_ok && !pop_o |=> cpl_stamp_ok)
   `CAL_ASSERT(ingress_rsp_expected, peer_rsp_valid_i |-> (cpl_state_q == CplWait))
+  `CAL_ASSERT(
+      ingress_withdraw_streamed,
+      engine_withdraw_i |-> (cpl_state_q == CplStream) && (cpl_head.route.dest == RoutePeer) && !pop_o)
   `CAL_ASSERT(ingress_stale_not_checked,
               (cpl_state_q == CplIdle) && head_valid_i && cpl_stale |=> (cpl_state_q != CplCheck))
 

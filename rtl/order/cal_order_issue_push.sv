@@ -18,7 +18,9 @@ module cal_order_issue_push
     input tlp_hdr_t cmd_hdr_i,
     input logic cmd_cpl_ram_i,  // payload in the completion RAM
     input logic [RxDataPtrWidth-1:0] cmd_ptr_i,
-    output logic read_done_o,  // last payload read issued
+    output logic read_done_o,  // last payload read issued, and a held start beat taken
+    input logic others_wait_i,  // another class handler asks for the engine
+    output logic withdraw_o,  // a held completion was handed back unsent
 
     // Receive data RAMs
     output rx_data_rd_t                 p_rd_o,
@@ -30,6 +32,7 @@ module cal_order_issue_push
     // Outputs
     output logic      push_valid_o,
     input  logic      push_ready_i,
+    input  logic      push_full_i,   // the offered start beat does not fit its queue
     output egr_beat_t push_o,
     output logic      cpu_valid_o,
     input  logic      cpu_ready_i,
@@ -43,11 +46,13 @@ module cal_order_issue_push
 
   typedef struct packed {
     logic      cpu;
+    logic      held;  // beat of a completion that may be handed back
     egr_beat_t beat;
   } out_entry_t;
 
   typedef struct packed {
     logic                    cpu;
+    logic                    held;
     logic                    cpl_ram;
     logic                    read;
     tlp_class_e              cls;
@@ -71,9 +76,18 @@ module cal_order_issue_push
   logic [BeatCountWidth-1:0] beat_q;
   logic [DwCountWidth-1:0] cmd_dwords;
   logic cmd_load;
+  logic cmd_held;
+  logic held_q;  // the command's start beat is not yet taken
+  logic held_read_q;  // its last read was issued before that
+  logic held_taken;
+  logic withdraw;
 
-  assign cmd_ready_o = !active_q;
+  // A completion to an egress queue is held until its start beat is taken, so
+  // that it can be handed back when its queue has no room. No other command is
+  // loaded meanwhile, so the output queue holds nothing else behind it.
+  assign cmd_ready_o = !active_q && !held_q;
   assign cmd_load = cmd_valid_i && cmd_ready_o;
+  assign cmd_held = (cmd_cls_i == ClassCpl) && !cmd_cpu_i;
   assign cmd_dwords = !hdr_has_data(
       cmd_hdr_i
   ) ? '0 : (cmd_hdr_i[0][LengthWidth-1:0] == '0) ? DwCountWidth'(1024) :
@@ -83,6 +97,7 @@ module cal_order_issue_push
   // A command takes its first step in the cycle it is loaded, so one-beat TLPs
   // leave at one a cycle while the class handlers pop on read_done_o.
   logic cur_cpu;
+  logic cur_held;
   tlp_class_e cur_cls;
   logic [PortIdxWidth-1:0] cur_dest;
   tlp_hdr_t cur_hdr;
@@ -95,6 +110,7 @@ module cal_order_issue_push
 
   assign cmd_beats = BeatCountWidth'((cmd_dwords + DwCountWidth'(BeatDwords - 1)) >> LaneWidth);
   assign cur_cpu = cmd_load ? cmd_cpu_i : cpu_q;
+  assign cur_held = cmd_load ? cmd_held : held_q;
   assign cur_cls = cmd_load ? cmd_cls_i : cls_q;
   assign cur_dest = cmd_load ? cmd_dest_i : dest_q;
   assign cur_hdr = cmd_load ? cmd_hdr_i : hdr_q;
@@ -116,13 +132,14 @@ module cal_order_issue_push
   logic [DwCountWidth-1:0] left;
 
   assign ram_free = cur_cpl_ram || p_rd_grant_i;
-  assign step_go = (active_q || cmd_load) && ram_free
+  assign step_go = (active_q || cmd_load) && ram_free && !withdraw
       && ((32'(out_count) + 32'(step_valid_q)) < OutDepth);
   assign last_step = (cur_beats == '0) || (cur_beat == cur_beats - 1'b1);
   assign left = cur_dwords - DwCountWidth'({cur_beat, {LaneWidth{1'b0}}});
 
   always_comb begin
     step_d.cpu = cur_cpu;
+    step_d.held = cur_held;
     step_d.cpl_ram = cur_cpl_ram;
     step_d.read = (cur_beats != '0);
     step_d.cls = cur_cls;
@@ -140,7 +157,8 @@ module cal_order_issue_push
   assign p_rd_o.addr = cur_ptr + RxDataPtrWidth'(cur_beat);
   assign cpl_rd_o.en = step_go && step_d.read && cur_cpl_ram;
   assign cpl_rd_o.addr = cur_ptr + RxDataPtrWidth'(cur_beat);
-  assign read_done_o = step_go && last_step;
+  assign read_done_o = (step_go && last_step && !cur_held) || ((held_read_q || (step_go && last_step))
+      && held_taken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,6 +173,9 @@ module cal_order_issue_push
       ptr_q <= '0;
       beats_q <= '0;
       dwords_q <= '0;
+    end else if (withdraw) begin
+      active_q <= 1'b0;
+      step_valid_q <= 1'b0;
     end else begin
       step_valid_q <= step_go;
       if (cmd_load) begin
@@ -183,6 +204,23 @@ module cal_order_issue_push
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= 1'b0;
+      held_read_q <= 1'b0;
+    end else if (withdraw || held_taken) begin
+      held_q <= 1'b0;
+      held_read_q <= 1'b0;
+    end else begin
+      if (cmd_load) begin
+        held_q <= cmd_held;
+      end
+      if (step_go && last_step && cur_held) begin
+        held_read_q <= 1'b1;
+      end
+    end
+  end
+
   // OUTPUT QUEUE
   out_entry_t out_push;
   out_entry_t out_head;
@@ -191,6 +229,7 @@ module cal_order_issue_push
 
   always_comb begin
     out_push.cpu = step_q.cpu;
+    out_push.held = step_q.held;
     out_push.beat.dest_port = step_q.cpu ? PortIdxWidth'(PortIndex) : step_q.dest;
     out_push.beat.cls = step_q.cls;
     out_push.beat.sop = step_q.sop;
@@ -206,8 +245,8 @@ module cal_order_issue_push
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .push_i     (step_valid_q),
+      .flush_i    (withdraw),
+      .push_i     (step_valid_q && !withdraw),
       .push_data_i(out_push),
       .full_o     (out_full),
       .pop_i      (out_pop),
@@ -222,9 +261,21 @@ module cal_order_issue_push
   assign cpu_o = out_head.beat;
   assign out_pop = (push_valid_o && push_ready_i) || (cpu_valid_o && cpu_ready_i);
 
+  // HAND-BACK
+  // Only the held command's own start beat at the head is handed back, and only
+  // while another class waits, so a completion alone keeps its offer.
+  assign held_taken = held_q && push_valid_o && push_ready_i && out_head.held && push_o.sop;
+  assign withdraw = held_q && push_valid_o && !push_ready_i && push_full_i && out_head.held
+      && push_o.sop && others_wait_i;
+  assign withdraw_o = withdraw;
+
   // ASSERTIONS
   `CAL_ASSERT(push_no_overflow, !(step_valid_q && out_full))
-  `CAL_ASSERT_HANDSHAKE(push_handshake, push_valid_o, push_ready_i, push_o)
+  `CAL_ASSERT(push_handshake, push_valid_o && !push_ready_i |=> (push_valid_o && $stable(push_o)
+                              ) || $past(withdraw))
+  `CAL_ASSERT(push_withdraw_start,
+              withdraw |-> push_o.sop && (push_o.cls == ClassCpl) && !out_head.cpu)
+  `CAL_ASSERT(push_held_no_load, held_q |-> !cmd_load)
   `CAL_ASSERT_HANDSHAKE(cpu_handshake, cpu_valid_o, cpu_ready_i, cpu_o)
   `CAL_ASSERT(push_one_ram, !(p_rd_o.en && cpl_rd_o.en))
   `CAL_ASSERT(push_load_idle, cmd_load |-> !active_q)

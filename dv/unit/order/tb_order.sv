@@ -13,6 +13,7 @@ module tb_order;
   localparam int unsigned CplBeats = 128;
   localparam int unsigned MaxQueued = 24;
   localparam int unsigned RandomEntries = 600;
+  localparam int unsigned FullPortWait = 200;
   localparam int unsigned WrapWrites = 700;
   localparam int unsigned LimitWrites = 200;
   localparam int unsigned MaxOutstanding = 127;
@@ -91,7 +92,14 @@ module tb_order;
   egr_beat_t cpu_cpl;
   logic push_valid;
   logic push_ready;
+  logic push_full;
+  logic push_take;
   egr_beat_t push;
+  int signed full_port;  // egress port whose completion queue has no room, -1 for none
+
+  // A completion start beat for the full port is never taken
+  assign push_full = push_valid && push.sop && (push.cls == ClassCpl) && (int'(push.dest_port) == full_port);
+  assign push_take = push_ready && !push_full;
   err_report_t err;
   logic syn_valid;
   logic syn_ready;
@@ -146,7 +154,8 @@ module tb_order;
       .cpu_cpl_ready_i (cpu_cpl_ready),
       .cpu_cpl_o       (cpu_cpl),
       .push_valid_o    (push_valid),
-      .push_ready_i    (push_ready),
+      .push_ready_i    (push_take),
+      .push_full_i     (push_full),
       .push_o          (push),
       .err_o           (err),
       .syn_valid_o     (syn_valid),
@@ -743,7 +752,7 @@ module tb_order;
       end
 
       // Egress pushes
-      if (push_valid && push_ready) begin
+      if (push_valid && push_take) begin
         if (push.sop) begin
           int signed found;
           found = match_push(push.hdr);
@@ -886,7 +895,7 @@ module tb_order;
       if (push_in_request && !push_valid) begin
         fail("egress push paused inside a request");
       end
-      if (push_valid && push_ready) begin
+      if (push_valid && push_take) begin
         push_in_request <= !push.eop && (push.cls != ClassCpl);
       end
     end
@@ -959,6 +968,7 @@ module tb_order;
       .ctl_i            (egr_ctl),
       .ing_push_valid_i ('0),
       .ing_push_ready_o (),
+      .ing_push_full_o  (),
       .ing_push_i       ('0),
       .peer_rsp_valid_i ('0),
       .peer_rsp_i       ('0),
@@ -1196,6 +1206,7 @@ module tb_order;
     peer_rsp = '0;
     cpu_cpl_ready = 1'b0;
     push_ready = 1'b0;
+    full_port <= -1;
     syn_ready = 1'b0;
     dwr_rd = '0;
     accepted_beats = 0;
@@ -1394,6 +1405,40 @@ module tb_order;
       if (items[id].offered < 0) begin
         fail($sformatf("entry %0d did not issue after the held read and completion", id));
       end
+    end
+
+    // A peer completion whose egress queue has no room is handed back, so the
+    // port's later peer write, peer read and host read leave while it waits. It
+    // keeps its place among the completions and leaves once there is room.
+    stall_pct = 10;
+    full_port <= 6;
+    mark = items.size();
+    add_item(KindPeerCpl, 0, 6, 1'b1, 24);
+    add_item(KindPeerWr, 0, 5, 1'b1, 16);
+    add_item(KindPeerRd, 0, 5, 1'b0, 4);
+    add_item(KindHostRd, 1, 0, 1'b0, 8);
+    add_item(KindPeerWr, 0, 6, 1'b1, 8);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (waited < FullPortWait && (items[mark+1].completed < 0 || items[mark+3].offered < 0
+             || items[mark+4].completed < 0)) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("order: peer write, peer read and host read left %0d cycles after a completion to a full port",
+               waited);
+      if (waited >= FullPortWait) begin
+        fail("a posted or non-posted TLP waited behind a completion to a full port");
+      end
+      if (items[mark].offered >= 0) begin
+        fail("the completion to the full port left its queue before there was room");
+      end
+    end
+    full_port <= -1;
+    wait_idle();
+    if (items[mark].offered < 0) begin
+      fail("the completion to the full port never left once there was room");
     end
 
     // Host write payloads read long after the grant while the partner keeps sending

@@ -407,6 +407,7 @@ module tb_tx;
       .ctl_i            (ctl),
       .ing_push_valid_i (ing_valid),
       .ing_push_ready_o (ing_ready),
+      .ing_push_full_o  (),
       .ing_push_i       (ing_beat),
       .peer_rsp_valid_i (peer_rsp_valid),
       .peer_rsp_i       (peer_rsp),
