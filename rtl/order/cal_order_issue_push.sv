@@ -271,8 +271,8 @@ module cal_order_issue_push
 
   // ASSERTIONS
   `CAL_ASSERT(push_no_overflow, !(step_valid_q && out_full))
-  `CAL_ASSERT(push_handshake, push_valid_o && !push_ready_i |=> (push_valid_o && $stable(push_o)
-                              ) || $past(withdraw))
+  `CAL_ASSERT(push_handshake,
+              push_valid_o && !push_ready_i && !withdraw |=> push_valid_o && $stable(push_o))
   `CAL_ASSERT(push_withdraw_start,
               withdraw |-> push_o.sop && (push_o.cls == ClassCpl) && !out_head.cpu)
   `CAL_ASSERT(push_held_no_load, held_q |-> !cmd_load)

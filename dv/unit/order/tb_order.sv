@@ -1413,7 +1413,12 @@ module tb_order;
     stall_pct = 10;
     full_port <= 6;
     mark = items.size();
-    add_item(KindPeerCpl, 0, 6, 1'b1, 24);
+    add_item(KindPeerCpl, 0, 6, 1'b1, 64);
+    // The later entries join between clock edges, so that the hand-back is
+    // decided on registered inputs as in hardware
+    while (!(push_valid && push.sop && push_full)) begin
+      @(negedge clk);
+    end
     add_item(KindPeerWr, 0, 5, 1'b1, 16);
     add_item(KindPeerRd, 0, 5, 1'b0, 4);
     add_item(KindHostRd, 1, 0, 1'b0, 8);
