@@ -573,15 +573,36 @@ that covers it.
      - top-level ``test_stuck_credits`` (known in both builds)
    * - R6-12
      - Found by ``test_stuck_credits``. The stuck port's partner stops
-       granting completion credits, and completions that a healthy port's
-       device sends to the stuck port's requester wait at the healthy port
-       for room in the stuck port's queue. A host read completion of the
-       healthy port then waits until the stuck port is contained, although
-       the specification holds back only that source's later TLPs to the
-       same port.
+       granting completion credits. A peer completion that a healthy port
+       A pushes to the stuck port waits at A's push engine, whose start
+       beat the full egress queue never takes. Every later TLP of A that
+       uses the engine waits with it: peer writes and requests to every
+       port, and A's completions to the CPU and to other peers. A's host
+       reads wait too when they are behind such a write or a peer read.
+       The host read completions of healthy ports that the test found
+       waiting have another cause: a completion of the stuck port's own
+       host read that does not fit its queue stays at the head of its
+       memory channel's read-out queue, and every later read completion
+       of that channel, for every port, waits behind it until the
+       containment.
      - medium
-     - None yet. The cause is not found.
-     - top-level ``test_stuck_credits`` (known in both builds)
+     - The egress queues report an ingress start beat that does not fit.
+       The push engine keeps a peer completion's command until its start
+       beat is taken, and the completion handler pops it only then. While
+       a posted or non-posted TLP of A waits for the engine, or A has left
+       normal, the engine hands such a completion back unsent and the
+       handler offers it again later, so A's writes, requests and host
+       reads pass it. The cost is two state bits and a tag bit per output
+       beat, and a peer completion takes the engine again only after its
+       start beat has been taken. A's later completions still wait
+       behind it in the receive completion queue, and the read channel
+       hold is not fixed (known issues).
+     - ``tb_order`` unit test (a peer write, a peer read and a host read
+       behind a completion to a full port leave within 200 cycles, failing
+       on the old RTL); top-level ``test_cpl_stuck_dest`` (host reads,
+       known for the CPU reads); assertions ``push_handshake``,
+       ``push_withdraw_start``, ``ingress_withdraw_streamed`` and
+       ``egr_ing_handshake``
    * - R6-13
      - Found by ``test_stuck_credits`` (large build, second simulator).
        After the rounds that withhold completion credits, a port's device

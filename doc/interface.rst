@@ -416,8 +416,25 @@ Each egress port queues up to 16 posted, 8 non-posted and 16 completion
 TLPs, with 2 KB of posted, 1 KB of non-posted and 1 KB of completion
 payload. A host read is queued as one completion entry with all its data,
 however many completions it is split into on the link. A TLP that does
-not fit waits at its source, so it holds back that source's later TLPs to
-the same port.
+not fit waits at its source. For a TLP that port p received, what it holds
+back there is as follows.
+
+* A completion for q's requester (a peer completion) keeps its place among
+  p's completions. p's later completions, to the CPU and to every peer
+  port, wait behind it. p's posted writes and requests pass it, to every
+  port, and so do p's host reads.
+* A posted write or a request for q holds every later TLP of p that the
+  rules above keep behind it, and also p's later peer writes, requests and
+  completions for other ports, because they share p's push to the egress
+  queues.
+
+When q's partner withholds the credits, the waiting TLP leaves only when q
+is contained by the egress stall, which raises ``link_disable_o[q]`` 2 to
+4 cycles after the class has waited ``EGRESS_STALL_LIMIT`` cycles. From
+then on q's queues take every TLP and drop it, so the TLPs held behind it
+move on. A host read completion for q that does not fit holds, until
+then, the later host read completions of its memory channel for every
+port.
 
 Order that is free: traffic of different ingress ports has no order with
 respect to each other, except that writes to one channel from different

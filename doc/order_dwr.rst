@@ -75,6 +75,22 @@ is taken, and a handler pops its head with the last read, so the next head
 can be taken in the following cycle. One-beat TLPs of a port are therefore
 pushed at one a cycle.
 
+A peer completion is the exception. Its command stays with the engine until
+the egress queue takes its start beat, and the handler pops it only then,
+so no other command is loaded behind it. The egress queues raise
+``push_full`` while the offered start beat does not fit its class queue.
+If that beat is a peer completion's, and a posted or non-posted TLP of the
+port waits for the engine (or the port has left normal), the engine drops
+the completion's beats from its output queue and reports ``withdraw``. The
+handler returns to its push state and asks for the engine again, with its
+slot reference still first in the egress queues' list, because nothing
+else of the port's completions was pushed meanwhile. Posted writes and
+requests may pass a completion, so the port's peer writes, peer reads and
+host reads leave while the completion waits for room. A completion to the
+CPU path is never held this way. Peer completions of a port are pushed at
+one every second cycle, because a new command is loaded only after the
+start beat has been taken.
+
 The egress queues send a peer request cut-through, so a push that reads the
 posted RAM must not pause once its first beat is out. Host write reads share
 that RAM and are served first, so we keep them apart:
@@ -252,7 +268,11 @@ flush with three held writes, two reads and a completion (the writes must
 still be offered and released, the port busy until then and idle after), and
 four peer reads behind a write with a 1500-cycle B latency, of which the
 three for port 5 are marked when port 5 leaves normal (the two at the head of
-the queue must be skipped within 360 cycles, before the B). A random phase of 600 entries mixes
+the queue must be skipped within 360 cycles, before the B), and a 64-dword peer
+completion to a port whose completion queue has no room, with a peer write, a
+peer read, a host read and a peer write to the full port behind it (all but the
+completion must leave within 200 cycles, and the completion once there is
+room). A random phase of 600 entries mixes
 every route outcome. Posted data releases are checked against the pop order
 and the host write reads. The receive queue model writes a posted payload
 only into RAM space already released and reads host write payloads at their
@@ -270,7 +290,10 @@ removed in a copy of the RTL (strict write, NP snapshot, sticky met bit) made
 ``dv/unit/order`` fail each time. With the earlier push engine and issue
 logic (in a copy), which took a new command only the cycle after the last
 read, the back-to-back check fails (63 cycles for 32 writes). With the host write condition on peer writes
-removed in a copy, the no-pause check fails on seeds 1 to 3.
+removed in a copy, the no-pause check fails on seeds 1 to 3. With the issue
+logic before the completion hand-back (in a copy, without the ``push_full``
+input), the peer write, peer read and host read behind the completion to a
+full port waited the whole 200 cycles on seeds 1 and 2.
 
 ==========================================================  ================  ===================
 measurement                                                 result            make target
@@ -339,3 +362,7 @@ Known issues
   separately, and together only by the top-level tests.
 * The testbenches draw their random numbers from one generator in several
   always blocks, so the stimulus of a seed differs between simulators.
+* A peer completion that waits for room at its egress queue keeps its place
+  in the receive completion queue, so the port's later completions, to the
+  CPU path and to other peers, wait behind it until the target port is
+  contained (``test_cpl_stuck_dest``, known).

@@ -677,6 +677,27 @@ Tests
        R6-13). Before R6-9 the large build also failed the assertion
        ``wseg_push_handshake`` at the containment.
      -
+   * - ``test_cpl_stuck_dest``
+     - Both builds. Port 0's partner withholds completion credits, and
+       port 0's device sends six 512-byte peer reads to port 1, whose
+       device answers them in 64-byte completions, so port 0's egress
+       completion queue fills and the rest wait at port 1. Then, in eight
+       rounds 80 cycles apart, the CPU sends two MMIO reads to port 1's
+       device and port 1's device sends two 64-byte host reads, each
+       behind a posted write to port 0.
+     - Before port 0 is contained by the egress stall, each host read's
+       last R beat comes within 360 cycles of the read's arrival (the
+       memory answers in 16 cycles) and its completion starts within 360
+       cycles of that beat, and each CPU read is answered within 720
+       cycles of its handshake (its request starts within the fan-in
+       bound and the completion returns within the same bound). Each CPU
+       read is answered once, port 0 drains and is released, and every
+       credit comes back. Known in both builds (``dv/tests/list.txt``):
+       the CPU reads wait behind port 1's completions for port 0 in the
+       receive completion queue until the containment (R6-12). On the RTL
+       before the R6-12 hand-back the host reads also waited, 1,644
+       cycles in the small build.
+     - R6-12
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
        to channel 1, then B released one a cycle.
