@@ -132,7 +132,9 @@ module cal_order_issue_push
   logic [DwCountWidth-1:0] left;
 
   assign ram_free = cur_cpl_ram || p_rd_grant_i;
-  assign step_go = (active_q || cmd_load) && ram_free && !withdraw
+  // A step issued in a hand-back cycle is dropped with the rest, which keeps the
+  // egress fit check off the RAM read enable
+  assign step_go = (active_q || cmd_load) && ram_free
       && ((32'(out_count) + 32'(step_valid_q)) < OutDepth);
   assign last_step = (cur_beats == '0) || (cur_beat == cur_beats - 1'b1);
   assign left = cur_dwords - DwCountWidth'({cur_beat, {LaneWidth{1'b0}}});
