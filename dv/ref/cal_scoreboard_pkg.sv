@@ -311,6 +311,7 @@ package cal_scoreboard_pkg;
     end
     if (ref_is_ptm_req(t.hdr) || ref_is_ptm_resp(t.hdr)) ptm_rx(port, t, overflow);
     if (contained[port]) return;
+    if (ref_class(t.hdr) == ClassNonPosted) retire_ur(port, t.hdr);
     err = ref_rx_check(port, t, overflow);
     if (err != ErrNone) begin
       expect_error(t, err);
@@ -925,6 +926,7 @@ package cal_scoreboard_pkg;
     longint unsigned answered;       // sop cycle of the UR, zero while owed
     int unsigned     data_after;     // completions that left after the containment
     bit              may_reach;      // the read met its target's return and may reach it instead
+    bit              reused;         // answered, and the requester has sent a new request with its ID and tag
   endclass
 
   // A peer request that met its target not normal, with its routing cycle
@@ -999,6 +1001,7 @@ package cal_scoreboard_pkg;
     u.answered = 0;
     u.data_after = 0;
     u.may_reach = 0;
+    u.reused = 0;
     ur_exp.push_back(u);
   endfunction
 
@@ -1099,6 +1102,16 @@ package cal_scoreboard_pkg;
     end
   endfunction
 
+  // A closed read ends with its UR, so its transaction ID is free again. A new
+  // request of the requester with the same requester ID and tag, to any target,
+  // is a new transaction whose completions the record must not claim.
+  function automatic void retire_ur(int unsigned requester, tlp_hdr_t hdr);
+    foreach (ur_exp[i]) begin
+      if (ur_exp[i].requester_port == requester && ur_exp[i].rid == ref_requester_id(hdr)
+          && ur_exp[i].tag == ref_tag(hdr) && ur_exp[i].answered != 0) ur_exp[i].reused = 1;
+    end
+  endfunction
+
   function automatic cal_ur_exp find_ur(int unsigned requester, bit [15:0] rid, bit [7:0] tag);
     foreach (ur_exp[i]) begin
       if (ur_exp[i].requester_port == requester && ur_exp[i].rid == rid && ur_exp[i].tag == tag
@@ -1191,7 +1204,7 @@ package cal_scoreboard_pkg;
       bit [7:0] tag = ref_tag(t.hdr);
       foreach (ur_exp[i]) begin
         cal_ur_exp u = ur_exp[i];
-        if (u.requester_port != port || u.rid != rid || u.tag != tag) continue;
+        if (u.requester_port != port || u.rid != rid || u.tag != tag || u.reused) continue;
         if (u.answered != 0) begin
           fail($sformatf("port %0d: completion hdr %h for requester 0x%04h tag 0x%02h after its UR", port, t.hdr,
                          rid, tag));
