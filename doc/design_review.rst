@@ -584,14 +584,29 @@ that covers it.
      - top-level ``test_stuck_credits`` (known in both builds)
    * - R6-13
      - Found by ``test_stuck_credits`` (large build, second simulator).
-       After the rounds that withhold completion credits, a port's device
-       gets completions for reads for which the model expected a UR, and 7
-       to 17 TLPs that the model expects at that port never leave, so the
-       traffic does not drain in the test's limit.
-     - unknown
-     - None yet. Whether the design or the model is wrong has not been
-       analysed.
-     - top-level ``test_stuck_credits`` (known in both builds)
+       In the round that withholds every class, a port's device gets
+       completions for reads for which the model expected a UR, and 7 to
+       17 TLPs that the model expects at that port never leave, so the
+       traffic does not drain in the test's limit. In seeds 1 and 2 each of
+       these reads reuses the requester ID and tag of an earlier peer read
+       of the same port that a containment of another target had closed
+       with a UR (in seed 1, three rounds before). The new read goes to a
+       different target, so no quarantine applies.
+     - low
+     - The model was wrong and the design was right. A UR completes its
+       read, so its requester ID and tag are free again, and the
+       specification holds back only a new read of the same requester ID,
+       tag and target during the quarantine. The scoreboard kept the closed
+       read's record for the rest of the test and took every later
+       completion with that requester ID and tag for one sent after the UR,
+       without counting it against the new read's expected completions.
+       A record now ends when its requester sends a new non-posted request
+       with the same requester ID and tag. A completion of the closed read
+       after its UR still fails, as before the new request and as an
+       unexpected TLP after it.
+     - top-level ``test_contain_tag_reuse`` (both builds, fails with the
+       old scoreboard in every reuse); ``test_stuck_credits`` large seeds 1
+       and 2 no longer report these completions and drain
 
 PTM root
 --------

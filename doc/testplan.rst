@@ -479,6 +479,22 @@ Tests
        unexpected completion on port 1, the first-error log holds its
        header, and port 0 logs none.
      - R6-6
+   * - ``test_contain_tag_reuse``
+     - Port 0 reads 256 bytes of the last port, the test answers the first
+       128, and a malformed write contains the last port, so the read
+       closes with a UR. Port 0 then sends new reads with the same
+       requester ID and tag, one at a time, each after the previous one
+       is answered: a host read, a read of an unclaimed address, a peer
+       read of port 1 (large build), a peer read of the contained port,
+       then, after the release, a peer read of it inside the quarantine
+       and one after the quarantine, which the port's device answers.
+     - The old read gets 128 bytes and one UR for the other 128 within
+       360 cycles, and nothing after the UR. Each new read gets exactly
+       its own outcome, with the bytes it asked for: host data, a UR, the
+       peer's data, a UR, a Completer Abort and the target's data. The
+       scoreboard expects every one of these completions and still fails a
+       completion of the closed read that leaves after its UR.
+     - R6-13
    * - ``test_egress_stall_np``
      - ``EGRESS_STALL_LIMIT`` of 200. The target's partner withholds
        non-posted credits while peer writes to it flow, with four peer
