@@ -588,10 +588,10 @@ that covers it.
        completions for reads for which the model expected a UR, and 7 to
        17 TLPs that the model expects at that port never leave, so the
        traffic does not drain in the test's limit. In seeds 1 and 2 each of
-       these reads reuses the requester ID and tag of an earlier peer read
-       of the same port that a containment of another target had closed
-       with a UR (in seed 1, three rounds before). The new read goes to a
-       different target, so no quarantine applies.
+       these reads reuses the requester ID and tag of a peer read of the
+       same port to port 0 that the containment of port 0 in the first
+       round had closed with a UR. The new read goes to another port, so no
+       quarantine applies.
      - low
      - The model was wrong and the design was right. A UR completes its
        read, so its requester ID and tag are free again, and the
