@@ -24,15 +24,20 @@ task automatic tag_reuse_wait(string what, int unsigned requester);
   end
 endtask
 
-// Completions of the tag that left the requester from record first on, with their bytes
+// Completions of the tag that left the requester from record first on, with their
+// bytes, and those with another status
 function automatic void tag_reuse_count(int unsigned requester, bit [7:0] tag, int unsigned first, cpl_status_e status,
-                                        output int unsigned count, output int unsigned bytes);
+                                        output int unsigned count, output int unsigned bytes, output int unsigned other);
   count = 0;
   bytes = 0;
+  other = 0;
   for (int i = int'(first); i < link_tx_rec[requester].size(); i++) begin
     cal_tlp c = link_tx_rec[requester][i];
     if (ref_class(c.hdr) != ClassCpl || ref_tag(c.hdr) != tag || ref_requester_id(c.hdr) != port_rid(requester)) continue;
-    if (c.hdr[1][15:13] != status) continue;
+    if (c.hdr[1][15:13] != status) begin
+      other++;
+      continue;
+    end
     count++;
     bytes += (c.data.size() != 0) ? cal_scoreboard_pkg::cpl_bytes(c.hdr, c.data.size()) : int'(c.hdr[1][11:0]);
   end
@@ -43,19 +48,20 @@ task automatic tag_reuse_step(string what, int unsigned requester, cal_tlp rd, c
   int unsigned first = link_tx_rec[requester].size();
   int unsigned count;
   int unsigned got;
+  int unsigned other;
   send(requester, rd);
   got = 0;
   for (int w = 0; w < TagReuseWait && got < bytes; w++) begin
     @(posedge clk);
-    tag_reuse_count(requester, ref_tag(rd.hdr), first, status, count, got);
+    tag_reuse_count(requester, ref_tag(rd.hdr), first, status, count, got, other);
   end
   tag_reuse_wait(what, requester);
   wait_cycles(100);
-  tag_reuse_count(requester, ref_tag(rd.hdr), first, status, count, got);
+  tag_reuse_count(requester, ref_tag(rd.hdr), first, status, count, got, other);
   $display("%s: %0d completions with status %0d for %0d bytes", what, count, status, got);
-  if (count == 0 || got != bytes) begin
-    cal_scoreboard_pkg::fail($sformatf("%s: %0d completions with status %0d for %0d bytes, expected %0d bytes", what,
-                                       count, status, got, bytes));
+  if (count == 0 || got != bytes || other != 0) begin
+    cal_scoreboard_pkg::fail($sformatf("%s: %0d completions with status %0d for %0d bytes and %0d with another status, expected %0d bytes",
+                                       what, count, status, got, other, bytes));
   end
 endtask
 
