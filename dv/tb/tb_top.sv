@@ -491,6 +491,7 @@ module tb_top
       "test_stuck_credits": return 1'b1;
       "test_quarantine_end": return 1'b1;
       "test_cpl_stuck_dest": return 1'b1;
+      "test_contain_tag_reuse": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -621,5 +622,7 @@ module tb_top
 
   `include "test_cpl_stuck_dest.svh"
   `CAL_TEST_PROCESS(test_cpl_stuck_dest)
+  `include "test_contain_tag_reuse.svh"
+  `CAL_TEST_PROCESS(test_contain_tag_reuse)
 
 endmodule
