@@ -343,8 +343,9 @@ module cal_outb
   assign cfgbus_req_o = cfgbus_req_q;
 
   // EGRESS PUSH
-  // A posted start beat that does not fit its egress port is handed back to the write
-  // segmenter when other TLPs wait, so that one port's posted credits hold no other port.
+  // A start beat that does not fit its egress port is handed back when other TLPs wait, so
+  // that one port's credits hold no other port. A posted one goes back to the write
+  // segmenter, and a tagged one is parked beside its port and offered again in its place.
   logic out_valid_q;
   egr_beat_t out_q;
   logic out_tagged_q;
@@ -354,20 +355,43 @@ module cal_outb
   logic [SourceWidth-1:0] push_rr_q;
   logic out_load;
   logic out_start_posted;
+  logic out_unfit;
+  logic tagged_bounce;
+  logic push_bounce;
   logic locked;
+  logic [NumPorts-1:0] port_req;
+  logic [NumPorts-1:0] out_port_mask;
   logic [NumSources-1:0] push_req;
   logic grant_valid;
   logic [SourceWidth-1:0] grant_idx;
   logic [PortIdxWidth-1:0] grant_port;
+  logic [NumPorts-1:0] tagged_grant;
+
+  // PARKED REQUESTS
+  logic [NumPorts-1:0] park_valid_q;
+  parked_t [NumPorts-1:0] park_q;
+  parked_t park_new;
+
+  always_comb begin
+    out_port_mask = '0;
+    out_port_mask[psel(out_port_q)] = out_valid_q && out_tagged_q;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      port_req[p] = park_valid_q[p] || issue_valid[p];
+    end
+  end
 
   assign out_start_posted = out_valid_q && !out_tagged_q && out_q.sop;
-  assign posted_bounce = out_start_posted && push_full_i && ((issue_valid != '0) || posted_other);
-  assign out_load = !out_valid_q || push_ready_i || posted_bounce;
-  assign locked = locked_q && !posted_bounce;
+  assign out_unfit = out_valid_q && out_q.sop && push_full_i;
+  assign posted_bounce = out_unfit && !out_tagged_q && ((port_req != '0) || posted_other);
+  assign tagged_bounce = out_unfit && out_tagged_q &&
+      (((port_req & ~out_port_mask) != '0) || posted_valid);
+  assign push_bounce = posted_bounce || tagged_bounce;
+  assign out_load = !out_valid_q || push_ready_i || push_bounce;
+  assign locked = locked_q && !push_bounce;
 
   always_comb begin
     logic [SourceWidth-1:0] src;
-    push_req = {posted_valid && !posted_bounce, issue_valid};
+    push_req = {posted_valid && !posted_bounce, port_req & ~(tagged_bounce ? out_port_mask : '0)};
     grant_valid = 1'b0;
     grant_idx = '0;
     src = '0;
@@ -388,9 +412,33 @@ module cal_outb
   assign grant_port   = PortIdxWidth'(grant_idx);
   assign posted_grant = out_load && grant_valid && (grant_idx == SourceWidth'(PostedSource));
   always_comb begin
-    issue_grant = '0;
+    tagged_grant = '0;
     if (out_load && grant_valid && (grant_idx != SourceWidth'(PostedSource))) begin
-      issue_grant[psel(grant_port)] = 1'b1;
+      tagged_grant[psel(grant_port)] = 1'b1;
+    end
+  end
+  assign issue_grant = tagged_grant & ~park_valid_q;
+
+  always_comb begin
+    park_new = '0;
+    park_new.hdr = out_q.hdr;
+    park_new.write = out_q.dw_valid[0];
+    park_new.wdata = out_q.data[31:0];
+    park_new.slot = SlotFieldWidth'(out_slot_q);
+  end
+
+  // A parked request of a port that leaves normal is dropped, because the port answers its
+  // slot in the same cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= '0;
+      park_q <= '0;
+    end else begin
+      park_valid_q <= park_valid_q & ~tagged_grant & port_normal;
+      if (tagged_bounce && port_normal[psel(out_port_q)]) begin
+        park_valid_q[psel(out_port_q)] <= 1'b1;
+        park_q[psel(out_port_q)] <= park_new;
+      end
     end
   end
 
@@ -419,12 +467,19 @@ module cal_outb
             out_q.cls <= ClassNonPosted;
             out_q.sop <= 1'b1;
             out_q.eop <= 1'b1;
-            out_q.dw_valid <= issue_write[psel(grant_port)] ? 8'h01 : 8'h00;
-            out_q.hdr <= issue_hdr[psel(grant_port)];
-            out_q.data <= DataWidth'(issue_wdata[psel(grant_port)]);
             out_tagged_q <= 1'b1;
             out_port_q <= grant_port;
-            out_slot_q <= issue_slot[psel(grant_port)];
+            if (park_valid_q[psel(grant_port)]) begin
+              out_q.dw_valid <= {7'h00, park_q[psel(grant_port)].write};
+              out_q.hdr <= park_q[psel(grant_port)].hdr;
+              out_q.data <= DataWidth'(park_q[psel(grant_port)].wdata);
+              out_slot_q <= SlotWidth'(park_q[psel(grant_port)].slot);
+            end else begin
+              out_q.dw_valid <= {7'h00, issue_write[psel(grant_port)]};
+              out_q.hdr <= issue_hdr[psel(grant_port)];
+              out_q.data <= DataWidth'(issue_wdata[psel(grant_port)]);
+              out_slot_q <= issue_slot[psel(grant_port)];
+            end
           end
         end
       end
@@ -443,11 +498,15 @@ module cal_outb
   assign posted_start_sent = out_start_posted && push_ready_i;
 
   // ASSERTIONS
-  // Only a posted start beat that does not fit is ever withdrawn
+  // Only a start beat that does not fit is ever withdrawn
   `CAL_ASSERT(outb_push_handshake,
-              push_valid_o && !push_ready_i && !posted_bounce |=> push_valid_o && $stable(push_o))
-  `CAL_ASSERT(outb_bounce_unfit, posted_bounce |-> !push_ready_i)
+              push_valid_o && !push_ready_i && !push_bounce |=> push_valid_o && $stable(push_o))
+  `CAL_ASSERT(outb_bounce_unfit, push_bounce |-> !push_ready_i)
+  `CAL_ASSERT(outb_park_one_place, out_valid_q && out_tagged_q |-> !park_valid_q[psel(out_port_q)])
+  `CAL_ASSERT(outb_park_normal, (park_valid_q & ~$past(port_normal)) == '0)
   `CAL_COVER(outb_cover_bounce, posted_bounce)
+  `CAL_COVER(outb_cover_park, tagged_bounce)
+  `CAL_COVER(outb_cover_park_grant, (tagged_grant & park_valid_q) != '0)
   `CAL_ASSERT(outb_one_grant, $onehot0({posted_grant, issue_grant}))
   `CAL_ASSERT(outb_cfgbus_one_source, !(wr_cfg_grant && rd_cfg_grant))
   `CAL_ASSERT_KNOWN(outb_push_known, push_o, push_valid_o)

@@ -72,6 +72,14 @@ package cal_outb_pkg;
     logic [5:0]             end_dw;    // one past the last dword
   } treq_t;
 
+  // A tagged request that the push register handed back, kept beside its port
+  typedef struct packed {
+    tlp_hdr_t                  hdr;    // tag value inserted
+    logic                      write;
+    logic [31:0]               wdata;
+    logic [SlotFieldWidth-1:0] slot;
+  } parked_t;
+
   typedef struct packed {
     axi_resp_e resp;
     logic      ones;  // data replaced by all ones

@@ -341,6 +341,7 @@ module tb_outb;
   int unsigned cpl_delay_max;
   logic [31:0] cfg_written[int];
   int unsigned tlp_count;
+  int unsigned port_tlps[NumPorts];
   int unsigned memwr_count[NumPorts];
   int unsigned memrd_seen[NumPorts];
   int unsigned last_silent_push_cycle;
@@ -501,6 +502,7 @@ module tb_outb;
     dw1 = tlp_req_dw1_t'(hdr[1]);
     kind = hdr_fmt_type(hdr);
     tlp_count++;
+    port_tlps[p]++;
     order_tlp(p, kind, int'(dw0.length));
     if (dw1.requester_id != root_id(p)) begin
       fail($sformatf("port %0d: requester ID %h", p, dw1.requester_id));
@@ -625,10 +627,24 @@ module tb_outb;
   endfunction
 
   // EGRESS QUEUE MODEL
-  // A stalled posted start beat is sometimes reported as not fitting, which lets the CPU
-  // path take it back.
-  assign push_full = push_valid && !push_ready && push.sop && (push.cls == ClassPosted) &&
-      push_full_draw;
+  // A stalled start beat is sometimes reported as not fitting, which lets the CPU path take
+  // it back. A port in np_stuck takes no non-posted TLP while it is normal.
+  logic push_ready_draw;
+  logic push_np_stuck;
+  bit np_stuck[NumPorts];
+
+  always_comb begin
+    push_np_stuck = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (np_stuck[p] && int'(push.dest_port) == p && ctl[p].state == PortNormal && !ctl[p].flush)
+          begin
+        push_np_stuck = push_valid && push.sop && (push.cls == ClassNonPosted);
+      end
+    end
+  end
+
+  assign push_ready = push_ready_draw && !push_np_stuck;
+  assign push_full = push_valid && !push_ready && push.sop && (push_full_draw || push_np_stuck);
 
   logic asm_active;
   tlp_hdr_t asm_hdr;
@@ -638,7 +654,7 @@ module tb_outb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      push_ready <= 1'b0;
+      push_ready_draw <= 1'b0;
       push_full_draw <= 1'b0;
       asm_active = 1'b0;
     end else begin
@@ -675,7 +691,7 @@ module tb_outb;
           handle_tlp(asm_port, asm_hdr, asm_dw);
         end
       end
-      push_ready <= (urand(100) >= push_stall_pct);
+      push_ready_draw <= (urand(100) >= push_stall_pct);
       push_full_draw <= (urand(100) < 50);
     end
   end
@@ -1864,6 +1880,119 @@ module tb_outb;
     check_written();
   endtask
 
+  // A port whose egress queue takes no non-posted TLP holds only its own requests. Its first
+  // request waits in the push register or beside the port and the rest in its queues, while
+  // requests to every other port are answered. The credits then return, or the port goes down.
+  task automatic phase_np_stuck();
+    int p;
+    int held_reads;
+    int held_writes;
+    int unsigned start;
+    int unsigned worst;
+    int unsigned down_cycle;
+    int unsigned tlps_before;
+    logic [47:0] base;
+    p = 6;
+    for (int round = 0; round < 2; round++) begin
+      bit down;
+      down = (round == 1);
+      base = mem_window(p) + 48'(PatternOffset) + 48'h4_0000 + 48'(round) * 48'h1000;
+      // The egress model's ready is combinational, so it changes between clock edges
+      @(negedge clk);
+      np_stuck[p] = 1;
+      silent_port[p] = down;
+      tlps_before = port_tlps[p];
+      for (int i = 0; i < 3; i++) begin
+        cpu_read(110 + i, p, base + 48'(128 * i), 0, 2, down ? KindOnes : KindMem,
+                 down ? AxiRespSlvErr : AxiRespOkay, '0);
+      end
+      if (down) begin
+        cpu_read(113, p, base + 48'h400, 1, 5, KindOnes, AxiRespSlvErr, '0);
+      end else begin
+        cpu_read(113, p, ecam_addr(sec_bus(p), 0, 0, 300), 0, 2, KindCfg, AxiRespOkay,
+                 cfg_pattern(sec_bus(p), 0, 0, 300));
+        cpu_cfg_write(114, ecam_addr(sec_bus(p), 0, 0, 301), 32'h5A5A_0000, 4'hF, AxiRespOkay);
+      end
+      start = cycle;
+      while ((ar_q.size() != 0 || aw_q.size() != 0 || w_q.size() != 0 || cpu_arvalid ||
+              cpu_awvalid || cpu_wvalid) && cycle - start < 2000) begin
+        @(posedge clk);
+      end
+      wait_cycles(100);
+      held_reads = reads_out;
+      held_writes = writes_out;
+      if (port_tlps[p] != tlps_before || held_reads != 4 || held_writes != (down ? 0 : 1)) begin
+        fail($sformatf("port %0d without non-posted credits: %0d TLPs taken, %0d reads and %0d writes open",
+                       p, port_tlps[p] - tlps_before, held_reads, held_writes));
+      end
+
+      worst = 0;
+      for (int i = 0; i < 40; i++) begin
+        int q;
+        int unsigned t0;
+        q = (p + 1 + urand(NumPorts - 1)) % NumPorts;
+        t0 = cycle;
+        unique case (i % 4)
+          0: cpu_read(120 + (i % 4), q, mem_window(q) + 48'(PatternOffset) + 48'(64 * i), 0, 2,
+                      KindMem, AxiRespOkay, '0);
+          1: cpu_read(120 + (i % 4), q, ecam_addr(sec_bus(q), 0, 0, 310 + i), 0, 2, KindCfg,
+                      AxiRespOkay, cfg_pattern(sec_bus(q), 0, 0, 310 + i));
+          2: cpu_write(120 + (i % 4), q, window(q, 0) + 48'h48_0000 + 48'(64 * i), 1, 5,
+                       AxiRespOkay, 0, 1);
+          default: cpu_cfg_write(120 + (i % 4), ecam_addr(sec_bus(q), 0, 0, 310 + i),
+                                 32'hA5A5_0000 + 32'(i), 4'hF, AxiRespOkay);
+        endcase
+        while ((reads_out != held_reads || writes_out != held_writes) && cycle - t0 < 2000) begin
+          @(posedge clk);
+        end
+        if (cycle - t0 > worst) begin
+          worst = cycle - t0;
+        end
+        if (reads_out != held_reads || writes_out != held_writes) begin
+          break;
+        end
+      end
+      $display("port %0d without non-posted credits: worst latency to other ports %0d cycles", p,
+               worst);
+      if (worst > 2 * cpl_delay_max + 100) begin
+        fail($sformatf("requests to other ports took %0d cycles while port %0d had no credits",
+                       worst, p));
+      end
+
+      if (!down) begin
+        @(negedge clk);
+        np_stuck[p] = 0;
+        wait_idle(5000, "requests after the non-posted credits returned");
+      end else begin
+        ctl[p].state <= PortDown;
+        ctl[p].flush <= 1'b1;
+        @(posedge clk);
+        ctl[p].flush <= 1'b0;
+        down_cycle = cycle;
+        while ((reads_out != 0 || writes_out != 0) && cycle - down_cycle < 4 * AnswerCycles) begin
+          @(posedge clk);
+        end
+        $display("port %0d without non-posted credits: last read answered %0d cycles after link down",
+                 p, last_r_cycle - down_cycle);
+        if (reads_out != 0 || writes_out != 0 || last_r_cycle - down_cycle > AnswerCycles) begin
+          fail($sformatf("requests of a port that went down answered after %0d cycles, %0d left",
+                         last_r_cycle - down_cycle, reads_out + writes_out));
+        end
+        wait_cycles(20);
+        ctl[p].state <= PortNormal;
+        @(negedge clk);
+        np_stuck[p] = 0;
+        silent_port[p] = 0;
+        wait_cycles(5);
+        for (int i = 0; i < 4; i++) begin
+          cpu_read(110 + i, p, base + 48'h800 + 48'(128 * i), 0, 5, KindMem, AxiRespOkay, '0);
+        end
+        wait_idle(5000, "reads after the port came back");
+      end
+    end
+    check_written();
+  endtask
+
   // A completion for no outstanding tag is dropped and reported with its header
   task automatic phase_unexpected();
     int count_before;
@@ -2019,6 +2148,8 @@ module tb_outb;
       silent_port[p] = 0;
       memwr_count[p] = 0;
       memrd_seen[p] = 0;
+      port_tlps[p] = 0;
+      np_stuck[p] = 0;
       for (int t = 0; t < 256; t++) begin
         tag_state[p][t] = 0;
         tag_free_tick[p][t] = 0;
@@ -2041,6 +2172,7 @@ module tb_outb;
     phase_write_table();
     phase_shared_read_ids();
     phase_no_blocking();
+    phase_np_stuck();
     phase_timeout(ShortTimeout, TickPeriod);
     phase_timeout(LongTimeout, TickPeriod);
     phase_timeout(MaxTimeout, FastTickPeriod);
