@@ -324,6 +324,8 @@ module cal_outb_wseg
   logic pend_q;  // a start beat waits in the push register
   logic [DescIdxWidth-1:0] pend_idx_q;
   logic pend_single_q;
+  logic offer_held_q;  // a start beat offered and not taken is offered again
+  logic [DescIdxWidth-1:0] offer_idx_q;
   logic [NumPorts-1:0] txn_err_q;
   logic busy;
 
@@ -332,7 +334,9 @@ module cal_outb_wseg
   // ENTRY SELECTION
   // A port's oldest entry may start. With a start beat pending, the entry after it counts as
   // its port's oldest, because a start is granted only in a cycle in which the pending beat
-  // is taken.
+  // is taken. A start beat that was offered and not taken stays the choice, so the offer
+  // changes only when the push register hands a start beat back or the entry's port leaves
+  // normal.
   logic [DescDepth-1:0] port_head;
   logic [DescDepth-1:0] cand;
   logic [DescDepth-1:0] untried;
@@ -369,7 +373,7 @@ module cal_outb_wseg
     end
   end
 
-  assign sel = busy ? cur_q : pick;
+  assign sel = busy ? cur_q : (offer_held_q ? offer_idx_q : pick);
   assign push_other_o = pend_q && ((port_head & ~(DescDepth'(1) << pend_idx_q)) != '0);
 
   // PUSH ENGINE
@@ -513,8 +517,12 @@ module cal_outb_wseg
       pend_q <= 1'b0;
       pend_idx_q <= '0;
       pend_single_q <= 1'b0;
+      offer_held_q <= 1'b0;
+      offer_idx_q <= '0;
       txn_err_q <= '0;
     end else begin
+      offer_held_q <= !busy && push_valid_o && !push_ready_i && !start_bounce_i;
+      offer_idx_q  <= after_remove(sel);
       if (start_sent_i || start_bounce_i) begin
         pend_q <= 1'b0;
       end
@@ -587,6 +595,13 @@ module cal_outb_wseg
   `CAL_ASSERT(wseg_beat_stable,
               busy && push_valid_o && !push_ready_i && !start_bounce_i |=> push_valid_o && $stable
               (push_o))
+  // An offer that is not taken stays, except that the push register's hand-back of a start
+  // beat lets the choice change, and a start beat is withdrawn when its port leaves normal.
+  `CAL_ASSERT(wseg_push_handshake,
+              push_valid_o && !push_ready_i && !start_bounce_i |=> (push_valid_o && $stable(push_o)
+              ) || (!push_valid_o && $past(push_o.sop) && !port_normal_i[psel(
+              $past(push_o.dest_port))]))
+  `CAL_ASSERT(wseg_held_candidate, offer_held_q && !busy |-> cand[offer_idx_q])
   `CAL_ASSERT(wseg_start_after_sent, start_grant && pend_q |-> start_sent_i)
   `CAL_ASSERT(wseg_pend_valid, pend_q |-> desc_valid_q[pend_idx_q])
   `CAL_ASSERT(wseg_sent_pending, (start_sent_i || start_bounce_i) |-> pend_q)
