@@ -490,6 +490,7 @@ module tb_top
       "test_contain_last_cpl_flush": return 1'b1;
       "test_stuck_credits": return 1'b1;
       "test_quarantine_end": return 1'b1;
+      "test_cpu_np_stuck": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -617,5 +618,8 @@ module tb_top
 
   `include "test_quarantine_end.svh"
   `CAL_TEST_PROCESS(test_quarantine_end)
+
+  `include "test_cpu_np_stuck.svh"
+  `CAL_TEST_PROCESS(test_cpu_np_stuck)
 
 endmodule
