@@ -550,27 +550,55 @@ that covers it.
        ``wseg_start_after_sent`` and ``wseg_beat_stable``
    * - R6-10
      - Found by ``test_stuck_credits``. One port's partner stops granting
-       posted or non-posted credits, and 2 to 4 CPU reads or configuration
-       requests to that port wait in the block (behind two MMIO writes that
-       wait for its posted credits, or for room in its non-posted queue).
-       CPU requests to every other port then wait too, until the egress
-       stall contains the stuck port, up to about 1,700 cycles after their
-       address handshakes where the specification allows 360.
+       non-posted credits, its non-posted egress queue fills, and the next
+       CPU read or configuration request to it waits in the CPU path's push
+       register, which every CPU TLP passes in turn. CPU requests to every
+       other port then waited until the egress stall contained the stuck
+       port, up to about 1,700 cycles after their address handshakes where
+       the specification allows 360. Reads and configuration requests to a
+       port that wait behind its MMIO writes for posted credits stay in that
+       port's queues and hold no other port until a queue is full.
      - medium
-     - None yet. The data stays correct and the stuck port is contained
-       within the egress stall limit.
-     - top-level ``test_stuck_credits`` (known in both builds)
+     - The push register hands a read or configuration start beat that
+       does not fit back when another TLP waits, as it does for posted
+       ones (R6-9). The request keeps its slot and tag in a register of its
+       port, one per port, and is offered in the port's place, so the port
+       issues nothing else meanwhile and the order of its requests holds.
+       Its deadline starts when the egress port takes it, and a port that
+       leaves normal drops it while the port answers its slot. The cost is
+       166 flops a port. ``doc/interface.rst`` now states what a request to
+       a port without room holds back: its port's later requests, the
+       answers of later requests with its AXI ID, and AR or AW once that
+       port's read or configuration write queue is full.
+     - ``tb_outb`` phase of a port that takes no non-posted TLP (fails on
+       the old RTL with the first request to another port unanswered after
+       2,000 cycles); top-level ``test_cpu_np_stuck`` in both builds (fails
+       on the old RTL with the other ports' requests started about 2,950
+       cycles after their offer); assertions ``outb_push_handshake``,
+       ``outb_park_one_place`` and ``outb_park_normal``
    * - R6-11
-     - Found by ``test_stuck_credits`` (large build). The assertion
-       ``wseg_push_handshake`` of the CPU path's posted write segmenter
-       fails in the cycle in which the stuck port's ``link_disable_o``
-       rises while MMIO writes to it wait for the egress push. Whether the
-       push offer may be withdrawn at its port's flush is not specified in
-       ``doc/microarchitecture.rst``.
-     - medium
-     - None yet. The cause is not found. It did not fire after the R6-9
-       fix in the CI run of commit ``d740f66``.
-     - top-level ``test_stuck_credits`` (known in both builds)
+     - Found by ``test_stuck_credits`` (large build), on the RTL before
+       R6-9. The assertion ``wseg_push_handshake`` of the CPU path's posted
+       write segmenter fired in the cycle in which the stuck port's
+       ``link_disable_o`` rose while an MMIO write to it waited for the
+       push register. The segmenter drops a port's TLPs from its flush
+       cycle, so it withdrew the start beat it offered, which the
+       assertion's plain valid/ready rule did not allow. Nothing wrong was
+       seen at the ports. R6-9 removed the assertion, and its start offer
+       could then also change while it waited.
+     - low
+     - The design was right at the flush and the assertion too strict. An
+       offered start beat now stays the segmenter's choice until the push
+       register takes it, and ``doc/microarchitecture.rst`` states the two
+       exceptions: the offer may change in a cycle in which the push
+       register hands a posted start beat back, and a start beat is
+       withdrawn in its port's flush cycle. ``wseg_push_handshake`` is back
+       and states exactly these exceptions. A beat after a taken start beat
+       is never withdrawn.
+     - assertion ``wseg_push_handshake`` in ``tb_outb`` and in the top-level
+       tests of the CPU path and of containment in the second simulator,
+       among them ``test_stuck_credits`` in both builds; assertion
+       ``wseg_held_candidate``
    * - R6-12
      - Found by ``test_stuck_credits``. The stuck port's partner stops
        granting completion credits, and completions that a healthy port's

@@ -1031,13 +1031,15 @@ The AR and AW channels are shared by all ports. A request to port p is held
 there only for the state of p itself:
 
 * AR holds a read to p while the read queue of p is full, which happens only
-  while every tag of p is in use or the oldest read in the queue waits for
-  an older posted write to p (see below), and while p has 36 reads (20 in
-  the small build) accepted and not yet answered.
-* AW holds a configuration write to p while two configuration writes to p
-  wait for tags or for older posted writes to p, and while p has 34
-  configuration writes (18 in the small build) accepted and not yet
+  while every tag of p is in use, the oldest read in the queue waits for
+  an older posted write to p (see below), or a request to p waits for room
+  in the egress queue of p (see Requests to a port without room), and
+  while p has 36 reads (20 in the small build) accepted and not yet
   answered.
+* AW holds a configuration write to p while two configuration writes to p
+  wait for tags, for older posted writes to p or for room in the egress
+  queue of p, and while p has 34 configuration writes (18 in the small
+  build) accepted and not yet answered.
 
 A device that never answers therefore delays only requests to its own port
 and requests with the same AXI ID as one of its requests, for up to one
@@ -1061,6 +1063,42 @@ port waits for p's credits. A read of another port q waits only when the
 order rule below puts it behind a write to q whose W is held in this way.
 
 R and B are returned in order per AXI ID and independent across IDs.
+
+Requests to a port without room
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read or configuration request to port p that does not fit the
+non-posted egress queue of p, for example because the partner of p grants
+no non-posted credits and the queue holds 8 TLPs, waits in the CPU path
+with its tag. At most one such request waits per port, and requests to
+other ports pass it. Behind it wait:
+
+* the later reads and configuration writes to p, in the read queue of p
+  (four reads) and its configuration write queue (two writes), in order;
+* the R or B of every later request with the same AXI ID as a waiting
+  request to p, because R and B keep their order per ID (the request itself
+  is sent);
+* once one of those queues of p is full, AR for a read to p or AW for a
+  configuration write to p, and with it every later request on that
+  channel to any port.
+
+Posted MMIO writes to p pass a waiting read or configuration request of
+p. A posted MMIO write that does not fit the posted egress queue of p waits
+in the posted write buffer as described above, and only a full buffer
+holds W for other ports. A read or configuration write to p that waits
+behind such a write fills the queues of p in the same way.
+
+The wait ends when the credits return, or when p leaves normal, at the
+latest when the egress stall limit contains it (see Errors and
+containment). When p leaves normal, every request to p that is queued or
+waiting is answered at once, as below. Requests to other ports that did not queue behind p on
+AR, AW or an AXI ID start at their port within the 360 cycles of the
+posted fan-in rule (see Ordering). Take reads of at most 128 bytes to a
+port p whose non-posted egress queue is empty and whose partner grants no
+non-posted credits. The queue takes the first 8, the ninth waits in the CPU
+path, the next four wait in the read queue of p, and a fourteenth waits in
+the AR register and holds AR for reads to every port. A longer read needs
+one egress queue entry for each 128-byte piece.
 
 Requests to one port keep the PCIe order behind posted writes. A read (MMIO
 or configuration) or a configuration write to port p joins the egress queue

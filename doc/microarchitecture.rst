@@ -159,16 +159,32 @@ have been sent. The assertions ``egr_drd_handshake`` and
 ``outb_push`` has a second exception. The egress port raises
 ``outb_push_full`` while the start beat offered on ``outb_push`` is of a
 TLP that does not fit its class queue. In such a cycle ``cal_outb`` may
-withdraw a posted start beat, and does so when another CPU TLP waits. The
-write segmenter (``cal_outb_wseg``) keeps the withdrawn TLP and offers it
-again later, and meanwhile offers the oldest TLP of another port. It holds
-its W beats in a ring of 16 rows and up to 4 cut TLPs in a store from which
-each port's oldest TLP may start. A TLP of one beat leaves the store when
-the egress port takes it, and a longer one when its last beat enters the
-push register, because only a start beat can be withdrawn. A finished TLP
-releases every row of its port below its free pointer, and the ring's free
-pointer passes one released row a cycle. The assertions
+withdraw the start beat, and does so when another CPU TLP waits. A posted
+one goes back to the write segmenter (``cal_outb_wseg``), which keeps the
+withdrawn TLP and offers it again later, and meanwhile offers the oldest
+TLP of another port. It holds its W beats in a ring of 16 rows and up to 4
+cut TLPs in a store from which each port's oldest TLP may start. A TLP of
+one beat leaves the store when the egress port takes it, and a longer one
+when its last beat enters the push register, because only a start beat can
+be withdrawn. A finished TLP releases every row of its port below its free
+pointer, and the ring's free pointer passes one released row a cycle. A
+read or configuration request keeps its tag and is parked beside its port,
+one per port, and the parked request is offered in the place of the port's
+next request. A port that leaves normal drops its parked request, because
+its slot is answered in the same cycle. The assertions
 ``egr_outb_handshake`` and ``outb_push_handshake`` state this exception.
+
+The segmenter's offer to the push register follows the valid/ready rule
+with two exceptions. In a cycle in which the push register hands a posted
+start beat back, the offer may change, because the returned TLP may again
+be the oldest of its port and the beat after a returned start beat is no
+longer due. A start beat whose port leaves normal is withdrawn in that
+port's flush cycle, and only then, because the segmenter drops the port's
+TLPs from that cycle on, as the egress port does, and answers their writes
+with SLVERR. A beat after a taken start beat is never withdrawn, and the
+TLP runs to its last beat. Otherwise an offered start beat stays the
+segmenter's choice until the push register takes it. The assertion
+``wseg_push_handshake`` states these exceptions.
 
 Synthesized completions
 -----------------------

@@ -237,6 +237,39 @@ and on the egress queue, never on a device.
 ``make synth`` has not been run with these counts, so the CPU path figures
 in ``doc/synthesis.rst`` do not include them.
 
+Egress push
+-----------
+
+One push register feeds ``push_o``. A round robin over the ports and the
+write segmenter loads it whenever it is empty or its beat is taken, and a
+posted TLP of several beats keeps the register until its last beat. The
+egress port raises ``push_full_i`` while the start beat in the register
+does not fit its class queue. When another TLP waits, the register hands
+such a beat back and loads the next grant in the same cycle:
+
+* a posted start beat goes back to the write segmenter, which offers it
+  again later and meanwhile starts the oldest TLP of another port;
+* a read or configuration request, which already holds its slot and tag,
+  is parked in a register of its port. The parked request stands in for
+  the port in the round robin, so the port issues nothing else until it is
+  taken, and its slot's deadline starts only when the egress port takes
+  it.
+
+Only the port whose queue is full therefore waits. Its later reads and
+configuration writes stay in its queues, and its posted writes pass the
+parked request. A port that leaves normal drops its parked request in the
+same cycle as the port answers the request's slot with SLVERR. The parked
+registers hold 166 bits a port (header with tag, data dword, write flag and
+slot), 1,328 flops in the large build.
+
+The write segmenter's start offer stays the same until the push register
+takes it. It changes only in a cycle in which the register hands a posted
+start beat back, since the returned TLP may again be its port's oldest, and
+it is withdrawn in the flush cycle of its port, from which the segmenter
+drops that port's TLPs and answers their writes with SLVERR.
+
+``make synth`` has not been run with the parked registers.
+
 Timeouts
 --------
 
@@ -370,7 +403,8 @@ Verification
 ------------
 
 The unit test ``dv/unit/outb`` drives the unit from a CPU master model with
-random valid and ready, against an egress queue model with random stalls, a
+random valid and ready, against an egress queue model with random stalls
+that reports a stalled start beat as not fitting in half of its cycles, a
 device model per port (memory, configuration space, completions split at
 64 bytes with random delay, silent addresses and ports) and a model of the
 header bus. It checks every R beat against the device memory and every B,
@@ -405,7 +439,7 @@ expiry to the R beat count as 2 to 3 ticks of the result.
    * - 32 reads answered without a TLP (DECERR bursts of 1 to 4 beats,
        master aborts, SLVERR for a contained port, root port headers) on 4
        IDs with R held, so that the 16 immediate entries fill
-     - AR held for 100 cycles with 10 reads not yet presented, then all 32
+     - AR held for 100 cycles with 11 to 12 reads not yet presented, then all 32
        answered in order per ID with the right response and data, no TLP
    * - 300 random MMIO reads and writes on all ports, 8 IDs, narrow and
        full bursts, strobe holes
@@ -422,13 +456,13 @@ expiry to the R beat count as 2 to 3 ticks of the result.
        answered while W is held. The RTL before the counts fails both
        phases with MemRd, CfgRd and CfgWr pushed ahead of older MemWr
    * - 32 single-dword reads on each of the 8 ports, completions held back
-     - all 256 MemRd issued 363 to 375 cycles after the first AR, every
+     - all 256 MemRd issued 351 to 386 cycles after the first AR, every
        port busy, all answered with the right data
    * - Write table full: 34 configuration writes on every port with their
        completions held, 24 DECERR writes queued behind them on the same 16
        IDs, then 8 posted writes on other IDs. Completions then released in
        a shuffled order, B stalled half the time
-     - the 8 posted writes answered 25 to 27 cycles after their AW while
+     - the 8 posted writes answered 23 to 31 cycles after their AW while
        the table is full and none of the 296 others. All 296 then answered
        in order per ID
    * - 32 reads on every port sharing 8 IDs across the ports, 8 DECERR reads
@@ -437,15 +471,24 @@ expiry to the R beat count as 2 to 3 ticks of the result.
      - all 264 answered in order per ID with the right data
    * - Port 2 silent with its 32 tags and 4 queue entries in use, then 40
        reads and writes to other ports one at a time
-     - longest answer 72 to 74 cycles (device delay up to 60 cycles),
+     - longest answer 74 to 76 cycles (device delay up to 60 cycles),
        36 timeouts reported
+   * - Port 6 takes no non-posted TLP: three MMIO reads, a configuration
+       read and a configuration write to it, then 40 reads, configuration
+       reads, MMIO writes and configuration writes to other ports one at a
+       time. Then the credits return. In a second round four reads wait
+       and port 6 goes down
+     - longest answer to another port 73 to 78 cycles (limit 220), every
+       request to port 6 answered, after the link down the last 13 cycles
+       after it. The RTL before the parked registers fails with the first
+       request to another port unanswered after 2,000 cycles
    * - Timeout at 200 ticks (50 us)
-     - R 18,054 to 18,056 cycles after the MemRd was taken (18,000 to
+     - R 18,047 to 18,060 cycles after the MemRd was taken (18,000 to
        18,360 allowed)
    * - Timeout at 1,000 ticks (250 us)
-     - R 90,075 to 90,076 cycles after (90,000 to 90,360 allowed)
+     - R 90,075 cycles after (90,000 to 90,360 allowed)
    * - Timeout at 256,000 ticks (64 ms), tick every 2 cycles
-     - R 512,006 to 512,007 cycles after, which is 256,004 ticks
+     - R 512,007 cycles after, which is 256,004 ticks
        (256,000 to 256,004 allowed)
    * - Completion in the last cycle before the expiry, in the expiry cycle,
        and one cycle after it
@@ -454,13 +497,13 @@ expiry to the R beat count as 2 to 3 ticks of the result.
        ``ErrUnexpCpl``
    * - Tags exhausted, then link down
      - port no longer busy one cycle after link down, every read answered
-       once, the last 232 to 240 cycles after link down (limit 360)
+       once, the last 236 to 238 cycles after link down (limit 360)
    * - Late completions for flushed tags, unexpected completion
      - reported with their headers, port keeps working
 
-These were run in Verilator and in the second simulator, large build only
-(``make test`` and ``make test-alt``, seeds 1 and 2), with the same
-figures in both. The phase behind posted writes and the order monitor were
-run through ``dv/run_tests.py --tests unit/outb`` in both simulators, seeds
-1 and 2. The small build is linted but has no unit test run. Reset in
+These were run in Verilator and in the second simulator, large build only,
+seeds 1 and 2, with the same figures in both. The figures are those of
+``dv/run_tests.py --only unit --tests unit/outb`` in both simulators, after
+the egress queue model began to report non-posted start beats as not
+fitting and the phase of the port without non-posted room was added. The small build is linted but has no unit test run. Reset in
 mid-traffic and completions split at 128 bytes are not tested.

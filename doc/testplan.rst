@@ -94,9 +94,15 @@ beats of a 256-byte write while two reads of its data and a configuration
 read to the same port wait, and checks that a read to the next port is
 answered meanwhile. It then sends a write with a configuration write and a
 read right behind it. The phase checks 96 requests (review case R6-7).
-The egress model of ``tb_outb`` reports a stalled posted start beat as not
+The egress model of ``tb_outb`` reports a stalled start beat as not
 fitting in about half of its stalled cycles, so the CPU path hands such
-beats back and pushes other ports' TLPs past them (R6-9).
+beats back and pushes other ports' TLPs past them (R6-9). A phase of
+``tb_outb`` has one port take no non-posted TLP while three MMIO reads, a
+configuration read and a configuration write to it wait, and sends 40
+requests to the other ports one at a time, each of which must be answered
+within 220 cycles. The credits then return, and in a second round the port
+goes down and every request to it must be answered within 360 cycles
+(R6-10).
 
 Checks made at the end of every test:
 
@@ -677,6 +683,26 @@ Tests
        R6-13). Before R6-9 the large build also failed the assertion
        ``wseg_push_handshake`` at the containment.
      -
+   * - ``test_cpu_np_stuck``
+     - ``EGRESS_STALL_LIMIT`` of 3,000. The last port's partner grants no
+       non-posted credits. The CPU sends it nine one-beat MMIO reads, a
+       configuration read and a configuration write, so that its
+       non-posted egress queue fills, one request waits in the CPU path
+       and two in the port's queues. Then four rounds with an MMIO read, a
+       configuration read, a configuration write and an MMIO write, each
+       round one request to every other port. The egress stall contains
+       the port, which is then released and read once more.
+     - No request leaves the stuck port before its containment. Every
+       request to another port starts at its port within 360 cycles of
+       the cycle in which its address was first offered, and is answered
+       once, before the containment, with OKAY and the device's data.
+       Every request to the stuck port is answered once with SLVERR, all
+       ones for reads, within 360 cycles of its link disable. The port
+       drains, returns to normal and answers a read with its data. Fails
+       on the RTL before the parked requests in both builds (second
+       simulator), where the other ports' requests start 2,940 to 2,950
+       cycles after their offer, just after the containment.
+     - R6-10
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
        to channel 1, then B released one a cycle.
@@ -1017,6 +1043,9 @@ runs of ``test_reset_mid_traffic`` in both builds.
      - ``rtl/outb/cal_outb_wseg.sv``
      - ``tb_outb``
    * - ``outb_cover_bounce``
+     - ``rtl/outb/cal_outb.sv``
+     - ``tb_outb``
+   * - ``outb_cover_park``, ``outb_cover_park_grant``
      - ``rtl/outb/cal_outb.sv``
      - ``tb_outb``
    * - ``chan_idle_grant``, ``chan_run_limit``
