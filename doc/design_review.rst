@@ -585,7 +585,10 @@ that covers it.
        cycle, so it withdrew the start beat it offered, which the
        assertion's plain valid/ready rule did not allow. Nothing wrong was
        seen at the ports. R6-9 removed the assertion, and its start offer
-       could then also change while it waited.
+       could then also change while it waited. In the second simulator the
+       old RTL (commit ``530d4a4``) fires it at the link disable of seeds 1
+       and 2 of the large build, and with the flush exception below it
+       fires in neither.
      - low
      - The design was right at the flush and the assertion too strict. An
        offered start beat now stays the segmenter's choice until the push
@@ -595,10 +598,14 @@ that covers it.
        withdrawn in its port's flush cycle. ``wseg_push_handshake`` is back
        and states exactly these exceptions. A beat after a taken start beat
        is never withdrawn.
-     - assertion ``wseg_push_handshake`` in ``tb_outb`` and in the top-level
-       tests of the CPU path and of containment in the second simulator,
-       among them ``test_stuck_credits`` in both builds; assertion
-       ``wseg_held_candidate``
+     - assertion ``wseg_push_handshake`` in ``tb_outb`` in both simulators
+       and in the top-level tests of the CPU path and of containment in the
+       second simulator in both builds, among them ``test_stuck_credits``
+       seeds 1 and 2, where it did not fire; assertion
+       ``wseg_held_candidate``. No test makes the segmenter withdraw a
+       start beat at a flush on the new RTL: a copy whose assertion allows
+       no withdrawal did not fire in ``test_stuck_credits`` (large, seeds 1
+       and 2), ``test_contain_egress_push`` or ``test_cpu_np_after_mmio``
    * - R6-12
      - Found by ``test_stuck_credits``. The stuck port's partner stops
        granting completion credits, and completions that a healthy port's
