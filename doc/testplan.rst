@@ -1047,7 +1047,7 @@ runs of ``test_reset_mid_traffic`` in both builds.
      - ``tb_outb``
    * - ``outb_cover_park``, ``outb_cover_park_grant``
      - ``rtl/outb/cal_outb.sv``
-     - ``tb_outb``
+     - ``tb_outb``, ``test_cpu_np_stuck`` (small)
    * - ``chan_idle_grant``, ``chan_run_limit``
      - ``rtl/dwr/cal_dwr_chan.sv``
      - ``chan_idle_grant``: ``tb_dwr``, ``test_posted_random`` (small), ``test_msi`` (small) and others; ``chan_run_limit``: ``tb_dwr``, ``test_rx_credit_fill`` (small), ``test_order_unsigned_wrap`` (small) and others
