@@ -368,7 +368,8 @@ module cal_link_bfm
       end
       // Withheld classes
       for (int f = 0; f < NumFcFields; f++) begin
-        automatic bit withhold = link_fc_withhold[Port][f / 2] || link_fc_hold_class[Port][f / 2];
+        automatic bit withhold = link_fc_withhold[Port][f / 2] || link_fc_hold_class[Port][f / 2]
+                                 || link_fc_hold_field[Port][f];
         if (withhold && !tx_hold_q[f]) tx_hold_at[f] = tx_used[f];
         tx_hold_q[f] = withhold;
       end

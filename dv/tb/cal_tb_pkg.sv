@@ -17,6 +17,7 @@ package cal_tb_pkg;
   bit              link_follow_disable[MaxPorts];      // drop the link while disable is asserted
   bit              link_check_init[MaxPorts];          // compare init advertisement with the spec
   bit [2:0]        link_fc_hold_class[MaxPorts];       // partner grants no credits of these classes
+  bit [NumFcFields-1:0] link_fc_hold_field[MaxPorts];  // partner grants no credits of these fields (fc_field_e)
   bit              link_fc_withhold[MaxPorts][3];      // partner grants no more credits of a class
   bit              link_tx_rate_model[MaxPorts];       // TX ready paced at link_tx_rate
   int unsigned     link_tx_rate[MaxPorts];             // tenths of a byte a cycle, Gen4 x4 is 219
@@ -78,6 +79,7 @@ package cal_tb_pkg;
       link_follow_disable[p] = 1;
       link_check_init[p] = 1;
       link_fc_hold_class[p] = '0;
+      link_fc_hold_field[p] = '0;
       link_tx_rec[p].delete();
       for (int k = 0; k < 3; k++) link_fc_withhold[p][k] = 0;
       link_tx_rate_model[p] = 0;
