@@ -10,6 +10,13 @@ localparam int unsigned StuckOpenRequests = 6;       // CPU reads and configurat
 localparam int unsigned StuckCpuOps = 200;
 localparam int unsigned StuckAfterRelease = 1500;    // traffic cycles after the stuck port is normal again
 localparam bit [47:0] StuckPeerArea = 48'h0010_0000;
+localparam int unsigned StuckOwnMargin = 400;        // the stuck port's device goes quiet this long before the limit
+localparam int unsigned StuckPtmGap = 64;            // PTM Requests of one port at least this far apart
+localparam int unsigned StuckRounds = 5;
+localparam int unsigned StuckKinds = 5;              // MMIO write, MMIO read, configuration read and write, host read
+
+// Credit fields each round withholds (fc_field_e bits), and the round's name
+localparam bit [5:0] StuckHolds[StuckRounds] = '{6'b000011, 6'b001100, 6'b010000, 6'b100000, 6'b111111};
 
 int unsigned     stuck_port;
 bit              stuck_releasing;       // nothing new is sent to the stuck port
@@ -25,6 +32,15 @@ int unsigned     stuck_read_index[MaxPorts];
 int unsigned     stuck_cpu_index;
 int unsigned     stuck_counts[4];       // host, peer between healthy ports, peer to the stuck port, MSI
 int unsigned     stuck_posted_seq[MaxPorts];   // first write of the round to the stuck port, zero when none
+longint unsigned stuck_own_until;       // the stuck port's device and PTM Requests stop here
+int unsigned     stuck_ptm_sent;
+
+// Worst delay from ready to start at a healthy port before the containment, and
+// of the whole round, per kind (mix_cpu_e order, then host read completions)
+longint unsigned stuck_worst_before[StuckRounds][StuckKinds];
+longint unsigned stuck_worst_all[StuckRounds][StuckKinds];
+longint unsigned stuck_worst_shake[StuckRounds];
+longint unsigned stuck_worst_behind[StuckRounds];
 
 // Host reads of the healthy ports, for the fan-in bound
 cal_tlp          stuck_hr[$];
@@ -32,14 +48,20 @@ int unsigned     stuck_hr_port[$];
 int unsigned     stuck_hr_chan[$];
 bit [47:0]       stuck_hr_addr[$];
 
-// AW handshake of each CPU write ID, last beat of each class at every port
+// AW and last W handshake of each CPU write ID, offer and handshakes done of
+// every request, last beat of each class at every port
 longint unsigned stuck_aw_at[256];
+longint unsigned stuck_w_last_at[256];
+longint unsigned stuck_offer_at[256];
+longint unsigned stuck_shake_at[256];
+bit [7:0]        stuck_w_id;            // the write whose W beats the CPU model sends
 longint unsigned stuck_class_eop[MaxPorts][3];
 tlp_class_e      stuck_tx_class[MaxPorts];
 
 always @(posedge clk) begin
   if (rst_n) begin
     if (cpu_awvalid && cpu_awready) stuck_aw_at[cpu_awid] = cal_scoreboard_pkg::now + 1;
+    if (cpu_wvalid && cpu_wready && cpu_w.last) stuck_w_last_at[stuck_w_id] = cal_scoreboard_pkg::now + 1;
     for (int p = 0; p < NumPorts; p++) begin
       if (link_tx[p].valid && link_tx_ready[p] && link_up_sig[p]) begin
         if (link_tx[p].sop) stuck_tx_class[p] = ref_class(link_tx[p].hdr);
@@ -104,10 +126,30 @@ function automatic void stuck_note_posted(int unsigned p, cal_tlp t);
   end
 endfunction
 
+// The stuck port's own device: host writes and reads, peer writes and 512-byte peer
+// reads of the healthy ports, and MSIs. It goes quiet before the stall limit, so that
+// none of its TLPs meets the containment.
+function automatic cal_tlp stuck_make_own(int unsigned s, int unsigned kind);
+  int unsigned q = stuck_healthy(s);
+  bit [63:0] peer = 64'(peer_base(q)) + 64'(StuckPeerArea) * (s + 1) + 64'(512 * (stuck_index[s]++ % 2048));
+  int unsigned chan = $urandom % NumChannels;
+  case (kind)
+    0: return make_write(s, host_page(s, stuck_index[s]++ % 128, chan), 128);
+    1: return make_read(s, host_page(s, 128 + stuck_read_index[s]++ % 512, chan), 256, 8'(stuck_tag[s]++ % 128));
+    2: return make_write(s, peer, 64);
+    4: return make_msi(s, $urandom % 64);
+    default: return make_read(s, peer, 512, mix_peer_read_tag(s, port_rid(s), q));
+  endcase
+endfunction
+
 task automatic stuck_generate();
   while (!stuck_traffic_done) begin
     for (int p = 0; p < NumPorts; p++) begin
-      if (p == stuck_port || link_send_q[p].size() >= 4 || ($urandom % 32) != 0) continue;
+      if (link_send_q[p].size() >= 4 || ($urandom % 32) != 0) continue;
+      if (p == stuck_port) begin
+        if (cal_scoreboard_pkg::now < stuck_own_until) send(p, stuck_make_own(p, $urandom % 6));
+        continue;
+      end
       begin
         cal_tlp t = stuck_make(p, !stuck_releasing);
         send(p, t);
@@ -118,20 +160,28 @@ task automatic stuck_generate();
   end
 endtask
 
-// The stuck port's own device: host writes and reads, peer writes and 512-byte peer
-// reads of the healthy ports, and an MSI
 task automatic stuck_own_burst(int unsigned s);
-  for (int i = 0; i < StuckOwnTlps; i++) begin
-    int unsigned q = stuck_healthy(s);
-    bit [63:0] peer = 64'(peer_base(q)) + 64'(StuckPeerArea) * (s + 1) + 64'(512 * (stuck_index[s]++ % 2048));
-    case (i % 6)
-      0: send(s, make_write(s, host_page(s, stuck_index[s]++ % 128, i % NumChannels), 128));
-      1: send(s, make_read(s, host_page(s, 128 + stuck_read_index[s]++ % 512, i % NumChannels), 256,
-                           8'(stuck_tag[s]++ % 128)));
-      2: send(s, make_write(s, peer, 64));
-      4: send(s, make_msi(s, i));
-      default: send(s, make_read(s, peer, 512, mix_peer_read_tag(s, port_rid(s), q)));
-    endcase
+  for (int i = 0; i < StuckOwnTlps; i++) send(s, stuck_make_own(s, i % 6));
+endtask
+
+// PTM
+// Requests of every port, the stuck one only while its device sends; the
+// scoreboard checks every answer
+task automatic stuck_ptm();
+  longint unsigned last[MaxPorts];
+  for (int p = 0; p < MaxPorts; p++) last[p] = 0;
+  while (!stuck_traffic_done) begin
+    int unsigned p = $urandom % NumPorts;
+    bit ok = cal_scoreboard_pkg::now >= last[p] + StuckPtmGap && link_send_q[p].size() < 4;
+    if (p == stuck_port) ok = ok && (cal_scoreboard_pkg::now < stuck_own_until
+                                     || (stuck_normal_at != 0 && cal_scoreboard_pkg::now > stuck_normal_at + 50));
+    if (ok) begin
+      cal_tlp t;
+      ptm_queue_request(p, t);
+      last[p] = cal_scoreboard_pkg::now;
+      stuck_ptm_sent++;
+    end
+    repeat (8 + $urandom % 40) @(posedge clk);
   end
 endtask
 
@@ -183,6 +233,10 @@ task automatic stuck_cpu_traffic();
       op.kind = CpuMmioWrite;
     end
     stuck_cpu_index++;
+    stuck_offer_at[op.id] = cal_scoreboard_pkg::now + 1;
+    stuck_aw_at[op.id] = 0;
+    stuck_w_last_at[op.id] = 0;
+    stuck_w_id = op.id;
     case (op.kind)
       CpuMmioWrite: begin
         int unsigned first = $urandom % 32;
@@ -221,6 +275,7 @@ task automatic stuck_cpu_traffic();
       end
     endcase
     if (to) cal_scoreboard_pkg::fail($sformatf("stuck: CPU request ID %0d to port %0d not accepted", op.id, op.port));
+    stuck_shake_at[op.id] = cal_scoreboard_pkg::now;
     mix_ops.push_back(op);
     repeat (10 + $urandom % 40) @(posedge clk);
   end
@@ -275,10 +330,21 @@ function automatic longint unsigned stuck_cpu_start(mix_cpu_op_t op);
   return 0;
 endfunction
 
-// CPU requests: healthy ports within the fan-in bound of their handshake, the stuck
-// port answered as its state at the handshake requires
-function automatic void stuck_check_cpu(string what);
-  longint unsigned worst_healthy = 0;
+// The cycle in which a CPU request is ready for its port: the AR handshake of a
+// read, the later of the AW and last W handshakes of a write
+function automatic longint unsigned stuck_cpu_ready(mix_cpu_op_t op);
+  if (op.kind inside {CpuMmioWrite, CpuCfgWrite}) begin
+    if (stuck_aw_at[op.id] == 0 || stuck_w_last_at[op.id] == 0) return 0;
+    return (stuck_aw_at[op.id] > stuck_w_last_at[op.id]) ? stuck_aw_at[op.id] : stuck_w_last_at[op.id];
+  end
+  foreach (u_cpu.rec_ar_id[i]) if (u_cpu.rec_ar_id[i] == op.id) return u_cpu.rec_ar_cycle[i];
+  return 0;
+endfunction
+
+// CPU requests: healthy ports within the fan-in bound of being ready and never
+// held at the AXI channels for the stuck port, the stuck port answered as its
+// state at the handshake requires
+function automatic void stuck_check_cpu(string what, int unsigned round, bit posted_held);
   longint unsigned worst_stuck = 0;
   int unsigned healthy = 0;
   int unsigned stuck_ok = 0;
@@ -286,25 +352,46 @@ function automatic void stuck_check_cpu(string what);
   foreach (mix_ops[i]) begin
     mix_cpu_op_t op = mix_ops[i];
     axi_resp_e resp;
-    longint unsigned acc = stuck_cpu_accepted(op);
+    longint unsigned acc = stuck_cpu_ready(op);
     longint unsigned answer = stuck_cpu_answer(op, resp);
     if (acc == 0 || answer == 0) continue;   // mix_check_cpu reports a missing answer
     if (op.port != stuck_port) begin
       longint unsigned start = stuck_cpu_start(op);
+      longint unsigned offer = stuck_offer_at[op.id];
+      longint unsigned shake = stuck_shake_at[op.id];
       healthy++;
+      // While posted credits are withheld, a full posted write buffer may hold W
+      // for every port until the containment
+      if (offer < stuck_disable_at) begin
+        longint unsigned allowed = offer + FaninBound;
+        if (posted_held && op.kind inside {CpuMmioWrite, CpuCfgWrite} && stuck_disable_at + FaninBound > allowed) allowed = stuck_disable_at + FaninBound;
+        if (shake > allowed) begin
+          cal_scoreboard_pkg::fail($sformatf("%s: CPU ID %0d kind %0d to port %0d offered at %0d, handshakes done at %0d, allowed up to %0d",
+                                             what, op.id, op.kind, op.port, offer, shake, allowed));
+        end
+        if (shake - offer > stuck_worst_shake[round]) stuck_worst_shake[round] = shake - offer;
+      end
       if (start == 0) begin
         cal_scoreboard_pkg::fail($sformatf("%s: CPU ID %0d kind %0d to port %0d never left the port", what, op.id,
                                            op.kind, op.port));
-      end else if (start < acc || start - acc > FaninBound) begin
-        cal_scoreboard_pkg::fail($sformatf("%s: CPU ID %0d kind %0d to port %0d accepted at %0d started at %0d, limit %0d",
+        continue;
+      end
+      if (start < acc || start - acc > FaninBound) begin
+        cal_scoreboard_pkg::fail($sformatf("%s: CPU ID %0d kind %0d to port %0d ready at %0d started at %0d, limit %0d",
                                            what, op.id, op.kind, op.port, acc, start, FaninBound));
-      end else if (start - acc > worst_healthy) begin
-        worst_healthy = start - acc;
+      end
+      // The figures count the failures too
+      if (start >= acc) begin
+        if (start - acc > stuck_worst_all[round][op.kind]) stuck_worst_all[round][op.kind] = start - acc;
+        if (acc < stuck_disable_at && start - acc > stuck_worst_before[round][op.kind]) begin
+          stuck_worst_before[round][op.kind] = start - acc;
+        end
       end
       continue;
     end
     if (resp == AxiRespOkay) stuck_ok++;
     else stuck_err++;
+    acc = stuck_cpu_accepted(op);
     if (acc < stuck_disable_at) begin
       // Outstanding at the containment: answered within 1 us of it
       if (answer > stuck_disable_at && answer - stuck_disable_at > AnswerLimit) begin
@@ -322,17 +409,22 @@ function automatic void stuck_check_cpu(string what);
       cal_scoreboard_pkg::fail($sformatf("%s: CPU ID %0d to the released port answered resp %0d", what, op.id, resp));
     end
   end
-  $display("%s: %0d CPU requests to healthy ports, slowest start %0d cycles after its handshake (limit %0d)", what,
-           healthy, worst_healthy, FaninBound);
+  $display("%s: %0d CPU requests to healthy ports, slowest start after ready %0d (MMIO write), %0d (MMIO read), %0d (configuration read), %0d (configuration write) cycles before the containment, %0d, %0d, %0d, %0d in the round (limit %0d)",
+           what, healthy, stuck_worst_before[round][CpuMmioWrite], stuck_worst_before[round][CpuMmioRead],
+           stuck_worst_before[round][CpuCfgRead], stuck_worst_before[round][CpuCfgWrite],
+           stuck_worst_all[round][CpuMmioWrite], stuck_worst_all[round][CpuMmioRead],
+           stuck_worst_all[round][CpuCfgRead], stuck_worst_all[round][CpuCfgWrite], FaninBound);
+  $display("%s: slowest AXI handshakes of a CPU request to a healthy port offered before the containment %0d cycles",
+           what, stuck_worst_shake[round]);
   $display("%s: %0d CPU requests to the stuck port, %0d OKAY and %0d errors, last answer %0d cycles after the containment",
            what, stuck_ok + stuck_err, stuck_ok, stuck_err, worst_stuck);
 endfunction
 
 // Host read completions of the healthy ports start within the fan-in bound of the
 // read's last R beat. While posted credits are withheld, a read that its port sent
-// after a write to the stuck port may wait behind that write, so it is left out.
-function automatic void stuck_check_host_reads(string what, bit posted_held);
-  longint unsigned worst = 0;
+// after a write to the stuck port may wait behind that write until the
+// containment discards it, so its bound counts from the later of the two.
+function automatic void stuck_check_host_reads(string what, int unsigned round, bit posted_held);
   int unsigned checked = 0;
   int unsigned behind = 0;
   foreach (stuck_hr[i]) begin
@@ -341,6 +433,8 @@ function automatic void stuck_check_host_reads(string what, bit posted_held);
     int unsigned c = stuck_hr_chan[i];
     longint unsigned ready = 0;
     longint unsigned start = 0;
+    longint unsigned from;
+    bit held = posted_held && stuck_posted_seq[p] != 0 && stuck_posted_seq[p] < stuck_hr[i].seq;
     foreach (mem_r_done_addr[c][k]) begin
       // The memory model stamps the edge that takes the last beat
       if (mem_r_done_addr[c][k] == stuck_hr_addr[i] && mem_r_done_cycle[c][k] >= stuck_round_start) begin
@@ -352,25 +446,36 @@ function automatic void stuck_check_host_reads(string what, bit posted_held);
       if (start == 0 && t.cycle >= stuck_round_start && ref_class(t.hdr) == ClassCpl
           && ref_requester_id(t.hdr) == port_rid(p) && ref_tag(t.hdr) == tag) start = t.cycle;
     end
-    if (posted_held && stuck_posted_seq[p] != 0 && stuck_posted_seq[p] < stuck_hr[i].seq) begin
-      behind++;
-      continue;
-    end
     if (ready == 0 || start == 0) begin
       cal_scoreboard_pkg::fail($sformatf("%s: port %0d host read tag 0x%02h: last R beat at %0d, first completion at %0d",
                                          what, p, tag, ready, start));
       continue;
     end
+    from = (held && stuck_disable_at > ready) ? stuck_disable_at : ready;
+    if (start < ready || (start - ready > FaninBound && start > from + FaninBound)) begin
+      cal_scoreboard_pkg::fail($sformatf("%s: port %0d host read tag 0x%02h%s: last R beat at %0d, completion started at %0d, limit %0d cycles after %0d",
+                                         what, p, tag, held ? " behind a write to the stuck port" : "", ready, start,
+                                         FaninBound, from));
+      if (start < ready) continue;
+    end
+    if (held) begin
+      behind++;
+      if (start > from && start - from > stuck_worst_behind[round]) stuck_worst_behind[round] = start - from;
+      continue;
+    end
     checked++;
-    if (start < ready || start - ready > FaninBound) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: port %0d host read tag 0x%02h: last R beat at %0d, completion started at %0d, limit %0d cycles",
-                                         what, p, tag, ready, start, FaninBound));
-    end else if (start - ready > worst) begin
-      worst = start - ready;
+    if (start - ready > stuck_worst_all[round][StuckKinds - 1]) stuck_worst_all[round][StuckKinds - 1] = start - ready;
+    if (ready < stuck_disable_at && start - ready > stuck_worst_before[round][StuckKinds - 1]) begin
+      stuck_worst_before[round][StuckKinds - 1] = start - ready;
     end
   end
-  $display("%s: %0d host reads of healthy ports, slowest completion start %0d cycles after the last R beat (limit %0d), %0d behind a write to the stuck port",
-           what, checked, worst, FaninBound, behind);
+  $display("%s: %0d host reads of healthy ports, slowest completion start %0d cycles after the last R beat before the containment, %0d in the round (limit %0d)",
+           what, checked, stuck_worst_before[round][StuckKinds - 1], stuck_worst_all[round][StuckKinds - 1],
+           FaninBound);
+  if (posted_held) begin
+    $display("%s: %0d host reads behind a write to the stuck port, slowest completion start %0d cycles after the later of the last R beat and the containment",
+             what, behind, stuck_worst_behind[round]);
+  end
 endfunction
 
 // Peer reads of healthy ports that were open to the stuck port at its containment
@@ -397,8 +502,20 @@ function automatic void stuck_check_urs(string what);
 endfunction
 
 // ROUND
-task automatic stuck_round(int unsigned round, bit [2:0] hold);
-  string what = $sformatf("stuck round %0d (class mask %03b)", round, hold);
+function automatic string stuck_hold_name(bit [5:0] fields);
+  case (fields)
+    6'b000011: return "posted";
+    6'b001100: return "non-posted";
+    6'b010000: return "completion header";
+    6'b100000: return "completion data";
+    6'b111111: return "every class";
+    default: return $sformatf("fields %06b", fields);
+  endcase
+endfunction
+
+task automatic stuck_round(int unsigned round, bit [5:0] fields);
+  string what = $sformatf("stuck round %0d (%s)", round, stuck_hold_name(fields));
+  bit [2:0] hold = {|fields[5:4], |fields[3:2], |fields[1:0]};
   int unsigned s = $urandom % NumPorts;
   int unsigned h;
   longint unsigned hold_at;
@@ -447,9 +564,10 @@ task automatic stuck_round(int unsigned round, bit [2:0] hold);
   $display("%s: port %0d withholds, port %0d sends the probes", what, s, h);
 
   // Hold set while the port is idle, then one TLP of each class queued for it
-  link_fc_hold_class[s] = hold;
+  link_fc_hold_field[s] = fields;
   wait_cycles(4);
   hold_at = cal_scoreboard_pkg::now;
+  stuck_own_until = hold_at + StuckStallLimit - StuckOwnMargin;
   for (int k = 0; k < 3; k++) stuck_class_eop[s][k] = 0;
   probe_posted = make_write(h, 64'(peer_base(s)) + 64'(StuckPeerArea) * (h + 1) + 64'h8_0000, 64);
   probe_np = make_read(h, 64'(peer_base(s)) + 64'(StuckPeerArea) * (h + 1) + 64'h9_0000, 64,
@@ -465,6 +583,7 @@ task automatic stuck_round(int unsigned round, bit [2:0] hold);
     stuck_generate();
     stuck_cpu_traffic();
     stuck_own_burst(s);
+    stuck_ptm();
   join_none
 
   // Containment by the egress stall
@@ -479,7 +598,7 @@ task automatic stuck_round(int unsigned round, bit [2:0] hold);
   expect_error_nohdr(s, ErrEgressStall);
   mix_quiet_port(s);
   drop_unsent(s);
-  link_fc_hold_class[s] = '0;
+  link_fc_hold_field[s] = '0;
 
   // No class stalled before the limit after its last beat or the hold, and a
   // withheld class stalled within the limit of its probe being queued
@@ -561,15 +680,15 @@ task automatic stuck_round(int unsigned round, bit [2:0] hold);
     wait_cycles(100);
     mix_check_cpu();
   end
-  stuck_check_cpu(what);
-  stuck_check_host_reads(what, hold[0]);
+  stuck_check_cpu(what, round, hold[0]);
+  stuck_check_host_reads(what, round, hold[0]);
   stuck_check_urs(what);
   check_credits_returned();
   check_error_log(1);
+  for (int p = 0; p < NumPorts; p++) ptm_check_counts(p);
 endtask
 
 task automatic test_stuck_credits();
-  bit [2:0] holds[4] = '{3'b001, 3'b010, 3'b100, 3'b111};
   cpu_setup();
   dev_start();
   peer_dev_start();
@@ -577,6 +696,7 @@ task automatic test_stuck_credits();
   cam_open_all();
   u_apb.apb_write(RegCplTimeout, 32'd200);
   u_apb.apb_write(RegStallLimit, StuckStallLimit);
+  for (int p = 0; p < NumPorts; p++) ptm_configure(p, 1, 16'($urandom % 512), 16'($urandom % 512));
   for (int p = 0; p < MaxPorts; p++) begin
     stuck_tag[p] = 0;
     stuck_index[p] = 0;
@@ -585,8 +705,26 @@ task automatic test_stuck_credits();
     mix_hold[p] = 0;
   end
   foreach (stuck_counts[k]) stuck_counts[k] = 0;
+  for (int r = 0; r < StuckRounds; r++) begin
+    for (int k = 0; k < StuckKinds; k++) begin
+      stuck_worst_before[r][k] = 0;
+      stuck_worst_all[r][k] = 0;
+    end
+    stuck_worst_shake[r] = 0;
+    stuck_worst_behind[r] = 0;
+  end
   stuck_cpu_index = 0;
-  foreach (holds[r]) stuck_round(r, holds[r]);
-  $display("stuck: %0d host, %0d peer between healthy ports, %0d peer to the stuck port, %0d MSIs", stuck_counts[0],
-           stuck_counts[1], stuck_counts[2], stuck_counts[3]);
+  stuck_ptm_sent = 0;
+  for (int r = 0; r < StuckRounds; r++) stuck_round(r, StuckHolds[r]);
+  $display("stuck: %0d host, %0d peer between healthy ports, %0d peer to the stuck port, %0d MSIs, %0d PTM Requests, %0d PTM answers checked",
+           stuck_counts[0], stuck_counts[1], stuck_counts[2], stuck_counts[3], stuck_ptm_sent,
+           cal_scoreboard_pkg::ptm_checked);
+
+  // Worst figures at healthy ports before the containment, for the known issues
+  for (int r = 0; r < StuckRounds; r++) begin
+    $display("stuck figures, %0d ports, %s withheld: start after ready %0d MMIO write, %0d MMIO read, %0d configuration read, %0d configuration write, %0d host read completion (limit %0d)",
+             NumPorts, stuck_hold_name(StuckHolds[r]), stuck_worst_before[r][CpuMmioWrite],
+             stuck_worst_before[r][CpuMmioRead], stuck_worst_before[r][CpuCfgRead], stuck_worst_before[r][CpuCfgWrite],
+             stuck_worst_before[r][StuckKinds - 1], FaninBound);
+  end
 endtask
