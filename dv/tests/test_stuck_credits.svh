@@ -47,6 +47,8 @@ cal_tlp          stuck_hr[$];
 int unsigned     stuck_hr_port[$];
 int unsigned     stuck_hr_chan[$];
 bit [47:0]       stuck_hr_addr[$];
+int unsigned     stuck_own_hr_chan[$];  // host reads of the stuck port's device
+bit [47:0]       stuck_own_hr_addr[$];
 
 // AW and last W handshake of each CPU write ID, offer and handshakes done of
 // every request, last beat of each class at every port
@@ -126,6 +128,26 @@ function automatic void stuck_note_posted(int unsigned p, cal_tlp t);
   end
 endfunction
 
+function automatic void stuck_note_own_read(cal_tlp t, int unsigned chan);
+  stuck_own_hr_chan.push_back(chan);
+  stuck_own_hr_addr.push_back(ref_chan_addr(ref_addr(t.hdr)) & ~48'h1F);
+endfunction
+
+// First cycle in the round by which a host read of the stuck port took its last R
+// beat on channel c, zero when none did by cycle upto
+function automatic longint unsigned stuck_own_read_on(int unsigned c, longint unsigned upto);
+  longint unsigned first = 0;
+  foreach (stuck_own_hr_chan[i]) begin
+    if (stuck_own_hr_chan[i] != c) continue;
+    foreach (mem_r_done_addr[c][k]) begin
+      longint unsigned at = mem_r_done_cycle[c][k] + 1;
+      if (mem_r_done_addr[c][k] == stuck_own_hr_addr[i] && mem_r_done_cycle[c][k] >= stuck_round_start && at <= upto
+          && (first == 0 || at < first)) first = at;
+    end
+  end
+  return first;
+endfunction
+
 // The stuck port's own device: host writes and reads, peer writes and 512-byte peer
 // reads of the healthy ports, and MSIs. It goes quiet before the stall limit, so that
 // none of its TLPs meets the containment.
@@ -135,7 +157,11 @@ function automatic cal_tlp stuck_make_own(int unsigned s, int unsigned kind);
   int unsigned chan = $urandom % NumChannels;
   case (kind)
     0: return make_write(s, host_page(s, stuck_index[s]++ % 128, chan), 128);
-    1: return make_read(s, host_page(s, 128 + stuck_read_index[s]++ % 512, chan), 256, 8'(stuck_tag[s]++ % 128));
+    1: begin
+      cal_tlp t = make_read(s, host_page(s, 128 + stuck_read_index[s]++ % 512, chan), 256, 8'(stuck_tag[s]++ % 128));
+      stuck_note_own_read(t, chan);
+      return t;
+    end
     2: return make_write(s, peer, 64);
     4: return make_msi(s, $urandom % 64);
     default: return make_read(s, peer, 512, mix_peer_read_tag(s, port_rid(s), q));
@@ -453,9 +479,14 @@ function automatic void stuck_check_host_reads(string what, int unsigned round, 
     end
     from = (held && stuck_disable_at > ready) ? stuck_disable_at : ready;
     if (start < ready || (start - ready > FaninBound && start > from + FaninBound)) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: port %0d host read tag 0x%02h%s: last R beat at %0d, completion started at %0d, limit %0d cycles after %0d",
+      // Name a read of the stuck port on the same channel, to tell the channel's
+      // hold from one in the read's own port
+      longint unsigned own = stuck_own_read_on(c, ready);
+      string also = own != 0 ? $sformatf(", channel %0d returned a host read of the stuck port by cycle %0d", c, own)
+                             : $sformatf(", no host read of the stuck port returned on channel %0d before it", c);
+      cal_scoreboard_pkg::fail($sformatf("%s: port %0d host read tag 0x%02h%s: last R beat at %0d, completion started at %0d, limit %0d cycles after %0d%s",
                                          what, p, tag, held ? " behind a write to the stuck port" : "", ready, start,
-                                         FaninBound, from));
+                                         FaninBound, from, also));
       if (start < ready) continue;
     end
     if (held) begin
@@ -549,6 +580,8 @@ task automatic stuck_round(int unsigned round, bit [5:0] fields);
   stuck_hr_port.delete();
   stuck_hr_chan.delete();
   stuck_hr_addr.delete();
+  stuck_own_hr_chan.delete();
+  stuck_own_hr_addr.delete();
   for (int p = 0; p < MaxPorts; p++) begin
     dev_req[p].delete();
     mix_hit[p] = p == s;
@@ -577,6 +610,7 @@ task automatic stuck_round(int unsigned round, bit [5:0] fields);
   stuck_note_posted(h, probe_posted);
   send(h, probe_np);
   send(s, probe_cpl);
+  stuck_note_own_read(probe_cpl, 0);
   for (int w = 0; w < 2000 && (probe_np.cycle == 0 || probe_cpl.cycle == 0); w++) @(posedge clk);
 
   fork
