@@ -631,51 +631,65 @@ Tests
        OKAY with the written data or the device's configuration dword.
      - R6-9
    * - ``test_stuck_credits``
-     - ``EGRESS_STALL_LIMIT`` of 2,000 and ``CPL_TIMEOUT`` of 200. Four
-       rounds, each with a random stuck port whose partner grants no more
-       posted, then non-posted, then completion credits, then none of the
-       three. At the start of a round another port sends one peer write
-       and one peer read to the stuck port and the stuck port's device
-       reads host memory, so that each withheld class has a TLP waiting.
-       Its device also sends host writes and reads, an MSI and 512-byte
-       peer reads of the other ports. Every other port sends host writes
-       and reads, MSIs, and peer writes and reads to the stuck port and
-       (large build) between healthy ports, before, during and after the
-       containment. The CPU issues MMIO reads and writes and Type 0 and
-       Type 1 configuration reads and writes to every port. While the
-       stuck port is normal, the CPU sends it at most 8 MMIO writes in a
-       round, so that fewer than 16 wait for its posted credits at any
-       time (before R6-9, 17 or more held other ports' requests in
-       the shared MMIO write ring), at most 3 reads and one configuration
-       write, and it keeps at most 6 reads and
-       configuration writes open to each healthy port. The other ports'
-       partners grant every credit and hold ready high in at least 75% of
-       the cycles. The stuck port is released once drained, and its
-       device sends a write and a read after the release.
-     - Every host write, MSI, read and TLP of the healthy ports once and
-       unchanged, through the scoreboard. Containment with cause egress
-       stall no earlier than the limit after the last beat of every class
-       at the stuck port (or the hold, if later), and no later than the
-       limit plus 16 cycles after a withheld probe's last beat (posted or
+     - ``EGRESS_STALL_LIMIT`` of 2,000, ``CPL_TIMEOUT`` of 200 and PTM
+       enabled on every port. Five rounds, each with a random stuck port
+       whose partner grants no more posted (PH and PD), then non-posted
+       (NPH and NPD), then completion header (CplH) only, then completion
+       data (CplD) only, then no credits at all. At the start of a round
+       another port sends one peer write and one peer read to the stuck
+       port and the stuck port's device reads host memory, so that each
+       withheld class has a TLP waiting. Until 400 cycles before the stall
+       limit the stuck port's device keeps sending host writes and reads,
+       MSIs, peer writes and 512-byte peer reads of the other ports, and
+       PTM Requests. Every other port sends host writes and reads, MSIs,
+       PTM Requests at least 64 cycles apart, and peer writes and reads to
+       the stuck port and (large build) between healthy ports, before,
+       during and after the containment. The CPU issues MMIO reads and
+       writes and Type 0 and Type 1 configuration reads and writes to
+       every port, one at a time. While the stuck port is normal, the CPU
+       sends it at most 8 MMIO writes, 3 reads and one configuration write
+       in a round, so that its read and configuration write queues never
+       fill, and it keeps at most 6 reads and configuration writes open to
+       each healthy port. The other ports' partners grant every credit and
+       hold ready high in at least 75% of the cycles. The stuck port is
+       released once drained, and its device sends a write, a read and PTM
+       Requests after the release.
+     - Every host write, MSI, read, TLP and PTM answer of every port once
+       and unchanged, through the scoreboard, and the PTM counters of
+       every port after each round. Containment with cause egress stall
+       no earlier than the limit after the last beat of every class at
+       the stuck port (or the hold, if later), and no later than the limit
+       plus 16 cycles after a withheld probe's last beat (posted or
        non-posted) or the limit plus 364 cycles after the probe read's
        last R beat (completion). Peer reads open to the stuck port at the
        containment get UR within 360 cycles. CPU requests to the stuck
        port that are outstanding at the containment are answered within
        360 cycles, later ones before the release with SLVERR within 360
-       cycles, and ones after the release with OKAY. Every CPU request to
-       a healthy port starts at its port within 360 cycles of its address
-       handshake, and every host read completion of a healthy port within
-       360 cycles of the read's last R beat. In rounds that withhold
-       posted credits, host reads that their port sent after one of its
-       writes to the stuck port are left out of that bound, because the
-       ordering rules hold them behind the write. Credits and error logs
-       after every round. Known in both builds (``dv/tests/list.txt``):
-       CPU requests to healthy ports and host read completions of healthy
-       ports wait for the stuck port's containment, and in the large
-       build a port's device gets completions after the UR that the model
-       expected while TLPs that the model expects never leave (R6-10 to
-       R6-13). Before R6-9 the large build also failed the assertion
-       ``wseg_push_handshake`` at the containment.
+       cycles, and ones after the release with OKAY. Every CPU request
+       gets exactly one answer. Every CPU request to a healthy port starts
+       at its port within 360 cycles of being ready (its AR handshake, or
+       the later of its AW and last W handshakes), and every host read
+       completion of a healthy port within 360 cycles of the read's last
+       R beat, before and after the containment. A CPU request to a
+       healthy port offered before the containment completes its AXI
+       handshakes within 360 cycles, or, for a write in a round that
+       withholds posted credits, within 360 cycles of the containment,
+       because W may wait for the full posted write buffer. In rounds
+       that withhold posted credits, a host read that its port sent after
+       one of its writes to the stuck port may start its completion up to
+       360 cycles after the later of its last R beat and the containment.
+       A late host read completion is reported with whether its channel
+       had returned a host read of the stuck port. The worst start after
+       ready at healthy ports before the containment is printed per round
+       and kind (``stuck figures``). Credits and error logs after every
+       round. Known in both builds (``dv/tests/list.txt``): CPU requests
+       to healthy ports wait for the stuck port's containment (R6-10), the
+       model takes completions of a new peer read for ones of a closed
+       read with the same requester ID and tag (R6-13), and host read
+       completions of healthy ports from a channel that returned a read of
+       the stuck port wait for its containment (R6-12). The AXI read of a
+       host read that waits for its channel in this way is not timed,
+       because the bound counts from its last R beat.
      -
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
