@@ -32,6 +32,7 @@ int unsigned     stuck_read_index[MaxPorts];
 int unsigned     stuck_cpu_index;
 int unsigned     stuck_counts[4];       // host, peer between healthy ports, peer to the stuck port, MSI
 int unsigned     stuck_posted_seq[MaxPorts];   // first write of the round to the stuck port, zero when none
+cal_tlp          stuck_np_first[MaxPorts];     // first peer read of the round to the stuck port, null when none
 longint unsigned stuck_own_until;       // the stuck port's device and PTM Requests stop here
 int unsigned     stuck_ptm_sent;
 
@@ -41,6 +42,8 @@ longint unsigned stuck_worst_before[StuckRounds][StuckKinds];
 longint unsigned stuck_worst_all[StuckRounds][StuckKinds];
 longint unsigned stuck_worst_shake[StuckRounds];
 longint unsigned stuck_worst_behind[StuckRounds];
+longint unsigned stuck_worst_issue[StuckRounds];    // last R beat after the read's last beat at its port
+int unsigned     stuck_waited_issue[StuckRounds];   // host reads whose AXI read waited for the containment
 
 // Host reads of the healthy ports, for the fan-in bound
 cal_tlp          stuck_hr[$];
@@ -119,12 +122,16 @@ function automatic cal_tlp stuck_make(int unsigned p, bit to_stuck_ok);
   return t;
 endfunction
 
-// A later request of the port may wait behind a write to the stuck port
-function automatic void stuck_note_posted(int unsigned p, cal_tlp t);
+// A later request of the port may wait behind a write or read to the stuck port
+function automatic void stuck_note_sent(int unsigned p, cal_tlp t);
   bit [63:0] addr = ref_addr(t.hdr);
   if (ref_is_mem_write(t.hdr) && stuck_posted_seq[p] == 0 && stuck_disable_at == 0 && addr >= 64'(peer_base(stuck_port))
       && addr < 64'(peer_base(stuck_port)) + 64'(PeerWindowSize)) begin
     stuck_posted_seq[p] = t.seq;
+  end
+  if (ref_is_mem_read(t.hdr) && stuck_np_first[p] == null && stuck_disable_at == 0
+      && addr >= 64'(peer_base(stuck_port)) && addr < 64'(peer_base(stuck_port)) + 64'(PeerWindowSize)) begin
+    stuck_np_first[p] = t;
   end
 endfunction
 
@@ -179,7 +186,7 @@ task automatic stuck_generate();
       begin
         cal_tlp t = stuck_make(p, !stuck_releasing);
         send(p, t);
-        stuck_note_posted(p, t);
+        stuck_note_sent(p, t);
       end
     end
     @(posedge clk);
@@ -450,7 +457,7 @@ endfunction
 // read's last R beat. While posted credits are withheld, a read that its port sent
 // after a write to the stuck port may wait behind that write until the
 // containment discards it, so its bound counts from the later of the two.
-function automatic void stuck_check_host_reads(string what, int unsigned round, bit posted_held);
+function automatic void stuck_check_host_reads(string what, int unsigned round, bit posted_held, bit np_only);
   int unsigned checked = 0;
   int unsigned behind = 0;
   foreach (stuck_hr[i]) begin
@@ -489,6 +496,23 @@ function automatic void stuck_check_host_reads(string what, int unsigned round, 
                                          FaninBound, from, also));
       if (start < ready) continue;
     end
+    // The bound counts from the last R beat, so a read whose AXI read waits shows
+    // here only. While only non-posted credits are withheld, nothing holds a host
+    // read of a healthy port for the stuck port.
+    if (!held && stuck_hr[i].cycle != 0 && stuck_hr[i].cycle < stuck_disable_at && ready > stuck_hr[i].cycle) begin
+      if (ready - stuck_hr[i].cycle > stuck_worst_issue[round]) stuck_worst_issue[round] = ready - stuck_hr[i].cycle;
+      if (stuck_hr[i].cycle + FaninBound < stuck_disable_at && ready > stuck_disable_at) begin
+        stuck_waited_issue[round]++;
+        if (np_only) begin
+          cal_tlp first = stuck_np_first[p];
+          string also = (first != null && first.seq < stuck_hr[i].seq)
+                        ? $sformatf(", after a peer read of the port to the stuck port received at %0d", first.cycle)
+                        : ", with no peer read of the port to the stuck port before it";
+          cal_scoreboard_pkg::fail($sformatf("%s: port %0d host read tag 0x%02h received at %0d took its last R beat at %0d, after the containment at %0d%s",
+                                             what, p, tag, stuck_hr[i].cycle, ready, stuck_disable_at, also));
+        end
+      end
+    end
     if (held) begin
       behind++;
       if (start > from && start - from > stuck_worst_behind[round]) stuck_worst_behind[round] = start - from;
@@ -503,6 +527,8 @@ function automatic void stuck_check_host_reads(string what, int unsigned round, 
   $display("%s: %0d host reads of healthy ports, slowest completion start %0d cycles after the last R beat before the containment, %0d in the round (limit %0d)",
            what, checked, stuck_worst_before[round][StuckKinds - 1], stuck_worst_all[round][StuckKinds - 1],
            FaninBound);
+  $display("%s: host reads of healthy ports received before the containment took their last R beat up to %0d cycles after their last beat at the port, %0d of those received 360 cycles before it only after it%s",
+           what, stuck_worst_issue[round], stuck_waited_issue[round], np_only ? "" : " (not checked in this round)");
   if (posted_held) begin
     $display("%s: %0d host reads behind a write to the stuck port, slowest completion start %0d cycles after the later of the last R beat and the containment",
              what, behind, stuck_worst_behind[round]);
@@ -586,6 +612,7 @@ task automatic stuck_round(int unsigned round, bit [5:0] fields);
     dev_req[p].delete();
     mix_hit[p] = p == s;
     stuck_posted_seq[p] = 0;
+    stuck_np_first[p] = null;
   end
   stuck_disable_at = 0;
   stuck_release_at = 0;
@@ -607,8 +634,9 @@ task automatic stuck_round(int unsigned round, bit [5:0] fields);
                        mix_peer_read_tag(h, port_rid(h), s));
   probe_cpl = make_read(s, host_page(s, 650 + round, 0), 64, 8'(stuck_tag[s]++ % 128));
   send(h, probe_posted);
-  stuck_note_posted(h, probe_posted);
+  stuck_note_sent(h, probe_posted);
   send(h, probe_np);
+  stuck_note_sent(h, probe_np);
   send(s, probe_cpl);
   stuck_note_own_read(probe_cpl, 0);
   for (int w = 0; w < 2000 && (probe_np.cycle == 0 || probe_cpl.cycle == 0); w++) @(posedge clk);
@@ -715,7 +743,7 @@ task automatic stuck_round(int unsigned round, bit [5:0] fields);
     mix_check_cpu();
   end
   stuck_check_cpu(what, round, hold[0]);
-  stuck_check_host_reads(what, round, hold[0]);
+  stuck_check_host_reads(what, round, hold[0], fields == 6'b001100);
   stuck_check_urs(what);
   check_credits_returned();
   check_error_log(1);
@@ -746,6 +774,8 @@ task automatic test_stuck_credits();
     end
     stuck_worst_shake[r] = 0;
     stuck_worst_behind[r] = 0;
+    stuck_worst_issue[r] = 0;
+    stuck_waited_issue[r] = 0;
   end
   stuck_cpu_index = 0;
   stuck_ptm_sent = 0;
@@ -760,5 +790,7 @@ task automatic test_stuck_credits();
              NumPorts, stuck_hold_name(StuckHolds[r]), stuck_worst_before[r][CpuMmioWrite],
              stuck_worst_before[r][CpuMmioRead], stuck_worst_before[r][CpuCfgRead], stuck_worst_before[r][CpuCfgWrite],
              stuck_worst_before[r][StuckKinds - 1], FaninBound);
+    $display("stuck figures, %0d ports, %s withheld: host read last R beat up to %0d cycles after the read's last beat at its port, %0d reads waited for the containment",
+             NumPorts, stuck_hold_name(StuckHolds[r]), stuck_worst_issue[r], stuck_waited_issue[r]);
   end
 endtask
