@@ -670,7 +670,11 @@ Tests
        at its port within 360 cycles of being ready (its AR handshake, or
        the later of its AW and last W handshakes), and every host read
        completion of a healthy port within 360 cycles of the read's last
-       R beat, before and after the containment. A CPU request to a
+       R beat, before and after the containment. While only non-posted
+       credits are withheld, a host read of a healthy port received at
+       least 360 cycles before the containment takes its last R beat
+       before it. In the other rounds how long host reads wait for their
+       AXI read is printed and not checked. A CPU request to a
        healthy port offered before the containment completes its AXI
        handshakes within 360 cycles, or, for a write in a round that
        withholds posted credits, within 360 cycles of the containment,
@@ -685,11 +689,11 @@ Tests
        round. Known in both builds (``dv/tests/list.txt``): CPU requests
        to healthy ports wait for the stuck port's containment (R6-10), the
        model takes completions of a new peer read for ones of a closed
-       read with the same requester ID and tag (R6-13), and host read
+       read with the same requester ID and tag (R6-13), host reads of
+       healthy ports behind their port's peer read to a port without
+       non-posted credits wait for its containment, and host read
        completions of healthy ports from a channel that returned a read of
-       the stuck port wait for its containment (R6-12). The AXI read of a
-       host read that waits for its channel in this way is not timed,
-       because the bound counts from its last R beat.
+       the stuck port wait for its containment (R6-12).
      -
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
