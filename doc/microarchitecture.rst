@@ -218,6 +218,175 @@ samples it from the fourth cycle after the flush, so a flag may lag the port
 state by up to two cycles.
 A unit that adds state owing an answer to a port must add it to its flag.
 
+Shared resources and a stuck port
+---------------------------------
+
+A port q is stuck when its link partner grants none of the posted,
+non-posted, completion header or completion data credits that the head
+TLP of one of its classes needs. That class stops sending, its egress
+queue fills, and TLPs for it then wait at their sources. The table lists
+every place where the traffic of different ports meets, and what a TLP
+waiting for q's credits can hold there. The list describes the design with
+the fixes of R6-10 and R6-12 in ``design_review.rst``.
+
+"Until contained" means that the hold ends in the first cycle in which q
+is not normal. From that cycle every egress queue of q accepts and drops
+what is offered to it, ``cal_drd`` and ``cal_err`` drop what they hold for
+q, and ``cal_outb`` answers every request to q. The egress stall gives that
+cycle a bound, which ``interface.rst`` states in its section "Ports without
+credits". A port p whose own TLP waits for q holds, in turn, whatever
+waits for p (a CPU read of p whose completion is held, a peer read to p),
+and each of these holds ends at the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 44 16
+
+   * - Resource
+     - Shared by
+     - What a TLP waiting for q can hold there
+     - How long
+   * - Source arbitration of q's egress queues (``cal_order_egress_port``)
+     - every ingress port, ``cal_outb``, ``cal_drd``, ``cal_ptm`` and
+       ``cal_err`` for q
+     - Nothing. A source asks for the port only with a start beat whose
+       whole TLP fits, and an owner always finishes its TLP, because its
+       space was reserved at the start beat.
+     - none
+   * - Push engine of ingress port p (``cal_order_issue_push``), the one
+       stream from p to every egress queue and to ``cal_outb``
+     - every TLP of p
+     - A posted write of p to q holds every later TLP of p: posted writes,
+       MSIs and INTx through the fences, host reads, and completions (one
+       with RO only until the write is issued). A completion of p to q's
+       requester holds only later completions of p with the same
+       transaction ID. A peer read of p to q holds only later non-posted
+       requests of p to q.
+     - until contained
+   * - Receive queues and credit return of p (``cal_rx``, ``cal_order``
+       issue logic)
+     - p only
+     - Entries behind a held TLP keep their credits, so p's own partner
+       runs out of credits of that class.
+     - as the push engine
+   * - CPU push register (``cal_outb``)
+     - every CPU TLP
+     - A CPU request to q holds only requests to q and later requests
+       with its AXI ID. A posted start beat that does not fit is handed
+       back to the write segmenter.
+     - until contained
+   * - Posted write buffer (``cal_outb_wseg``, 16 W beats, 4 TLPs)
+     - MMIO writes to every port
+     - Writes to q that do not fit stay in the buffer. While it is full,
+       W is held for writes to every port.
+     - until contained
+   * - AR and AW channels of the CPU slave (``cal_outb_rd``,
+       ``cal_outb_wr``)
+     - CPU requests to every port
+     - AR holds a read to q while q's read queue is full (4 reads waiting
+       for tags or for older posted writes to q, or 36 reads accepted and
+       not answered, 20 in the small build), and every later read waits
+       behind it. AW does the same for configuration writes (2 waiting, or
+       34 accepted, 18 in the small build) and for 32 untagged writes
+       waiting for B. R and B keep their order per AXI ID.
+     - until contained
+   * - CPU completion buffers and tags (``cal_outb_port``)
+     - one set per port
+     - Nothing of another port.
+     - none
+   * - Read slots of a port (``cal_drd_slots``)
+     - host and peer reads of that port
+     - q's reads keep q's slots while their data waits. A peer read of p
+       to q keeps p's slot until its completion, its timeout or the UR of
+       q's containment.
+     - until contained, or the read's timeout
+   * - Memory channel c: AR issue, completion RAM and read-out
+       (``cal_drd_chan``, ``cal_drd_reader``)
+     - host reads of every port on c
+     - A read-out for q whose start beat does not fit q's completion queue
+       stops c's output queue, so every later read-out on c waits. The
+       completion RAM is released in AR order, so once it is full no read
+       is issued on c. This hold is not removed (see below).
+     - until contained
+   * - Channel to port crossbar (``cal_drd_xbar``)
+     - read-outs of every channel
+     - Nothing beyond the channel's own hold. A port is bound to one
+       channel from the start of a completion to its last beat.
+     - none
+   * - Synthesized completion register of ``cal_drd``
+     - peer read closures of every port
+     - A closure for q waits while q's synthesized completion queue in
+       ``cal_err`` is full, and the closures of every other port (UR at a
+       target's containment, CA at a timeout, a quarantined triple) wait
+       behind it. This hold is not removed (see below).
+     - until contained
+   * - Synthesized completion queues (``cal_err_syn``, 32 per requester
+       port)
+     - the receive unit and issue logic of that port, and ``cal_drd``
+     - q's queue holds only completions for q. A port's receive unit and
+       issue logic hand over only completions for that port.
+     - none
+   * - Host write channels and the cross-channel fence (``cal_dwr``)
+     - host writes of every port
+     - Nothing. A peer write counts for its port's fences once it is
+       queued, so a peer write to q holds only the later writes of its own
+       port (push engine row).
+     - none
+   * - MSI doorbell (``cal_dwr_bell``)
+     - MSIs of every port
+     - Nothing. An MSI is offered only once its fences are met.
+     - none
+   * - Event log (``cal_time``)
+     - port events and MSI events
+     - Nothing. No source waits for the log, and a source whose event
+       still waits loses the new one.
+     - none
+   * - Nanosecond converter (``cal_time``) and PTM contexts (``cal_ptm``)
+     - sample reads, the log head and every port's PTM dialogs
+     - Nothing of another port. q's answer waits in q's context for room
+       in q's posted queue, and a newer Request of q replaces the pending
+       one. Conversion results are taken without a ready, and no context
+       needs its push to take one.
+     - none
+   * - Peer CAM (``cal_p2pcam``)
+     - routes of every port
+     - Lookups never wait. The commit status stays busy while any receive
+       queue holds an entry routed under the old table, so an entry held
+       by q keeps the next commit from being taken.
+     - until contained
+   * - Route pipelines (``cal_route``)
+     - one per port
+     - Nothing. A route never waits for the issue logic.
+     - none
+   * - Quarantine records of p's slots (``cal_drd``)
+     - peer reads of p
+     - A held record waits for its target r's completion pops. When r's
+       completions are held by q (push engine row), p's peer reads that
+       need a clean slot wait, and p's later host reads wait behind them
+       in p's non-posted queue.
+     - until contained
+   * - Error logs, containment and drain (``cal_err``)
+     - every port
+     - Reports and events have no ready, so nothing waits. A contained
+       port r is not drained while a UR it owes to q waits for q's queue.
+     - until contained
+
+The egress stall bound rests on the class timers of ``cal_tx_stall``.
+Three cases give no bound, and every hold above then lasts while q's
+credits stay short: the egress stall trigger of q is disabled or the limit
+is zero, q's partner grants credits for a TLP of the class at least once
+every ``EGRESS_STALL_LIMIT`` cycles, or the limit is written below the
+count a waiting class has already reached. In the last case the timer
+compares for equality and never meets the new value, so the class is not
+reported until it sends a TLP.
+
+Two holds of the table are not removed by the R6-10 and R6-12 fixes and
+break the 360-cycle bound of ``interface.rst`` for ports that send nothing
+to q. Both are found by reading ``cal_drd``. A host read completion waits
+at its memory channel behind a read-out for q, and a peer read closure of
+any port waits behind one for q in the synthesized completion register.
+Each is bounded by q's containment.
+
 Register buses
 --------------
 
