@@ -621,6 +621,83 @@ port, and returns to normal when the link is up, without a release. With
 the link down trigger enabled, the port is contained instead and waits for
 release.
 
+Ports without credits
+---------------------
+
+A port q is stuck for a class when its partner grants none of the header
+or data credits that the TLP at the head of that class needs. The TLPs of
+that class then wait at q, and so do the TLPs of the table below. Each of
+these waits ends in the first cycle in which q is not normal, from which
+every TLP for q is discarded and every request to q is answered as under
+"Errors and containment". The other rules of this document apply to a
+released TLP from that cycle on. The TLPs of the last column meet the
+bounds of "Ordering" and "CPU requests" while q is stuck.
+
+Let S be the last cycle in which the withheld class of q had nothing
+queued or sent the last beat of a TLP. With the egress stall trigger of q
+enabled and ``EGRESS_STALL_LIMIT`` non-zero and not written since cycle S,
+q is not normal from cycle S + ``EGRESS_STALL_LIMIT`` + 4 at the latest.
+There is no such bound when the trigger is disabled, when the limit is
+zero, or when the partner grants credits for at least one TLP of the class
+in every ``EGRESS_STALL_LIMIT`` cycles.
+
+Below, p is any other port, and a TLP of p is one that p received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 32
+
+   * - Credits withheld at q
+     - Waits until q is not normal
+     - Does not wait
+   * - Posted (PH or PD)
+     - * q's posted TLPs (peer writes, MMIO writes and PTM answers), and
+         every request and completion queued at q after one of them, apart
+         from completions with RO.
+       * Every later TLP of a port p after a posted write of p that waits
+         for room in q's posted queue, as the Ordering rules require. A CPU
+         read of p and a peer read of another port to p can therefore wait
+         for p's completion.
+       * CPU reads and configuration requests to q, which keep behind
+         older MMIO writes to q, and later CPU requests with the same AXI
+         IDs. Once 4 reads to q wait in this way, AR holds the next read to
+         q and every read after it, and W is held for every port while the
+         posted write buffer is full (see "CPU requests").
+       * Everything of the completion row, because q's completions wait
+         behind its posted TLPs.
+     - TLPs that are not sent to q, of a port that has no posted write to
+       q waiting, apart from the holds of the completion row.
+   * - Non-posted (NPH or NPD)
+     - * q's non-posted TLPs: CPU reads and configuration requests, and
+         peer reads of other ports.
+       * Later non-posted requests of a port p to q, after a peer read of
+         p that waits for room in q's non-posted queue.
+       * Later CPU requests with the same AXI IDs as requests to q. AR or
+         AW holds a request to q, and every later request on that channel,
+         while q's queue of reads or of configuration writes is full (see
+         "CPU requests").
+     - Posted TLPs and completions to and from every port, q included.
+       Host reads of every port. Peer reads of p to other ports.
+   * - Completion (CplH or CplD)
+     - * q's completions: host read data for q's device, peer completions
+         for q's reads and completions that the block synthesizes for q.
+       * Later completions of a port p with the same transaction ID as a
+         completion of p to q's requester that waits for room in q's
+         completion queue.
+       * Host read completions of every port from a memory channel on
+         which a read-out for q has started, and every host read issued to
+         that channel once its completion RAM is full.
+       * Completions that the block synthesizes for peer reads of every
+         port (UR at a target's containment, Completer Abort at a timeout
+         or for a quarantined triple) once 32 synthesized completions for
+         q wait.
+     - Posted and non-posted TLPs of every port, q included. Other
+       completions received by p. CPU requests to every port.
+
+In every case the CAM commit status can stay busy until q is not normal,
+because TLPs routed under the old table wait in the receive queues, and a
+contained port is not drained while a completion it owes to q waits.
+
 Timeouts and timestamps
 -----------------------
 
