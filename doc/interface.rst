@@ -689,14 +689,18 @@ Below, p is any other port, and a TLP of p is one that p received.
          that channel once its completion RAM is full.
        * Completions that the block synthesizes for peer reads of every
          port (UR at a target's containment, Completer Abort at a timeout
-         or for a quarantined triple) once 32 synthesized completions for
-         q wait.
+         or for a quarantined triple), while the block's queue of 32
+         synthesized completions for q is full and the read slots hold one
+         for q.
      - Posted and non-posted TLPs of every port, q included. Other
        completions received by p. CPU requests to every port.
 
 In every case the CAM commit status can stay busy until q is not normal,
 because TLPs routed under the old table wait in the receive queues, and a
-contained port is not drained while a completion it owes to q waits.
+contained port is not drained while a completion it owes to q waits. A
+peer read that needs a read slot while every free slot of its port holds a
+quarantine record waits, with the later requests of its port, as long as
+the target's completions that the record waits for are held.
 
 Timeouts and timestamps
 -----------------------
