@@ -350,9 +350,10 @@ and each of these holds ends at the same cycle.
      - none
    * - Peer CAM (``cal_p2pcam``)
      - routes of every port
-     - Lookups never wait. The commit status stays busy while any receive
-       queue holds an entry routed under the old table, so an entry held
-       by q keeps the next commit from being taken.
+     - Lookups do not depend on any egress queue. The commit status stays
+       busy while any receive queue holds an entry routed under the old
+       table, so an entry held by q keeps the next commit from being
+       taken.
      - until contained
    * - Route pipelines (``cal_route``)
      - one per port
