@@ -685,8 +685,10 @@ that covers it.
        read-out for a full port is passed over. The completion RAM is split
        into blocks of 17 beats with a free map. A read takes one block at AR
        issue and returns it after its read-out or drop, in any order. A port
-       holds at most ``Blocks - ports + 1`` blocks of a channel (14 of 15 in
-       the small build, no limit in the large build).
+       holds at most ``Blocks - ports + 1`` blocks of a channel, which in
+       both builds is above its slot count (45 blocks a channel in the
+       large build, 22 in the small build, whose RAM grew from 256 to 384
+       beats a channel so that a port's 16 reads fit on one channel).
      - ``tb_drd`` stalled-port phase (port 1 takes nothing while 32 of its
        reads land on channel 0, and 48 reads of port 0 on that channel must
        finish within 4,000 cycles; about 850 after the fix, never before);

@@ -61,8 +61,10 @@ Completion RAM sizing and reservation
 
 Each channel has its own completion RAM, written by at most one R beat and
 read by at most one read-out per cycle. Together the RAMs must hold
-ports x slots x 512 B. We give each channel an equal share, rounded up to
-whole 128-deep rows of the register-file macro:
+ports x slots x 512 B. We give each channel an equal share, but no less
+than one block (below) for every slot of a port and one for each other
+port, so that a port can have all its reads in flight on one channel, and
+round it up to whole 128-deep rows of the register-file macro:
 
 .. list-table::
    :header-rows: 1
@@ -76,13 +78,13 @@ whole 128-deep rows of the register-file macro:
      - 768 beats (24 KB)
      - 144 KB
    * - Small (2 ports, 3 channels)
-     - 512
-     - 256 beats (8 KB)
-     - 24 KB
+     - 512 (289 a channel for the blocks)
+     - 384 beats (12 KB)
+     - 36 KB
 
 The RAM is split into blocks of 17 beats, the most that a read of up to
 128 dwords covers (an unaligned start in its first 32-byte line). That gives
-45 blocks a channel in the large build and 15 in the small build. A free map
+45 blocks a channel in the large build and 22 in the small build. A free map
 and a first-free encoder give a read its block at AR issue, and the AR is
 only issued when a block is free, so RREADY is held high from the first
 cycle after reset and every R beat is written the cycle after it arrives. A
@@ -91,8 +93,8 @@ read), dropped at the landed queue head, or closed by an R error, in any
 order. One port's unread data therefore holds only its own blocks.
 
 A port holds at most ``Blocks - ports + 1`` blocks of a channel, so every
-other port keeps at least one. That limit is 14 in the small build, and in
-the large build it is above the 32 slots of a port and never reached.
+other port keeps at least one. In both builds that limit is above the
+slots of a port and never reached.
 
 AR issue
 --------
@@ -472,7 +474,7 @@ Known weaknesses
   head that finds no block, or its port at the limit, blocks the port's
   later reads to other channels.
 * A read of a few bytes takes a whole block of 17 beats, so at most 45
-  reads (15 in the small build) are in flight on one channel.
+  reads (22 in the small build) are in flight on one channel.
 * A peer read waits while every free slot of its port holds a live or held
   record, which can last one timeout period after a flush closed every open
   peer read of the port, and longer while the targets' completion queues

@@ -26,12 +26,19 @@ package cal_drd_pkg;
   endfunction
 
   // Completion RAM depth of one channel in beats: the block's share of
-  // ports x slots x 512 B, rounded up to whole macro rows.
+  // ports x slots x 512 B, rounded up to whole macro rows. It holds at least
+  // one block for every slot of a port and one for each other port, so that a
+  // port can have all its reads in flight on one channel.
   function automatic int unsigned ring_beats(build_e build);
     int unsigned total;
     int unsigned share;
+    int unsigned least;
     total = build_ports(build) * build_read_slots(build) * (MaxReadBytes / BeatBytes);
     share = (total + build_channels(build) - 1) / build_channels(build);
+    least = (build_read_slots(build) + build_ports(build) - 1) * BlockBeats;
+    if (share < least) begin
+      share = least;
+    end
     return ((share + RingMacroDepth - 1) / RingMacroDepth) * RingMacroDepth;
   endfunction
 
