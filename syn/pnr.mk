@@ -344,6 +344,12 @@ pnr:
 pnr-report:
 	python3 pnr/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS)
 
+# Worst paths of a finished layout, into paths.log beside its figures
+.PHONY: $(addprefix pnr-paths-,$(PNR_ALL_UNITS))
+
+$(addprefix pnr-paths-,$(PNR_ALL_UNITS)): pnr-paths-%:
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/pnr/paths.tcl > $(PNR_DIR)/$*/paths.log 2>&1
+
 $(addprefix pnr-synth-,$(PNR_ALL_UNITS)): pnr-synth-%:
 	rm -rf $(PNR_DIR)/$*/synth
 	mkdir -p $(PNR_DIR)/$*/synth
