@@ -59,43 +59,57 @@ run, and the fast corner has not been timed.
 Results
 -------
 
-All figures are from ``make synth``. The second and third rows are the
-released design. The small build was synthesized on commit ``b108827``. The large
-build was synthesized on commit ``a89acdb``, which has every fix of the
-release but the last one (R5-4 in ``design_review.rst``, one register in
-the ordering ingress and one output of the read unit), and was not run
-again after it. The rows of commit ``66c07e9`` are the design before the
-R5 fixes, with the two-level picks of the CPU path and the event log, the
-receive queues in register files, the egress aged bit, the route busy
-report and the containment fixes R4-1 to R4-4. Synthesis still aims at 85%
-of the period, and the netlist is timed at the full period. The rows of
-commit ``1116515`` come from the run that the unit table below was taken
-from, before the containment fixes, and the last two rows are the runs
-before this work, kept for comparison.
+All figures are from ``make synth``. The first two rows are both builds on
+commit ``cb16612``, which adds the fixes R6-6 to R6-9 (``design_review.rst``)
+to ``cal_drd``, ``cal_outb``, the egress side of ``cal_order`` and
+``cal_rx``. The small build ran alone (``make synth BUILDS=small``) and the
+large build alone (``make synth BUILDS=large``), beside each other on two
+threads each. Both met the clock with no failing endpoint. The worst paths
+still run from ``link_fc_limit_i`` into the eligibility flags and heads of
+the egress class queues (+53.3 ps large, +164.5 ps small). The large build
+lost 81 ps there against commit ``6b021f2`` and the small build 21 ps. We
+did not trace which change moved them. In the worst path of the large build
+(the posted queue of egress port 7) two inverters in a row drive 42 and 41
+loads and take 411 ps, because synthesis did not buffer that net. Of the 200
+worst endpoints of the large build (+53.3 to +221.2 ps), 182 are egress
+queue registers, 14 are receive data credit counters, two are a pick
+register of the CPU path (+206.9 ps), one is in the time divider and one
+in a target record of a receive header queue. None is in ``cal_drd``.
 
-The first row is the small build alone (``make synth BUILDS=small``) on
-commit ``7217d07``, after the fixes that take a route read into the drained
-decision of ``cal_err`` in the cycle of its take, flag a read routed to a
-port that is not normal at the head of the non-posted receive queue, and
-compare a quarantine record of ``cal_drd`` with its target's completion
-count. It met the clock with no failing endpoint, so every path of these
-fixes meets it in synthesis. None of the 200 worst endpoints (+259.5 to
-+408.2 ps) is a register of ``cal_err`` or ``cal_drd``. We did not trace the
-paths through the new logic one by one. The large build was not run on
-this commit.
-
-The first two rows are both builds on commit ``6b021f2``, with the PTM
-root (``cal_ptm``, the time base epoch and the shared converter, the PTM
-decode in ``cal_rx``, the PTM source of the egress ports and the report of
+The rows of commit ``6b021f2`` are both builds with the PTM root
+(``cal_ptm``, the time base epoch and the shared converter, the PTM decode
+in ``cal_rx``, the PTM source of the egress ports and the report of
 ``cal_tx``) and the egress fix that lets a request become eligible in the
 cycle after the posted pop that frees it. Both met the clock with no failing
-endpoint. In both the worst paths now run from ``link_fc_limit_i`` into the
+endpoint. In both the worst paths ran from ``link_fc_limit_i`` into the
 eligibility flags of the egress class queues, through the posted count of
 the current cycle that the egress fix compares with (+134 ps large, +185 ps
-small). No path into ``cal_ptm`` is among the worst paths that the report lists
-(20 pairs of buses in the large build, 12 in the small).
-The small build ran alone (``make synth BUILDS=small``), the large build
-alone (``make synth BUILDS=large``), beside each other.
+small). No path into ``cal_ptm`` was among the worst paths that the report
+lists (20 pairs of buses in the large build, 12 in the small). The two
+builds ran as on commit ``cb16612``.
+
+The row of commit ``7217d07`` is the small build alone, after the fixes
+that take a route read into the drained decision of ``cal_err`` in the
+cycle of its take, flag a read routed to a port that is not normal at the
+head of the non-posted receive queue, and compare a quarantine record of
+``cal_drd`` with its target's completion count. It met the clock with no
+failing endpoint, so every path of these fixes meets it in synthesis. None
+of the 200 worst endpoints (+259.5 to +408.2 ps) is a register of
+``cal_err`` or ``cal_drd``. We did not trace the paths through the new
+logic one by one. The large build was not run on this commit.
+
+The small build of commit ``b108827`` and the large build of commit
+``a89acdb`` were the released design of that time. Commit ``a89acdb`` has
+every fix of that release but the last one (R5-4 in ``design_review.rst``,
+one register in the ordering ingress and one output of the read unit), and
+the large build was not run again after it. The rows of commit ``66c07e9``
+are the design before the R5 fixes, with the two-level picks of the CPU
+path and the event log, the receive queues in register files, the egress
+aged bit, the route busy report and the containment fixes R4-1 to R4-4.
+Synthesis still aims at 85% of the period, and the netlist is timed at the
+full period. The rows of commit ``1116515`` come from the run that the unit
+table below was taken from, before the containment fixes, and the last two
+rows are the runs before this work, kept for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -107,6 +121,20 @@ alone (``make synth BUILDS=large``), beside each other.
      - RAM macros
      - Worst setup slack
      - Failing endpoints
+   * - Small, commit ``cb16612``
+     - 482,914
+     - 113,017
+     - 93,593
+     - 92, 21,499 um\ :sup:`2`
+     - +164 ps
+     - 0
+   * - Large, commit ``cb16612``
+     - 2,420,724
+     - 477,207
+     - 451,973
+     - 410, 99,297 um\ :sup:`2`
+     - +53 ps
+     - 0
    * - Small, commit ``6b021f2``
      - 479,198
      - 112,769
@@ -188,9 +216,10 @@ alone (``make synth BUILDS=large``), beside each other.
      - -2,125 ps
      - 5,000 or more
 
-The synthesis estimate of the layout gives +507 ps (small) and +407 ps
-(large) on the released design, and +455 ps for the small build on commit
-``7217d07``. Against commit ``5ddbf6a`` the large build lost about 390,000
+The synthesis estimate of the layout gives +451 ps (small) and +439 ps
+(large) on commit ``cb16612``, +507 ps (small) and +407 ps (large) on the
+design released with commits ``b108827`` and ``a89acdb``, and +455 ps for
+the small build on commit ``7217d07``. Against commit ``5ddbf6a`` the large build lost about 390,000
 cells and 106,000 registers, most of them from the receive queues and from
 the division circuits that the old round robins of the CPU path indexed
 with ``%``.
@@ -481,7 +510,9 @@ Known issues
   85% aim gives.
 * The platform has Liberty for ``fakeram7_64x256`` but no LEF. Neither build
   instantiates the single-port wrapper, so no single-port macro is used.
-* A large-build run takes about half an hour on two threads of an idle
-  machine.
+* On commit ``cb16612`` a large-build run took 7 min 46 s (12 min of CPU
+  time, 6.6 GB at its peak) on two threads, and a small-build run 77 s
+  (1.4 GB), beside each other on a machine loaded by other work. An
+  earlier large-build run on an idle machine took about half an hour.
 * The summary lists the worst paths from the 200 worst endpoints only, so
   where wide buses fill that list it shows fewer than twenty distinct paths.
