@@ -234,9 +234,10 @@ PNR_MACRO_HALO_drd := 6 6
 # its pin side, inside the fence, which stays as it was. With that placement
 # the router left no violation.
 PNR_MACRO_FENCE_drd := 10 10 259 259
-# From any power-up state the proof found no relation between the registers
-# and gave no answer
-PNR_EQ_OPTIONS_drd := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
+# From any power-up state with the x of the RTL taken as values the proof
+# found no relation between the registers and gave no answer. With the x left
+# open it proves from any power-up state.
+PNR_EQ_OPTIONS_drd := EQUIV_GOLDEN_X=dont_care
 
 PNR_TOP_outb := cal_outb
 # Eight tags a port, the fewest that keep the completion RAM in macros, and
@@ -252,8 +253,10 @@ PNR_MACRO_HALO_outb := 6 6
 # As in outb_port, whose inputs need hold buffers to follow the clock tree
 # and whose own hold repair stopped at its buffer count
 PNR_CTS_HOLD_PERCENT_outb := 50
-# From any power-up state the proof had no answer in 30 minutes
-PNR_EQ_OPTIONS_outb := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
+# From any power-up state with the x of the RTL taken as values the proof
+# had no answer in 30 minutes. With the x left open it proves from any
+# power-up state.
+PNR_EQ_OPTIONS_outb := EQUIV_GOLDEN_X=dont_care
 
 # The cells of each of the two units by module (make pnr-split-<unit>)
 PNR_SPLIT_TOP_drd := cal_drd
@@ -300,9 +303,11 @@ PNR_MACRO_HALO_order_egress := 6 6
 # buffers with 7,179 ends short by up to 359 ps, most of them input paths
 # into the staging registers of the egress ports
 PNR_HOLD_BUFFER_PERCENT_order_egress := 80
-# From any power-up state the proof ended without an answer after 24 minutes
-# (exit 2), finding no relation between the registers
-PNR_EQ_OPTIONS_order_egress := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
+# From any power-up state with the x of the RTL taken as values the proof
+# ended without an answer after 24 minutes (exit 2), finding no relation
+# between the registers. With the x left open it proves from any power-up
+# state.
+PNR_EQ_OPTIONS_order_egress := EQUIV_GOLDEN_X=dont_care
 
 # PTM root at the small build's size
 PNR_UNITS += ptm
