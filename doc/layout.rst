@@ -135,6 +135,27 @@ inserted 10,258 hold buffers for 7,228 ends. The second repair found no end
 left short, and the repair after global routing added 1,041 buffers for 490
 ends. Its row below is from that run.
 
+The fixes R6-6 to R6-9 (``design_review.rst``) changed ``cal_drd``,
+``cal_outb``, the egress side of ``cal_order`` and ``cal_rx``. The four
+whole-unit layouts at reduced sizes (``make pnr-rx``, ``make
+pnr-order_egress``, ``make pnr-drd`` and ``make pnr-outb``) were run again
+on commit ``cb16612`` with their settings unchanged. Each routed every net
+with no router violation and met setup and hold at both corners, and their
+rows here and in the section on the host read unit and CPU path are from
+that run. None of the files of the posted payload RAM (``cal_ram_1r1w``)
+changed, so ``make pnr-rx_posted_data`` was not run again, and neither
+were the module layouts of these units.
+
+Against their earlier layouts the WC setup slack of ``cal_outb`` fell by
+60 ps to +86.8 ps. Its worst path runs from the completion input
+(``cpl_i``) into an error register of port 0 (``err_q``), and 52 hold
+buffers make 1,785 ps of the 2,477 ps that it takes after the input delay.
+``cal_drd`` lost 60 ps (+216.3 ps, into the slot table) and ``cal_rx`` 38
+ps (+384.4 ps, into the data credit counters), and the egress side gained
+39 ps (+124.6 ps, from ``ing_push_i`` to the buffer allocation offset of
+an egress port). ``make pnr-paths-<unit>`` lists the worst ends and paths
+of a finished layout.
+
 .. list-table::
    :header-rows: 1
 
@@ -412,12 +433,12 @@ ends. Its row below is from that run.
        ``NonPostedHdrs=4``, ``CplHdrs=4``, ``PostedBeats=64``,
        ``CplBeats=64``, eight ``fakeregfile_64x64`` with a 6 um halo, 25%
        utilization for its 3,518 port bits, hold buffers up to 80% of the
-       cells, on commit ``6b021f2`` (PTM decode)
-     - 53,127
-     - +422.3
-     - +51.1
-     - +1,144.1
-     - +12.4
+       cells, on commit ``cb16612``
+     - 50,142
+     - +384.4
+     - +54.1
+     - +1,071.6
+     - +14.3
      - 0
      - 0
      - ``make pnr-rx``
@@ -425,13 +446,12 @@ ends. Its row below is from that run.
      - ``Build=1``, ``PostedHdrs=4``, ``NonPostedHdrs=4``, ``CplHdrs=4``,
        eight ``fakeregfile_128x64`` with a 6 um halo, 20% utilization for
        its 5,131 port bits, hold buffers up to 80% of the cells, macros
-       placed by ``pnr/macros_order_egress.tcl``, on commit ``6b021f2``
-       (PTM source and the eligibility fix)
-     - 55,199
-     - +85.4
-     - +50.8
-     - +1,058.0
-     - +13.9
+       placed by ``pnr/macros_order_egress.tcl``, on commit ``cb16612``
+     - 53,231
+     - +124.6
+     - +64.3
+     - +1,039.9
+     - +7.9
      - 0
      - 0
      - ``make pnr-order_egress``
@@ -578,9 +598,11 @@ whose class regions are fixed fields of the buffer address, and the peer
 completion reference FIFOs, whose depth must hold every completion that an
 ingress port has accepted.
 
-At these sizes ``make pnr-synth-rx`` gives 28,981 cells and ``make
-pnr-synth-order_egress`` 23,446. With the default cap of hold buffers, hold
-repair after the clock tree stopped at its cap in both units, with 4,863
+At these sizes ``make pnr-synth-rx`` gave 28,981 cells and ``make
+pnr-synth-order_egress`` 23,446 on the RTL of commit ``9263315``, and
+29,814 and 23,945 on commit ``cb16612``. With the default cap of hold
+buffers, hold repair after the clock tree stopped at its cap in both units,
+with 4,863
 ends still short by up to 348 ps in ``cal_rx`` and 7,179 by up to 359 ps in
 ``cal_order_egress``, most of them paths from input ports into registers.
 These first runs were stopped there. With hold buffers allowed up to 80% of
@@ -770,10 +792,11 @@ ID value. At 8 bits and eight tags these tables are 18,931 of the 85,314
 cells of the unit (``make pnr-split-outb`` with ``Build=1 NumSlots=8``).
 
 Figures from ``make pnr-drd`` and ``make pnr-outb``, with the synthesized
-cells from ``make pnr-synth-<unit>``. Slacks are in ps. The layout of
-``cal_outb`` is of the RTL of commit ``ab1bcac`` with the settings of
-``e5bfda7``. That of ``cal_drd`` is of commit ``0d98838``, with its macros
-placed by ``pnr/macros_drd.tcl``.
+cells from ``make pnr-synth-<unit>``. Slacks are in ps. Both layouts are of
+commit ``cb16612``, ``cal_drd`` with its macros placed by
+``pnr/macros_drd.tcl``. The text below describes the earlier layouts of
+commits ``ab1bcac`` (``cal_outb``) and ``0d98838`` (``cal_drd``), from which
+these settings came.
 
 .. list-table::
    :header-rows: 1
@@ -793,12 +816,12 @@ placed by ``pnr/macros_drd.tcl``.
      - ``Build=1``, ``NumChannels=2``, ``NumSlots=4``, ``RingBeats=128``,
        eight ``fakeregfile_128x64`` placed by hand, each pin edge facing a
        channel of its own, 10% utilization
-     - 32,696
-     - 51,431
-     - +276.7
-     - +53.1
-     - +1,027.3
-     - +6.7
+     - 32,101
+     - 53,482
+     - +216.3
+     - +47.1
+     - +1,029.3
+     - +6.6
      - 0
      - 0
      - ``make pnr-drd``
@@ -806,12 +829,12 @@ placed by ``pnr/macros_drd.tcl``.
      - ``Build=1``, ``NumSlots=8``, ``CpuIdWidth=4``, twelve
        ``fakeregfile_32x46`` with a 6 um halo, 35% utilization for its
        3,755 port bits, hold buffers up to 50% after the clock tree
-     - 69,277
-     - 116,555
-     - +146.9
-     - +34.5
-     - +1,013.0
-     - +11.3
+     - 71,509
+     - 114,504
+     - +86.8
+     - +24.8
+     - +934.2
+     - +13.7
      - 0
      - 0
      - ``make pnr-outb``
@@ -829,8 +852,8 @@ was stopped there, so whether it would have ended clean is not known. At
 and the router ended with none. Its hold repair after the clock tree
 stopped at its cap of 8,793 buffers, and the repair after global routing
 met hold with 2,178 more. ``cal_outb`` took the settings of ``outb_port``
-and routed clean in its first layout. Of its 116,555 cells, 39,610 are hold
-buffers.
+and routed clean in its first layout. Of its 116,555 cells, 39,610 were
+hold buffers. On commit ``cb16612`` 35,063 of its 114,504 cells are.
 
 On the RTL of commit ``7217d07`` the layout of ``cal_drd`` no longer routes
 clean. With the settings above but the fence, the macro placer put every
@@ -859,11 +882,12 @@ also holds the later change to the sent report of a peer read. The hold
 repair after the clock tree stopped short of the margin with 9,102
 buffers, and the repair after global routing met hold with 5,277 more.
 
-``cal_outb`` misses the 40,000 cells of the specification at these sizes.
+``cal_outb`` misses the 40,000 cells of the specification at these sizes
+(71,509 cells on commit ``cb16612``).
 No choice of depths and counts alone brings it below, and we kept both
 ports so that port 1 and the arbitration between the ports are laid out.
 ``make pnr-split-outb PNR_SPLIT_PARAMETERS_outb="Build=1 NumSlots=8
-CpuIdWidth=4"`` gives the parts of its 69,277 cells:
+CpuIdWidth=4"`` gave the parts of its 69,277 cells on commit ``ab1bcac``:
 
 .. list-table::
    :header-rows: 1
@@ -1059,7 +1083,7 @@ Equivalence
 equal to its RTL at the same parameters, with the steps that its synthesis
 kept as hints. Registers are compared free (not one to one), and every
 check starts from any power-up state of the RTL. By default it takes an x
-of the RTL (a read past the end of an array, say) as a value. Five units
+of the RTL (a read past the end of an array, say) as a value. Nine units
 leave the x open instead, to take any value that serves
 (``PNR_EQ_OPTIONS_<unit>`` in ``syn/pnr.mk``). Only a proof passes. An
 undecided run is a failure.
@@ -1147,15 +1171,16 @@ under three minutes. These runs were on commits ``563e8c1`` to
    * - ``cal_fifo``, peer completion references
      - proved equal
    * - ``cal_rx``, whole, at reduced sizes
-     - proved equal, from any power-up state, on commit ``6b021f2``. On
-       commit ``1a6a5af`` it was also proved from reset with the x of the
-       RTL left open.
+     - proved equal, from any power-up state, on commit ``cb16612``, in
+       31 s. On commit ``1a6a5af`` it was also proved from reset with the x
+       of the RTL left open.
    * - ``cal_order_egress``, whole, at reduced sizes
-     - proved equal from reset, with the x of the RTL left open, on commit
-       ``6b021f2``. From any power-up state (``make pnr-eq-order_egress
-       PNR_EQ_OPTIONS_order_egress=``) it ended without an answer after 24
-       minutes on commit ``ed7d70b`` (exit 2), finding no relation between
-       the registers, so the check stays from reset.
+     - proved equal from any power-up state with the x of the RTL left
+       open, on commit ``cb16612``, in 25 s (``make
+       pnr-eq-order_egress``). With the x taken as values
+       (``make pnr-eq-order_egress PNR_EQ_OPTIONS_order_egress=``) it ended
+       without an answer after 24 minutes on commit ``ed7d70b`` (exit 2),
+       finding no relation between the registers.
    * - ``cal_drd_slots``
      - proved equal, on commit ``7217d07``
    * - ``cal_fifo``, read queue of ``cal_drd``
@@ -1179,16 +1204,19 @@ under three minutes. These runs were on commits ``563e8c1`` to
    * - ``cal_outb_wr``
      - proved equal
    * - ``cal_drd`` whole, at reduced sizes
-     - proved equal from reset, with the x of the RTL left open, on commit
-       ``0d98838``, of the layout with its macros placed by hand (``make
-       pnr-eq-drd``). On commit ``ba3db1c``, from any power-up state (``make pnr-eq-drd
-       PNR_EQ_OPTIONS_drd=``) the check found no relation between the
+     - proved equal from any power-up state with the x of the RTL left
+       open, on commit ``cb16612``, in 34 s (``make pnr-eq-drd``). From
+       reset with the x left open it took 29 s on the same layout. On
+       commit ``ba3db1c``, with the x taken as values (``make pnr-eq-drd
+       PNR_EQ_OPTIONS_drd=``), the check found no relation between the
        registers and gave no answer after 30 minutes (exit 2).
    * - ``cal_outb`` whole, at reduced sizes
-     - proved equal from reset, with the x of the RTL left open, on commit
-       ``ba3db1c``. From any power-up state (``make pnr-eq-outb
-       PNR_EQ_OPTIONS_outb=``) it gave no answer within its 30-minute budget
-       (exit 2).
+     - proved equal from any power-up state with the x of the RTL left
+       open, on commit ``cb16612``, in 71 s (``make pnr-eq-outb``). From
+       reset with the x left open it took 44 s on the same layout. With the
+       x taken as values (``make pnr-eq-outb PNR_EQ_OPTIONS_outb=``) it gave
+       no answer within its 30-minute budget on commit ``ba3db1c`` (exit
+       2).
 
 Netlist tests
 -------------
@@ -1203,13 +1231,62 @@ ASAP7 cell models, timing checks off, in the second simulator:
   error, interrupts) is unknown in any cycle from the fifth cycle of reset to
   64 cycles after its release.
 
-Both passed on the netlist of commit ``b108827`` (463,883 cells). The
-netlist build leaves out the four top-level tests that read signals inside
+Both passed on the netlist of commit ``cb16612`` (482,914 cells), and
+before on that of commit ``b108827`` (463,883 cells). On commit
+``cb16612`` the smoke test took 12 s and the reset test 10 s, each with
+its build. The netlist build leaves out the four top-level tests that read signals inside
 the design (``test_contain_route_read``, ``test_contain_cpl_cut``,
 ``test_contain_tx_hold`` and ``test_contain_egress_push``, under
 ``CAL_GATE_NETLIST``), because a netlist
 does not keep them. The smoke test is run with seed 1 only, and no other
 top-level test has been run on a netlist.
+
+Run times
+---------
+
+The runs of commit ``cb16612``, on two threads each, with two or three
+running beside each other and the machine loaded by other work. The layout
+runs include the synthesis of the unit and the final report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - CPU time
+     - Largest resident size
+   * - ``make pnr-outb``
+     - 246 s
+     - 337 s
+     - 1.6 GB
+   * - ``make pnr-order_egress``
+     - 197 s
+     - 246 s
+     - 1.1 GB
+   * - ``make pnr-drd``
+     - 138 s
+     - 178 s
+     - 1.1 GB
+   * - ``make pnr-rx``
+     - 103 s
+     - 130 s
+     - 0.8 GB
+   * - ``make pnr-eq-outb``
+     - 71 s
+     - 61 s
+     - 2.3 GB
+   * - ``make pnr-eq-drd``
+     - 34 s
+     - 26 s
+     - 1.3 GB
+   * - ``make pnr-eq-rx``
+     - 31 s
+     - 14 s
+     - 0.7 GB
+   * - ``make pnr-eq-order_egress``
+     - 25 s
+     - 23 s
+     - 1.1 GB
 
 Known issues
 ------------
@@ -1219,7 +1296,7 @@ Known issues
   ``cal_outb`` with 8 of its 16 tags a port and 4-bit AXI IDs instead of
   8-bit ones. At the small build's sizes they are laid out only module by
   module. The AXI ID width of ``cal_outb`` is a port width, not a depth,
-  and even so ``cal_outb`` has 69,277 cells at these sizes, past the 40,000
+  and even so ``cal_outb`` has 71,509 cells at these sizes, past the 40,000
   cells of the specification (``make pnr-synth-outb``). The third channel of
   ``cal_drd``, which differs from the others only in its index, is in no
   layout.

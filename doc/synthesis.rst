@@ -511,7 +511,7 @@ Known issues
 * The platform has Liberty for ``fakeram7_64x256`` but no LEF. Neither build
   instantiates the single-port wrapper, so no single-port macro is used.
 * On commit ``cb16612`` a large-build run took 7 min 46 s (12 min of CPU
-  time, 6.6 GB at its peak) on two threads, and a small-build run 77 s
+  time, 6.7 GB at its peak) on two threads, and a small-build run 77 s
   (1.4 GB), beside each other on a machine loaded by other work. An
   earlier large-build run on an idle machine took about half an hour.
 * The summary lists the worst paths from the 200 worst endpoints only, so
