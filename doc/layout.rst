@@ -143,8 +143,13 @@ on commit ``cb16612`` with their settings unchanged. Each routed every net
 with no router violation and met setup and hold at both corners, and their
 rows here and in the section on the host read unit and CPU path are from
 that run. None of the files of the posted payload RAM (``cal_ram_1r1w``)
-changed, so ``make pnr-rx_posted_data`` was not run again, and neither
-were the module layouts of these units.
+changed, and the module layouts of these units were not run again.
+
+The rest of ``make pnr`` ran on the same commit too, unit by unit (``make
+pnr-<unit>``, then ``make pnr-report`` over all of them), and every routed
+netlist was proved by ``make pnr-eq-<unit>``. Every unit came out with the
+figures of its row below, except ``cal_regs``, whose row was of commit
+``abe2289``, before the PTM registers.
 
 Against their earlier layouts the WC setup slack of ``cal_outb`` fell by
 60 ps to +86.8 ps. Its worst path runs from the completion input
@@ -190,12 +195,12 @@ of a finished layout.
      - 0
      - ``make pnr-p2pcam``
    * - ``cal_regs``
-     - ``Build=1``
-     - 6,745
-     - +1,486.4
-     - +74.2
-     - +1,572.2
-     - +24.1
+     - ``Build=1``, on commit ``cb16612`` (PTM registers)
+     - 6,863
+     - +1,471.6
+     - +73.6
+     - +1,564.3
+     - +23.2
      - 0
      - 0
      - ``make pnr-regs``
@@ -1244,9 +1249,13 @@ top-level test has been run on a netlist.
 Run times
 ---------
 
-The runs of commit ``cb16612``, on two threads each, with two or three
-running beside each other and the machine loaded by other work. The layout
-runs include the synthesis of the unit and the final report.
+The runs of commit ``cb16612``, on two threads each (``SYNTH_THREADS=2``,
+``PNR_CORES=2``, ``EQCHECK_THREADS=2``), with two to three of them running
+beside each other. The layout runs include the synthesis of the unit and
+the final report. The machine was shared with other work. Its load was 6
+to 8 on eight cores during the first four layouts and up to 42 during the
+later ones, from ``cal_err`` on, so the wall times of those runs are far
+above their CPU times.
 
 .. list-table::
    :header-rows: 1
@@ -1271,10 +1280,66 @@ runs include the synthesis of the unit and the final report.
      - 103 s
      - 130 s
      - 0.8 GB
+   * - ``make pnr-err``
+     - 451 s
+     - 105 s
+     - 0.6 GB
+   * - ``make pnr-dwr``
+     - 489 s
+     - 107 s
+     - 0.6 GB
+   * - ``make pnr-ptm``
+     - 462 s
+     - 62 s
+     - 0.4 GB
+   * - ``make pnr-route``
+     - 250 s
+     - 49 s
+     - 0.4 GB
+   * - ``make pnr-order_ingress``
+     - 235 s
+     - 64 s
+     - 0.5 GB
+   * - ``make pnr-time``
+     - 220 s
+     - 49 s
+     - 0.4 GB
+   * - ``make pnr-p2pcam``
+     - 217 s
+     - 71 s
+     - 0.5 GB
+   * - ``make pnr-rx_posted_data``
+     - 115 s
+     - 39 s
+     - 0.4 GB
+   * - ``make pnr-tx``
+     - 46 s
+     - 53 s
+     - 0.5 GB
+   * - ``make pnr-regs``
+     - 43 s
+     - 38 s
+     - 0.4 GB
+   * - ``make pnr-cdiv_ns``
+     - 39 s
+     - 31 s
+     - 0.4 GB
+   * - ``make pnr-cdiv_chan6``
+     - 31 s
+     - 26 s
+     - 0.4 GB
+   * - ``make pnr-cdiv_chan``
+     - 25 s
+     - 26 s
+     - 0.4 GB
    * - ``make pnr-eq-outb``
      - 71 s
      - 61 s
      - 2.3 GB
+   * - ``make pnr-eq-order_egress``
+     - 25 s
+     - 23 s
+     - 1.1 GB
    * - ``make pnr-eq-drd``
      - 34 s
      - 26 s
@@ -1283,10 +1348,74 @@ runs include the synthesis of the unit and the final report.
      - 31 s
      - 14 s
      - 0.7 GB
-   * - ``make pnr-eq-order_egress``
-     - 25 s
-     - 23 s
-     - 1.1 GB
+   * - ``make pnr-eq-err``
+     - 158 s
+     - 26 s
+     - 0.6 GB
+   * - ``make pnr-eq-dwr``
+     - 37 s
+     - 10 s
+     - 0.7 GB
+   * - ``make pnr-eq-ptm``
+     - 17 s
+     - 5 s
+     - 0.2 GB
+   * - ``make pnr-eq-route``
+     - 10 s
+     - 3 s
+     - 0.2 GB
+   * - ``make pnr-eq-order_ingress``
+     - 26 s
+     - 7 s
+     - 0.3 GB
+   * - ``make pnr-eq-time``
+     - 13 s
+     - 4 s
+     - 0.2 GB
+   * - ``make pnr-eq-p2pcam``
+     - 6 s
+     - 7 s
+     - 0.4 GB
+   * - ``make pnr-eq-rx_posted_data``
+     - 2 s
+     - 1 s
+     - 0.1 GB
+   * - ``make pnr-eq-tx``
+     - 5 s
+     - 8 s
+     - 0.3 GB
+   * - ``make pnr-eq-regs``
+     - 2 s
+     - 3 s
+     - 0.2 GB
+   * - ``make pnr-eq-cdiv_ns``
+     - 3 s
+     - 2 s
+     - 0.1 GB
+   * - ``make pnr-eq-cdiv_chan6``
+     - 1 s
+     - 1 s
+     - 0.1 GB
+   * - ``make pnr-eq-cdiv_chan``
+     - 1 s
+     - 1 s
+     - 0.1 GB
+   * - ``make synth BUILDS=large``
+     - 466 s
+     - 732 s
+     - 6.7 GB
+   * - ``make synth BUILDS=small``
+     - 77 s
+     - 98 s
+     - 1.4 GB
+   * - ``make gatesim``, smoke test
+     - 12 s
+     - 5 s
+     - 0.8 GB
+   * - ``make gatesim``, reset test
+     - 10 s
+     - 4 s
+     - 0.7 GB
 
 Known issues
 ------------
