@@ -17,7 +17,11 @@ named in ``tools/README.rst``. None of this is part of CI.
 which reads the figures of the finished layout and fails on a missing
 report, a line it does not recognize, an unrouted net, a violation left by
 the router or a negative slack at either corner. ``make pnr-eq`` proves the
-routed netlist of each of those units equal to its RTL.
+routed netlist of each of those units equal to its RTL. ``make
+pnr-check-<unit>`` lays out one unit and then proves it, so that several
+units can run side by side (``make -j3 pnr-check-rx pnr-check-drd ..``,
+then ``make pnr-report``). Each layout still runs the stages of the flow
+one at a time.
 
 ``make pnr`` takes every unit whole: the dividers, ``cal_p2pcam``,
 ``cal_dwr``, ``cal_regs``, ``cal_time``, ``cal_err``, the ingress side of

@@ -317,7 +317,9 @@ PNR_PARAMETERS_ptm := Build=1
 # Two ports' push beats and reports give about 1,500 port pins
 PNR_UTILIZATION_ptm := 30
 
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
+# The flow's stages run one at a time, because with parallel jobs it asked
+# for a floorplan file before the step that writes it
+PNR_FLOW = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
   OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
@@ -386,6 +388,16 @@ $(PNR_EQ_UNITS): pnr-eq-%:
 	$(PNR_EQ_OPTIONS_$*) $(EQUIV_UNIT) $(PNR_TOP_$*) \
 	  $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
 	  $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq $(PNR_PARAMETERS_$*)
+
+# LAYOUT AND PROOF OF ONE UNIT
+# The layout, then its proof, so that several units can run side by side
+# (make -j3 pnr-check-rx pnr-check-drd ..)
+PNR_CHECK_UNITS := $(addprefix pnr-check-,$(PNR_ALL_UNITS))
+.PHONY: $(PNR_CHECK_UNITS)
+
+$(PNR_CHECK_UNITS): pnr-check-%:
+	$(MAKE) --no-print-directory pnr-$*
+	$(MAKE) --no-print-directory pnr-eq-$*
 
 # PROOFS FROM ANY POWER-UP STATE
 # Each of these units is proved from any power-up state with the x of its
