@@ -412,6 +412,15 @@ Changes made for timing
   among the groups, in the same round-robin order as before
   (``cal_time_log_arb``).
 
+A fan-out limit was tried on commit ``cb16612`` and is not applied. With
+``set_max_fanout 24`` on the design, added to a copy of the constraints,
+the large build met the clock by +178.2 ps instead of +53.3 ps for 2.9%
+more cells (2,491,930) and 0.6% more area. The small build gained nothing
+(+164.3 ps, 495,153 cells). Of the unit layouts, ``cal_outb`` gained 36 ps
+of WC setup slack (+122.5 ps) and the egress side of ``cal_order`` lost
+61 ps (+63.2 ps). The limit is a choice for a large build that misses the
+clock, and every unit layout would then need to be run again.
+
 Arrays over the macro limit
 ---------------------------
 
