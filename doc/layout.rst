@@ -1253,9 +1253,9 @@ top-level test has been run on a netlist.
 Run times
 ---------
 
-The runs of commit ``cb16612``, on two threads each (``SYNTH_THREADS=2``,
-``PNR_CORES=2``, ``EQCHECK_THREADS=2``), with two to three of them running
-beside each other. The layout runs include the synthesis of the unit and
+The runs of commit ``cb16612``, on two threads each (``SYNTH_THREADS=2``
+and ``PNR_CORES=2``, and the proofs capped at two threads), with two to
+three of them running beside each other. The layout runs include the synthesis of the unit and
 the final report. The machine was shared with other work. Its load was 6
 to 8 on eight cores during the first four layouts and up to 42 during the
 later ones, from ``cal_err`` on, so the wall times of those runs are far
