@@ -234,9 +234,10 @@ PNR_MACRO_HALO_drd := 6 6
 # its pin side, inside the fence, which stays as it was. With that placement
 # the router left no violation.
 PNR_MACRO_FENCE_drd := 10 10 259 259
-# From any power-up state the proof found no relation between the registers
-# and gave no answer
-PNR_EQ_OPTIONS_drd := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
+# From any power-up state with the x of the RTL taken as values the proof
+# found no relation between the registers and gave no answer. With the x left
+# open it proves from any power-up state.
+PNR_EQ_OPTIONS_drd := EQUIV_GOLDEN_X=dont_care
 
 PNR_TOP_outb := cal_outb
 # Eight tags a port, the fewest that keep the completion RAM in macros, and
@@ -252,8 +253,10 @@ PNR_MACRO_HALO_outb := 6 6
 # As in outb_port, whose inputs need hold buffers to follow the clock tree
 # and whose own hold repair stopped at its buffer count
 PNR_CTS_HOLD_PERCENT_outb := 50
-# From any power-up state the proof had no answer in 30 minutes
-PNR_EQ_OPTIONS_outb := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
+# From any power-up state with the x of the RTL taken as values the proof
+# had no answer in 30 minutes. With the x left open it proves from any
+# power-up state.
+PNR_EQ_OPTIONS_outb := EQUIV_GOLDEN_X=dont_care
 
 # The cells of each of the two units by module (make pnr-split-<unit>)
 PNR_SPLIT_TOP_drd := cal_drd
@@ -300,9 +303,11 @@ PNR_MACRO_HALO_order_egress := 6 6
 # buffers with 7,179 ends short by up to 359 ps, most of them input paths
 # into the staging registers of the egress ports
 PNR_HOLD_BUFFER_PERCENT_order_egress := 80
-# From any power-up state the proof ended without an answer after 24 minutes
-# (exit 2), finding no relation between the registers
-PNR_EQ_OPTIONS_order_egress := EQUIV_GOLDEN_X=dont_care EQUIV_RESET=1
+# From any power-up state with the x of the RTL taken as values the proof
+# ended without an answer after 24 minutes (exit 2), finding no relation
+# between the registers. With the x left open it proves from any power-up
+# state.
+PNR_EQ_OPTIONS_order_egress := EQUIV_GOLDEN_X=dont_care
 
 # PTM root at the small build's size
 PNR_UNITS += ptm
@@ -312,7 +317,9 @@ PNR_PARAMETERS_ptm := Build=1
 # Two ports' push beats and reports give about 1,500 port pins
 PNR_UTILIZATION_ptm := 30
 
-PNR_FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile \
+# The flow's stages run one at a time, because with parallel jobs it asked
+# for a floorplan file before the step that writes it
+PNR_FLOW = $(MAKE) -j1 -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/pnr/config.mk \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/$* \
   OPENROAD_EXE=$(PNR_OPENROAD_EXE) \
@@ -343,6 +350,12 @@ pnr:
 
 pnr-report:
 	python3 pnr/pnr_report.py --dir $(PNR_DIR) $(PNR_UNITS)
+
+# Worst paths of a finished layout, into paths.log beside its figures
+.PHONY: $(addprefix pnr-paths-,$(PNR_ALL_UNITS))
+
+$(addprefix pnr-paths-,$(PNR_ALL_UNITS)): pnr-paths-%:
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/pnr/paths.tcl > $(PNR_DIR)/$*/paths.log 2>&1
 
 $(addprefix pnr-synth-,$(PNR_ALL_UNITS)): pnr-synth-%:
 	rm -rf $(PNR_DIR)/$*/synth
@@ -375,6 +388,16 @@ $(PNR_EQ_UNITS): pnr-eq-%:
 	$(PNR_EQ_OPTIONS_$*) $(EQUIV_UNIT) $(PNR_TOP_$*) \
 	  $(PNR_DIR)/$*/results/asap7/$*/base/6_final.v \
 	  $(PNR_DIR)/$*/synth/stages $(PNR_DIR)/$*/eq $(PNR_PARAMETERS_$*)
+
+# LAYOUT AND PROOF OF ONE UNIT
+# The layout, then its proof, so that several units can run side by side
+# (make -j3 pnr-check-rx pnr-check-drd ..)
+PNR_CHECK_UNITS := $(addprefix pnr-check-,$(PNR_ALL_UNITS))
+.PHONY: $(PNR_CHECK_UNITS)
+
+$(PNR_CHECK_UNITS): pnr-check-%:
+	$(MAKE) --no-print-directory pnr-$*
+	$(MAKE) --no-print-directory pnr-eq-$*
 
 # PROOFS FROM ANY POWER-UP STATE
 # Each of these units is proved from any power-up state with the x of its
