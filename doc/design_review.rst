@@ -11,7 +11,9 @@ left by the R4-2 and R4-4 fixes, and R5-4 was found by
 ``test_contain_ur_bytes``, ``test_contain_return_read`` and
 ``test_mixed_random``, R6-3 and R6-4 were known issues of release 1.0,
 R6-6 to R6-8 were found by reading the RTL, R6-9 by
-``test_cpu_np_after_mmio``, and R6-10 to R6-13 by ``test_stuck_credits``.
+``test_cpu_np_after_mmio``, R6-10 to R6-13 by ``test_stuck_credits``, and
+R6-14 to R6-16 by reading the RTL, R6-14 and R6-16 confirmed by a probe
+simulation before the fix.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -550,48 +552,178 @@ that covers it.
        ``wseg_start_after_sent`` and ``wseg_beat_stable``
    * - R6-10
      - Found by ``test_stuck_credits``. One port's partner stops granting
-       posted or non-posted credits, and 2 to 4 CPU reads or configuration
-       requests to that port wait in the block (behind two MMIO writes that
-       wait for its posted credits, or for room in its non-posted queue).
-       CPU requests to every other port then wait too, until the egress
-       stall contains the stuck port, up to about 1,700 cycles after their
-       address handshakes where the specification allows 360.
+       non-posted credits, its non-posted egress queue fills, and the next
+       CPU read or configuration request to it waits in the CPU path's push
+       register, which every CPU TLP passes in turn. CPU requests to every
+       other port then waited until the egress stall contained the stuck
+       port, up to about 1,700 cycles after their address handshakes where
+       the specification allows 360. Reads and configuration requests to a
+       port that wait behind its MMIO writes for posted credits stay in that
+       port's queues and hold no other port until a queue is full.
      - medium
-     - None yet. The data stays correct and the stuck port is contained
-       within the egress stall limit.
-     - top-level ``test_stuck_credits`` (known in both builds)
+     - The push register hands a read or configuration start beat that
+       does not fit back when another TLP waits, as it does for posted
+       ones (R6-9). The request keeps its slot and tag in a register of its
+       port, one per port, and is offered in the port's place, so the port
+       issues nothing else meanwhile and the order of its requests holds.
+       Its deadline starts when the egress port takes it, and a port that
+       leaves normal drops it while the port answers its slot. The cost is
+       166 flops a port. ``doc/interface.rst`` now states what a request to
+       a port without room holds back: its port's later requests, the
+       answers of later requests with its AXI ID, and AR or AW once that
+       port's read or configuration write queue is full.
+     - ``tb_outb`` phase of a port that takes no non-posted TLP (fails on
+       the old RTL with the first request to another port unanswered after
+       2,000 cycles); top-level ``test_cpu_np_stuck`` in both builds (fails
+       on the old RTL with the other ports' requests started about 2,950
+       cycles after their offer); assertions ``outb_push_handshake``,
+       ``outb_park_one_place`` and ``outb_park_normal``
    * - R6-11
-     - Found by ``test_stuck_credits`` (large build). The assertion
-       ``wseg_push_handshake`` of the CPU path's posted write segmenter
-       fails in the cycle in which the stuck port's ``link_disable_o``
-       rises while MMIO writes to it wait for the egress push. Whether the
-       push offer may be withdrawn at its port's flush is not specified in
-       ``doc/microarchitecture.rst``.
-     - medium
-     - None yet. The cause is not found. It did not fire after the R6-9
-       fix in the CI run of commit ``d740f66``.
-     - top-level ``test_stuck_credits`` (known in both builds)
+     - Found by ``test_stuck_credits`` (large build), on the RTL before
+       R6-9. The assertion ``wseg_push_handshake`` of the CPU path's posted
+       write segmenter fired in the cycle in which the stuck port's
+       ``link_disable_o`` rose while an MMIO write to it waited for the
+       push register. The segmenter drops a port's TLPs from its flush
+       cycle, so it withdrew the start beat it offered, which the
+       assertion's plain valid/ready rule did not allow. Nothing wrong was
+       seen at the ports. R6-9 removed the assertion, and its start offer
+       could then also change while it waited. In the second simulator the
+       old RTL (commit ``530d4a4``) fires it at the link disable of seeds 1
+       and 2 of the large build, and with the flush exception below it
+       fires in neither.
+     - low
+     - The design was right at the flush and the assertion too strict. An
+       offered start beat now stays the segmenter's choice until the push
+       register takes it, and ``doc/microarchitecture.rst`` states the two
+       exceptions: the offer may change in a cycle in which the push
+       register hands a posted start beat back, and a start beat is
+       withdrawn in its port's flush cycle. ``wseg_push_handshake`` is back
+       and states exactly these exceptions. A beat after a taken start beat
+       is never withdrawn.
+     - assertion ``wseg_push_handshake`` in ``tb_outb`` in both simulators
+       and in the top-level tests of the CPU path and of containment in the
+       second simulator in both builds, among them ``test_stuck_credits``
+       seeds 1 and 2, where it did not fire; assertion
+       ``wseg_held_candidate``. No test makes the segmenter withdraw a
+       start beat at a flush on the new RTL: a copy whose assertion allows
+       no withdrawal did not fire in ``test_stuck_credits`` (large, seeds 1
+       and 2), ``test_contain_egress_push`` or ``test_cpu_np_after_mmio``
    * - R6-12
      - Found by ``test_stuck_credits``. The stuck port's partner stops
-       granting completion credits, and completions that a healthy port's
-       device sends to the stuck port's requester wait at the healthy port
-       for room in the stuck port's queue. A host read completion of the
-       healthy port then waits until the stuck port is contained, although
-       the specification holds back only that source's later TLPs to the
-       same port.
+       granting completion credits. A peer completion that a healthy port
+       A pushes to the stuck port waits at A's push engine, whose start
+       beat the full egress queue never takes. Every later TLP of A that
+       uses the engine waits with it: peer writes and requests to every
+       port, and A's completions to the CPU and to other peers. A's host
+       reads wait too when they are behind such a write or a peer read.
+       The host read completions of healthy ports that the test found
+       waiting have another cause: a completion of the stuck port's own
+       host read that does not fit its queue stays at the head of its
+       memory channel's read-out queue, and every later read completion
+       of that channel, for every port, waits behind it until the
+       containment.
      - medium
-     - None yet. The cause is not found.
-     - top-level ``test_stuck_credits`` (known in both builds)
+     - The egress queues report an ingress start beat that does not fit.
+       The push engine keeps a peer completion's command until its start
+       beat is taken, and the completion handler pops it only then. While
+       a posted or non-posted TLP of A waits for the engine, or A has left
+       normal, the engine hands such a completion back unsent and the
+       handler offers it again later, so A's writes, requests and host
+       reads pass it. The cost is two state bits and a tag bit per output
+       beat, and a peer completion takes the engine again only after its
+       start beat has been taken. A's later completions still wait
+       behind it in the receive completion queue, and the read channel
+       hold is not fixed (known issues).
+     - ``tb_order`` unit test (a peer write, a peer read and a host read
+       behind a completion to a full port leave within 200 cycles, failing
+       on the old RTL); top-level ``test_cpl_stuck_dest`` (host reads,
+       known for the CPU reads); assertions ``push_handshake``,
+       ``push_withdraw_start``, ``ingress_withdraw_streamed`` and
+       ``egr_ing_handshake``
    * - R6-13
      - Found by ``test_stuck_credits`` (large build, second simulator).
-       After the rounds that withhold completion credits, a port's device
-       gets completions for reads for which the model expected a UR, and 7
-       to 17 TLPs that the model expects at that port never leave, so the
-       traffic does not drain in the test's limit.
-     - unknown
-     - None yet. Whether the design or the model is wrong has not been
-       analysed.
-     - top-level ``test_stuck_credits`` (known in both builds)
+       In the round that withholds every class, a port's device gets
+       completions for reads for which the model expected a UR, and 7 to
+       17 TLPs that the model expects at that port never leave, so the
+       traffic does not drain in the test's limit. In seeds 1 and 2 each of
+       these reads reuses the requester ID and tag of a peer read of the
+       same port to port 0 that the containment of port 0 in the first
+       round had closed with a UR. The new read goes to another port, so no
+       quarantine applies.
+     - low
+     - The model was wrong and the design was right. A UR completes its
+       read, so its requester ID and tag are free again, and the
+       specification holds back only a new read of the same requester ID,
+       tag and target during the quarantine. The scoreboard kept the closed
+       read's record for the rest of the test and took every later
+       completion with that requester ID and tag for one sent after the UR,
+       without counting it against the new read's expected completions.
+       A record now ends when its requester sends a new non-posted request
+       with the same requester ID and tag. A completion of the closed read
+       after its UR still fails, as before the new request and as an
+       unexpected TLP after it.
+     - top-level ``test_contain_tag_reuse`` (both builds, fails with the
+       old scoreboard in every reuse); ``test_stuck_credits`` large seeds 1
+       and 2 no longer report these completions and drain
+   * - R6-14
+     - One port's partner withholds completion or posted credits and the
+       port's 1 KB of egress completion payload is full. The next host read
+       of that port's device starts its read-out on channel c, its first beat
+       does not fit, and c's four-entry output queue stops, so every later
+       read-out on c waits, for every port. The completion RAM was released
+       in AR order, so once it filled no read was issued on c at all. A
+       healthy port's host read completions then waited until the stuck port
+       was contained (up to ``EGRESS_STALL_LIMIT`` cycles) where the
+       specification allows 360. A probe showed it: a read of port 0 on
+       channel 0 was not pushed in 5,000 cycles while port 1's data on that
+       channel was not taken.
+     - high
+     - Each port has a staging buffer of 32 beats and 4 headers between the
+       channels and its egress queue. A channel starts a read-out only when
+       the port's buffer has room for all of it, and reserves that room at
+       the grant, so the output queues never wait for an egress queue and a
+       read-out for a full port is passed over. The completion RAM is split
+       into blocks of 17 beats with a free map. A read takes one block at AR
+       issue and returns it after its read-out or drop, in any order. A port
+       holds at most ``Blocks - ports + 1`` blocks of a channel, which in
+       both builds is above its slot count (45 blocks a channel in the
+       large build, 22 in the small build, whose RAM grew from 256 to 384
+       beats a channel so that a port's 16 reads fit on one channel).
+     - ``tb_drd`` stalled-port phase (port 1 takes nothing while 32 of its
+       reads land on channel 0, and 48 reads of port 0 on that channel must
+       finish within 4,000 cycles; about 850 after the fix, never before);
+       assertions ``stage_reserve_fits``, ``pop_from_owner``,
+       ``held_within_limit``
+   * - R6-15
+     - A port's 32-entry synthesized completion queue in ``cal_err`` is full
+       because its partner withholds completion credits while its device
+       keeps sending requests that get UR. When a target flush or timeout
+       then closes one of that port's peer reads, the closure waited in
+       ``cal_drd``'s single ``syn_o`` register, and the UR and Completer
+       Abort closures of every other port waited behind it, against the
+       1 us answer of the containment rules.
+     - high
+     - The closure stays in its slot until ``cal_err`` takes it, and the
+       register only offers it. An offer that is refused for 4 cycles makes
+       way for another waiting closure (round robin over requester ports),
+       and an offer whose requester is flushed is withdrawn.
+     - ``tb_drd`` full synthesized queue phase (port 3 refuses every offer
+       while port 1's UR and port 5's Completer Abort must come within 40
+       and 200 cycles); assertions ``syn_stable``, ``syn_offer_waits``
+   * - R6-16
+     - The egress stall timer compared count + 1 with the limit for
+       equality. A limit written below the count that a waiting class had
+       already reached was never met, so the stall was reported only if
+       the class sent and waited again, and the stuck port was never
+       contained. A probe showed no stall in 200,000 cycles after the limit
+       went from 20,000 to 5,000 at count 10,000.
+     - medium
+     - The timer compares count + 1 >= limit and parks the count at all
+       ones once it has reported, so each wait is reported once. A limit of
+       zero still disables it.
+     - ``tb_tx`` phase that lowers the limit from 1,600 to 400 at count
+       800 and expects one non-posted stall within two cycles; assertion
+       ``stall_once_per_wait``
 
 PTM root
 --------

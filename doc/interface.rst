@@ -416,8 +416,25 @@ Each egress port queues up to 16 posted, 8 non-posted and 16 completion
 TLPs, with 2 KB of posted, 1 KB of non-posted and 1 KB of completion
 payload. A host read is queued as one completion entry with all its data,
 however many completions it is split into on the link. A TLP that does
-not fit waits at its source, so it holds back that source's later TLPs to
-the same port.
+not fit waits at its source. For a TLP that port p received, what it holds
+back there is as follows.
+
+* A completion for q's requester (a peer completion) keeps its place among
+  p's completions. p's later completions, to the CPU and to every peer
+  port, wait behind it. p's posted writes and requests pass it, to every
+  port, and so do p's host reads.
+* A posted write or a request for q holds every later TLP of p that the
+  rules above keep behind it, and also p's later peer writes, requests and
+  completions for other ports, because they share p's push to the egress
+  queues.
+
+When q's partner withholds the credits, the waiting TLP leaves only when q
+is contained by the egress stall, which raises ``link_disable_o[q]`` 2 to
+4 cycles after the class has waited ``EGRESS_STALL_LIMIT`` cycles. From
+then on q's queues take every TLP and drop it, so the TLPs held behind it
+move on. A host read completion for q that does not fit holds, until
+then, the later host read completions of its memory channel for every
+port.
 
 Order that is free: traffic of different ingress ports has no order with
 respect to each other, except that writes to one channel from different
@@ -620,6 +637,87 @@ port enters down, moves to drained under the same rule as a contained
 port, and returns to normal when the link is up, without a release. With
 the link down trigger enabled, the port is contained instead and waits for
 release.
+
+Ports without credits
+---------------------
+
+A port q is stuck for a class when its partner grants none of the header
+or data credits that the TLP at the head of that class needs. The TLPs of
+that class then wait at q, and so do the TLPs of the table below. Each of
+these waits ends in the first cycle in which q is not normal, from which
+every TLP for q is discarded and every request to q is answered as under
+"Errors and containment". The other rules of this document apply to a
+released TLP from that cycle on. The TLPs of the last column meet the
+bounds of "Ordering" and "CPU requests" while q is stuck.
+
+Let S be the last cycle in which the withheld class of q had nothing
+queued or sent the last beat of a TLP. With the egress stall trigger of q
+enabled and ``EGRESS_STALL_LIMIT`` non-zero and not written since cycle S,
+q is not normal from cycle S + ``EGRESS_STALL_LIMIT`` + 4 at the latest.
+There is no such bound when the trigger is disabled, when the limit is
+zero, or when the partner grants credits for at least one TLP of the class
+in every ``EGRESS_STALL_LIMIT`` cycles.
+
+Below, p is any other port, and a TLP of p is one that p received.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 52 32
+
+   * - Credits withheld at q
+     - Waits until q is not normal
+     - Does not wait
+   * - Posted (PH or PD)
+     - * q's posted TLPs (peer writes, MMIO writes and PTM answers), and
+         every request and completion queued at q after one of them, apart
+         from completions with RO.
+       * Every later TLP of a port p after a posted write of p that waits
+         for room in q's posted queue, as the Ordering rules require. A CPU
+         read of p and a peer read of another port to p can therefore wait
+         for p's completion.
+       * CPU reads and configuration requests to q, which keep behind
+         older MMIO writes to q, and later CPU requests with the same AXI
+         IDs. Once 4 reads to q wait in this way, AR holds the next read to
+         q and every read after it, and W is held for every port while the
+         posted write buffer is full (see "CPU requests").
+       * Everything of the completion row, because q's completions wait
+         behind its posted TLPs.
+     - TLPs that are not sent to q, of a port that has no posted write to
+       q waiting, apart from the holds of the completion row.
+   * - Non-posted (NPH or NPD)
+     - * q's non-posted TLPs: CPU reads and configuration requests, and
+         peer reads of other ports.
+       * Later non-posted requests of a port p to q, after a peer read of
+         p that waits for room in q's non-posted queue.
+       * Later CPU requests with the same AXI IDs as requests to q. AR or
+         AW holds a request to q, and every later request on that channel,
+         while q's queue of reads or of configuration writes is full (see
+         "CPU requests").
+     - Posted TLPs and completions to and from every port, q included.
+       Host reads of every port. Peer reads of p to other ports.
+   * - Completion (CplH or CplD)
+     - * q's completions: host read data for q's device, peer completions
+         for q's reads and completions that the block synthesizes for q.
+       * Later completions of a port p with the same transaction ID as a
+         completion of p to q's requester that waits for room in q's
+         completion queue.
+       * Host read completions of every port from a memory channel on
+         which a read-out for q has started, and every host read issued to
+         that channel once its completion RAM is full.
+       * Completions that the block synthesizes for peer reads of every
+         port (UR at a target's containment, Completer Abort at a timeout
+         or for a quarantined triple), while the block's queue of 32
+         synthesized completions for q is full and the read slots hold one
+         for q.
+     - Posted and non-posted TLPs of every port, q included. Other
+       completions received by p. CPU requests to every port.
+
+In every case the CAM commit status can stay busy until q is not normal,
+because TLPs routed under the old table wait in the receive queues, and a
+contained port is not drained while a completion it owes to q waits. A
+peer read that needs a read slot while every free slot of its port holds a
+quarantine record waits, with the later requests of its port, as long as
+the target's completions that the record waits for are held.
 
 Timeouts and timestamps
 -----------------------
@@ -1031,13 +1129,15 @@ The AR and AW channels are shared by all ports. A request to port p is held
 there only for the state of p itself:
 
 * AR holds a read to p while the read queue of p is full, which happens only
-  while every tag of p is in use or the oldest read in the queue waits for
-  an older posted write to p (see below), and while p has 36 reads (20 in
-  the small build) accepted and not yet answered.
-* AW holds a configuration write to p while two configuration writes to p
-  wait for tags or for older posted writes to p, and while p has 34
-  configuration writes (18 in the small build) accepted and not yet
+  while every tag of p is in use, the oldest read in the queue waits for
+  an older posted write to p (see below), or a request to p waits for room
+  in the egress queue of p (see Requests to a port without room), and
+  while p has 36 reads (20 in the small build) accepted and not yet
   answered.
+* AW holds a configuration write to p while two configuration writes to p
+  wait for tags, for older posted writes to p or for room in the egress
+  queue of p, and while p has 34 configuration writes (18 in the small
+  build) accepted and not yet answered.
 
 A device that never answers therefore delays only requests to its own port
 and requests with the same AXI ID as one of its requests, for up to one
@@ -1061,6 +1161,42 @@ port waits for p's credits. A read of another port q waits only when the
 order rule below puts it behind a write to q whose W is held in this way.
 
 R and B are returned in order per AXI ID and independent across IDs.
+
+Requests to a port without room
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A read or configuration request to port p that does not fit the
+non-posted egress queue of p, for example because the partner of p grants
+no non-posted credits and the queue holds 8 TLPs, waits in the CPU path
+with its tag. At most one such request waits per port, and requests to
+other ports pass it. Behind it wait:
+
+* the later reads and configuration writes to p, in the read queue of p
+  (four reads) and its configuration write queue (two writes), in order;
+* the R or B of every later request with the same AXI ID as a waiting
+  request to p, because R and B keep their order per ID (the request itself
+  is sent);
+* once one of those queues of p is full, AR for a read to p or AW for a
+  configuration write to p, and with it every later request on that
+  channel to any port.
+
+Posted MMIO writes to p pass a waiting read or configuration request of
+p. A posted MMIO write that does not fit the posted egress queue of p waits
+in the posted write buffer as described above, and only a full buffer
+holds W for other ports. A read or configuration write to p that waits
+behind such a write fills the queues of p in the same way.
+
+The wait ends when the credits return, or when p leaves normal, at the
+latest when the egress stall limit contains it (see Errors and
+containment). When p leaves normal, every request to p that is queued or
+waiting is answered at once, as below. Requests to other ports that did not queue behind p on
+AR, AW or an AXI ID start at their port within the 360 cycles of the
+posted fan-in rule (see Ordering). Take reads of at most 128 bytes to a
+port p whose non-posted egress queue is empty and whose partner grants no
+non-posted credits. The queue takes the first 8, the ninth waits in the CPU
+path, the next four wait in the read queue of p, and a fourteenth waits in
+the AR register and holds AR for reads to every port. A longer read needs
+one egress queue entry for each 128-byte piece.
 
 Requests to one port keep the PCIe order behind posted writes. A read (MMIO
 or configuration) or a configuration write to port p joins the egress queue
