@@ -51,6 +51,31 @@ def run(cmd, log, timeout, append=False):
     return rc
 
 
+# The top testbench's first line, printed once the test is chosen
+TOP_START = re.compile(r"tb_top: build \w+, .*, test (\S+), seed")
+
+
+def fault(rc, log, top):
+    """The reason that a failed run says nothing about its test, or "" when
+    the test ran and failed by itself.
+
+    A run marked known is expected to fail in its test, so a time-out, a
+    crash or a run that never started its test must fail whatever the mark.
+    A Verilator $fatal ends in SIGABRT, so that signal alone is the test's."""
+    if rc == 124:
+        return "wall-clock time-out"
+    if rc < 0 and rc != -signal.SIGABRT:
+        return "ended by signal %d" % -rc
+    if top != "tb_top":
+        return ""
+    try:
+        with open(log, errors="replace") as f:
+            started = any(TOP_START.search(line) for line in f)
+    except OSError:
+        return "no log"
+    return "" if started else "the test never started"
+
+
 def passed(log):
     # The simulator prints its own report after the test's last line.
     with open(log, errors="replace") as f:
@@ -145,7 +170,7 @@ class Runner:
                                    obj)
         rc = run(cmd, log, self.args.run_timeout)
         ok = rc == 0 and passed(log)
-        self.record(label, seed, ok, known, log)
+        self.record(label, seed, ok, known, log, "" if ok else fault(rc, log, top))
 
     def execute_held(self, width, *args):
         held = self.budget.acquire(self.budget.width(width), 1)
@@ -154,9 +179,13 @@ class Runner:
         finally:
             self.budget.release(held)
 
-    def record(self, label, seed, ok, known, log):
-        state = ("KNOWN-" if known else "") + ("PASS" if ok else "FAIL")
+    def record(self, label, seed, ok, known, log, cause=""):
+        # A known issue fails in its test. A run that failed for another
+        # cause (a build, a missing simulator, a crash, a time-out) fails.
+        state = ("KNOWN-" if known and not cause else "") + ("PASS" if ok else "FAIL")
         line = "%s %s seed=%d" % (state, label, seed)
+        if cause:
+            line += " (%s)" % cause
         if not ok and log:
             line += " (log: %s)" % os.path.relpath(log, ROOT)
         with self.lock:
@@ -253,7 +282,7 @@ class Runner:
                                   known)
             for (label, files, top, params, _, plusargs, known, _), seed in runs:
                 if rc != 0:
-                    self.record(label, seed, False, known, log)
+                    self.record(label, seed, False, known, log, "no image")
                     continue
                 futures.append((pool.submit(self.execute_held, run_cores, label, obj, files,
                                             top, params, seed, plusargs, known),
@@ -271,14 +300,14 @@ class Runner:
                     print("could not build %s: %s" % (image, error), flush=True)
                     for label, _, _, _, seeds, _, known, _ in runs_of[image]:
                         for seed in seeds:
-                            self.record(label, seed, False, known, "")
+                            self.record(label, seed, False, known, "", "could not build")
                     continue
                 for future, label, seed, known, log in runs:
                     try:
                         future.result()
                     except BaseException as error:  # SystemExit from a missing simulator included
                         print("could not run %s seed=%d: %s" % (label, seed, error), flush=True)
-                        self.record(label, seed, False, known, log)
+                        self.record(label, seed, False, known, log, "could not run")
 
         counts = {}
         for state, _, _ in self.results:
