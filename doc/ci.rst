@@ -96,29 +96,54 @@ Coverage
 
 The coverage figures count a line or a branch arm of a source file once,
 over all its instances. Counted that way, every line and branch point of
-``rtl/`` in the large build is also a point of the small build (5,119 lines
-and 1,639 branch arms in each), and the large build adds only six cover
-points, the reads and writes of memory channels 3 to 5. So the small
-top-level image and the unit images carry line, branch and cover points,
-and the large top-level image carries the cover points alone. Line and
-branch hits that only a large-build run reaches are not counted.
+``rtl/`` in the large build is also a point of the small build, and the
+large build adds only cover points (the reads and writes of memory channels
+3 to 5). So the small top-level image and the unit images carry line,
+branch and cover points, and the large top-level image carries the cover
+points alone. Line and branch hits that only a large-build run reaches are
+not counted.
 
 ``make coverage`` keeps this true. It verilates both top-level testbenches
 with full coverage, without compiling them, reads every point from the C++,
 and fails (``coverage/points``) when a point of either build is missing
 from the merged data of the runs. A point list that could not be written
-fails the check too. The line and branch figures and their 90% limit, and
-the cover points, are checked on the merged data.
+fails the check too. Points in functions of packages have no instance, and
+Verilator writes no data for them, so they are left out of this check and
+printed. The line and branch figures and their 90% limit, and the cover
+points, are checked on the merged data.
 
 Timing
 ------
 
-The figures were taken on a machine that the other work on it kept loaded,
-so they are pessimistic, and the CPU times compare better than the wall
-times.
+The run below was made on a clean clone with an empty ``HOME``, pinned to
+two cores (``taskset -c 6,7``, so ``nproc`` gives 2). Other work loaded the
+machine throughout (a one-minute load average of 4.6 to 16.7 on its 8
+cores, some of it on the same two cores), so the figures are pessimistic.
+The parts overlap, because they draw on one pool of cores. Wall times are
+from the start of ``.ci/run`` to the end of each part, and CPU times are
+summed from the wall and CPU line at the end of every compile and run log.
+A second run on two cores and a run on eight cores have not been made yet.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Result
+     - Cores
+     - Commit
+     - Make target
+     - Wall time
+     - Parts
+   * - ``.ci/run``, 365 passed, 0 failed, 12 known-issue runs
+     - 2
+     - ``fbbe203``
+     - ``make ci``
+     - 3,314 s (55 min), 6,019 s of CPU time
+     - Checks (lint, elaboration, divider and formal proofs) ended at
+       216 s. Top-level compiles: large 1,392 s wall and 1,167 s CPU, small
+       916 s and 729 s, side by side from the start. Unit compiles 377 s
+       CPU. Verilator runs: large 948 s CPU, small 479 s, unit 120 s, all
+       ended at 2,832 s. Second simulator, compiles included: small
+       top-level 244 s CPU, unit 68 s, ended at 2,785 s. Mutants, 10
+       baselines and 40 rows: compiles 1,079 s CPU, runs 163 s, ended at
+       3,306 s. Coverage point lists 303 s CPU, ended at 1,447 s.
+       ``make coverage`` 8 s
