@@ -64,10 +64,10 @@ Where each run is
      - no
      - yes
 
-No run is in both. The split holds CI inside its time on two cores. ``make
-regress`` is run on each release commit, with every step run even when an
-earlier one fails, and it ends with its own ``N passed, N failed`` line and
-fails on any failed run.
+No run is in both. The split is made for the CI time on two cores alone.
+``make regress`` is run on each release commit, with every step run even
+when an earlier one fails, and it ends with its own ``N passed, N failed``
+line and fails on any failed run.
 
 Verilator images
 ----------------
@@ -97,11 +97,10 @@ Coverage
 The coverage figures count a line or a branch arm of a source file once,
 over all its instances. Counted that way, every line and branch point of
 ``rtl/`` in the large build is also a point of the small build, and the
-large build adds only cover points (the reads and writes of memory channels
-3 to 5). So the small top-level image and the unit images carry line,
-branch and cover points, and the large top-level image carries the cover
-points alone. Line and branch hits that only a large-build run reaches are
-not counted.
+large build adds only cover points. So the small top-level image and the
+unit images carry line, branch and cover points, and the large top-level
+image carries the cover points alone. Line and branch hits that only a
+large-build run reaches are not counted.
 
 ``make coverage`` keeps this true. It verilates both top-level testbenches
 with full coverage, without compiling them, reads every point from the C++,
