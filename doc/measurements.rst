@@ -1,10 +1,42 @@
 Measurements
 ============
 
-These notes keep the runs behind the coverage, CI and layout rows of the
-results table in the README, each with its commit and the make target or
-command that measured it. A figure measured on a commit that was not
-recorded says so.
+These notes keep the runs behind the results table in the README, each with
+its commit and the make target or command that measured it. A figure
+measured on a commit that was not recorded says so.
+
+Test figures
+------------
+
+These figures are printed by the tests of ``make test`` named with them. The
+commit of each run was not recorded, and the tests passed in the CI run of
+``d740f66`` below.
+
+* Completion timeouts (``test_cpl_timeout_range``): SLVERR 18,022 to 18,085
+  cycles after the MemRd at 200 ticks (18,000 cycles) over four tick
+  phases, and 90,020 to 90,079 at 1,000 ticks. In ``tb_outb``, with the
+  tick every 2 cycles, 256,003 to 256,004 ticks at 256,000 (64 ms).
+* Containment (``test_contain_drained_time``, large build): 16 CPU reads
+  hold every tag, and every other port's read slots are open or fenced to
+  the port. The last UR came after 176 cycles, the last SLVERR after 300,
+  and the drained state after 177. At link down every CPU read was answered
+  within 360 cycles (``test_tag_exhaust_linkdown``).
+* PTM (``test_ptm_budget``, seed 1): worst c3 - c2 of 24 cycles in the
+  large build (192 answers, second simulator) and 18 in the small build (48
+  answers, both simulators), also with a Request on every port in one cycle
+  while the event log and sample reads use the converter.
+* Bandwidth, which has no target: one W beat a cycle for one port's writes
+  to one channel (``tb_dwr``), 30.8 B/cycle for one port's reads over six
+  channels (``tb_drd``), and 0.913 to 0.916 one-dword peer writes a cycle
+  from every port to one page against 0.912 offered
+  (``test_p2p_small_writes``).
+* Egress and CPU path under load, which have no target: 106 cycles for a
+  host read completion and 120 for a configuration read under peer fan-in
+  at twice the link rate, against the specification's 360
+  (``test_egress_fanin``). CPU reads to other ports keep 38 cycles while one
+  device is silent with its tags and queue full
+  (``test_cpu_no_cross_block``), and 256 one-dword CPU reads, 32 a port, are
+  in flight at once (``test_cpu_tags_per_port``).
 
 Coverage
 --------
