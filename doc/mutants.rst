@@ -414,11 +414,11 @@ was run). Their status column names the check, and none is waived.
 The draw for the PTM root
 -------------------------
 
-The ten rows ``m37`` to ``m46`` were drawn from commit ``4771897``, over the
-units that the PTM root added or changed
+The ten rows ``m37`` to ``m46`` were drawn from commit ``4771897`` [#absent]_,
+over the units that the PTM root added or changed
 (``ptm``, ``rx``, ``order``, ``time``, ``tx`` and ``regs``), taking only
-lines added or changed since commit ``d54e5cf``, the last commit before the
-PTM work::
+lines added or changed since commit ``d54e5cf`` [#absent]_, the last commit
+before the PTM work::
 
     python3 scripts/mutants.py draw --add --seed 26121 --since d54e5cf \
       --count 10 ptm rx order time tx regs
@@ -615,3 +615,7 @@ What was run
   test passed unchanged (run 613 s wall, 339 s CPU), and ``m36`` survived
   (run 381 s wall, 285 s CPU) and passed as equivalent.
 - ``make mutants`` runs every row in ``make ci``.
+
+.. [#absent] This commit is not in this repository's history, so its tree
+   cannot be checked out here. The text that names it came in with commit
+   ``baf869b``.

@@ -67,16 +67,16 @@ large build alone (``make synth BUILDS=large``), beside each other on two
 threads each. Both met the clock with no failing endpoint. The worst paths
 still run from ``link_fc_limit_i`` into the eligibility flags and heads of
 the egress class queues (+53.3 ps large, +164.5 ps small). The large build
-lost 81 ps there against commit ``6b021f2`` and the small build 21 ps. We
-did not trace which change moved them. In the worst path of the large build
-(the posted queue of egress port 7) two inverters in a row drive 42 and 41
-loads and take 411 ps, because synthesis did not buffer that net. Of the 200
+lost 81 ps there against commit ``6b021f2`` [#absent]_ and the small build 21
+ps. We did not trace which change moved them. In the worst path of the large
+build (the posted queue of egress port 7) two inverters in a row drive 42 and
+41 loads and take 411 ps, because synthesis did not buffer that net. Of the 200
 worst endpoints of the large build (+53.3 to +221.2 ps), 182 are egress
 queue registers, 14 are receive data credit counters, two are a pick
 register of the CPU path (+206.9 ps), one is in the time divider and one
 in a target record of a receive header queue. None is in ``cal_drd``.
 
-The rows of commit ``6b021f2`` are both builds with the PTM root
+The rows of commit ``6b021f2`` [#absent]_ are both builds with the PTM root
 (``cal_ptm``, the time base epoch and the shared converter, the PTM decode
 in ``cal_rx``, the PTM source of the egress ports and the report of
 ``cal_tx``) and the egress fix that lets a request become eligible in the
@@ -88,8 +88,8 @@ small). No path into ``cal_ptm`` was among the worst paths that the report
 lists (20 pairs of buses in the large build, 12 in the small). The two
 builds ran as on commit ``cb16612``.
 
-The row of commit ``7217d07`` is the small build alone, after the fixes
-that take a route read into the drained decision of ``cal_err`` in the
+The row of commit ``7217d07`` [#absent]_ is the small build alone, after the
+fixes that take a route read into the drained decision of ``cal_err`` in the
 cycle of its take, flag a read routed to a port that is not normal at the
 head of the non-posted receive queue, and compare a quarantine record of
 ``cal_drd`` with its target's completion count. It met the clock with no
@@ -135,21 +135,21 @@ rows are the runs before this work, kept for comparison.
      - 410, 99,297 um\ :sup:`2`
      - +53 ps
      - 0
-   * - Small, commit ``6b021f2``
+   * - Small, commit ``6b021f2`` [#absent]_
      - 479,198
      - 112,769
      - 93,167
      - 92, 21,499 um\ :sup:`2`
      - +185 ps
      - 0
-   * - Large, commit ``6b021f2``
+   * - Large, commit ``6b021f2`` [#absent]_
      - 2,417,998
      - 476,553
      - 451,497
      - 410, 99,297 um\ :sup:`2`
      - +134 ps
      - 0
-   * - Small, commit ``7217d07``
+   * - Small, commit ``7217d07`` [#absent]_
      - 469,427
      - 110,006
      - 91,555
@@ -219,10 +219,10 @@ rows are the runs before this work, kept for comparison.
 The synthesis estimate of the layout gives +451 ps (small) and +439 ps
 (large) on commit ``cb16612``, +507 ps (small) and +407 ps (large) on the
 design released with commits ``b108827`` and ``a89acdb``, and +455 ps for
-the small build on commit ``7217d07``. Against commit ``5ddbf6a`` the large build lost about 390,000
-cells and 106,000 registers, most of them from the receive queues and from
-the division circuits that the old round robins of the CPU path indexed
-with ``%``.
+the small build on commit ``7217d07`` [#absent]_. Against commit ``5ddbf6a``
+the large build lost about 390,000 cells and 106,000 registers, most of them
+from the receive queues and from the division circuits that the old round
+robins of the CPU path indexed with ``%``.
 
 Cells by unit
 -------------
@@ -525,3 +525,7 @@ Known issues
   earlier large-build run on an idle machine took about half an hour.
 * The summary lists the worst paths from the 200 worst endpoints only, so
   where wide buses fill that list it shows fewer than twenty distinct paths.
+
+.. [#absent] This commit is not in this repository's history, so its tree
+   cannot be checked out here. The text that names it came in with commit
+   ``baf869b``.

@@ -1187,16 +1187,17 @@ the counts and builds below, and it was not finished:
    * - Part
      - Seeds run
      - Result
-   * - Verilator, small build (commit ``7217d07``)
+   * - Verilator, small build (commit ``7217d07`` [#absent]_)
      - 1001 to 1054
      - 54 passed
-   * - Verilator, small build (commit ``1b59103``, ``SWEEP_FIRST_SEED=1055``)
+   * - Verilator, small build (commit ``1b59103`` [#absent]_,
+       ``SWEEP_FIRST_SEED=1055``)
      - 1055 to 1144, of 1055 to 1200
      - 90 passed, the rest not run
-   * - Second simulator, small build (commit ``1b59103``)
+   * - Second simulator, small build (commit ``1b59103`` [#absent]_)
      - 1001 to 1050
      - 50 passed
-   * - Second simulator, large build (commit ``1b59103``)
+   * - Second simulator, large build (commit ``1b59103`` [#absent]_)
      - 1001 to 1035, of 1001 to 1050
      - 34 passed, seed 1031 failed, the rest not run
    * - Verilator, small build (commit ``baf869b``, ``SWEEP_FIRST_SEED=1145``)
@@ -1442,3 +1443,7 @@ Known weaknesses of the environment
   is no later than that leave in either order. A read whose AR is taken
   after the write's AW but before its last W is therefore not checked for
   order.
+
+.. [#absent] This commit is not in this repository's history, so its tree
+   cannot be checked out here. The text that names it came in with commit
+   ``baf869b``.
