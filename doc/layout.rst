@@ -119,9 +119,9 @@ decided at its route write-back in the non-posted header queue, and a
 quarantine record of ``cal_drd_slots`` is held while its target still
 queues completions from before its end. The rows of ``cal_route``,
 ``cal_err``, ``cal_drd_slots`` and the non-posted header queue, and the
-whole ``cal_drd`` below, were run again on commit ``7217d07``, together
-with their proofs. The posted and completion header queues were not run
-again, because the change to ``cal_rx_hdrq`` lies in its target tracking
+whole ``cal_drd`` below, were run again on commit ``7217d07`` [#absent]_,
+together with their proofs. The posted and completion header queues were not
+run again, because the change to ``cal_rx_hdrq`` lies in its target tracking
 (``TrackTarget=1``), which only the non-posted queue has.
 
 On this RTL ``cal_err`` first missed hold by 143.9 ps at WC and 86.9 ps at
@@ -133,11 +133,11 @@ WC. With a cap of 40% the flow stopped at the clock tree on reaching its
 cap (9,879 hold buffers), with hold still 158.7 ps short.
 
 With a cap of 80% and a second hold repair after the clock tree of up to
-100% (``pnr/cts_hold.tcl``), ``cal_err`` met hold on commit ``0d98838``,
-whose ``cal_err`` RTL is that of ``7217d07``. The repair at the clock tree
-inserted 10,258 hold buffers for 7,228 ends. The second repair found no end
-left short, and the repair after global routing added 1,041 buffers for 490
-ends. Its row below is from that run.
+100% (``pnr/cts_hold.tcl``), ``cal_err`` met hold on commit ``0d98838``
+[#absent]_, whose ``cal_err`` RTL is that of ``7217d07`` [#absent]_. The repair
+at the clock tree inserted 10,258 hold buffers for 7,228 ends. The second
+repair found no end left short, and the repair after global routing added 1,041
+buffers for 490 ends. Its row below is from that run.
 
 The fixes R6-6 to R6-9 (``design_review.rst``) changed ``cal_drd``,
 ``cal_outb``, the egress side of ``cal_order`` and ``cal_rx``. The four
@@ -249,8 +249,9 @@ of a finished layout.
      - 0
      - ``make pnr-cdiv_ns``
    * - ``cal_time``
-     - ``Build=1``, two ``fakeregfile_64x64``, on commit ``6b021f2`` (PTM
-       converter sharing and load epoch)
+     - ``Build=1``, two ``fakeregfile_64x64``, on commit ``6b021f2``
+       [#absent]_ (PTM converter sharing and load epoch) and again on
+       ``cb16612``
      - 8,329
      - +1,149.7
      - +59.6
@@ -272,7 +273,7 @@ of a finished layout.
      - ``make pnr-err``
    * - ``cal_ptm``
      - ``Build=1``, 30% utilization for its port pins, on commit
-       ``6b021f2``
+       ``6b021f2`` [#absent]_ and again on ``cb16612``
      - 13,243
      - +617.8
      - +54.3
@@ -284,7 +285,8 @@ of a finished layout.
    * - ``cal_tx``
      - ``Build=1``, ``PortIndex=0``, 30% utilization for its 2,932 port
        pins, hold buffers up to 40% of the cells, on commit ``6b021f2``
-       (PTM report). At 35% the pins did not fit the die edge
+       [#absent]_ (PTM report) and again on ``cb16612``. At 35% the pins did
+       not fit the die edge
      - 18,200
      - +418.0
      - +66.9
@@ -608,8 +610,8 @@ completion reference FIFOs, whose depth must hold every completion that an
 ingress port has accepted.
 
 At these sizes ``make pnr-synth-rx`` gave 28,981 cells and ``make
-pnr-synth-order_egress`` 23,446 on the RTL of commit ``9263315``, and
-29,814 and 23,945 on commit ``cb16612``. With the default cap of hold
+pnr-synth-order_egress`` 23,446 on the RTL of commit ``9263315`` [#absent]_,
+and 29,814 and 23,945 on commit ``cb16612``. With the default cap of hold
 buffers, hold repair after the clock tree stopped at its cap in both units,
 with 4,863
 ends still short by up to 348 ps in ``cal_rx`` and 7,179 by up to 359 ps in
@@ -622,19 +624,19 @@ along those pins. Its row above is from a third run, in which
 ``pnr/macros_order_egress.tcl`` places the macros in two rows of four, all
 turned the same way.
 
-The layout of ``cal_order_egress`` ran on commit ``ed7d70b`` and that of
-``cal_rx`` on ``1a6a5af``, which differs only in the layout settings of
-``cal_order_egress``. The RTL of both is that of ``9263315``, which comes
-before the fixes R6-1 to R6-5. Those fixes added the completion queue counts
-to ``cal_rx`` and the write-back record of a read's target to its
-non-posted header queue, and only assertions to ``cal_order_egress``. The
-whole ``cal_rx`` has not been laid out again on that RTL. Its non-posted
-header queue alone was (``make pnr-rx_hdrq_np``, commit ``7217d07``). Their
-rows in the Units table above and in the equivalence table below are the
-release check for these two units. In both routed netlists every port but
-the clock has a minimum (20 ps) and a maximum (555.6 ps) input or output
-delay in ``6_final.sdc``, which we checked against the port list of
-``6_final.v``.
+The layout of ``cal_order_egress`` ran on commit ``ed7d70b`` [#absent]_ and
+that of ``cal_rx`` on ``1a6a5af`` [#absent]_, which differs only in the layout
+settings of ``cal_order_egress``. The RTL of both is that of ``9263315``
+[#absent]_, which comes before the fixes R6-1 to R6-5. Those fixes added the
+completion queue counts to ``cal_rx`` and the write-back record of a read's
+target to its non-posted header queue, and only assertions to
+``cal_order_egress``. The whole ``cal_rx`` has not been laid out again on that
+RTL. Its non-posted header queue alone was (``make pnr-rx_hdrq_np``, commit
+``7217d07`` [#absent]_). Their rows in the Units table above and in the
+equivalence table below are the release check for these two units. In both
+routed netlists every port but the clock has a minimum (20 ps) and a maximum
+(555.6 ps) input or output delay in ``6_final.sdc``, which we checked against
+the port list of ``6_final.v``.
 
 Units laid out by parts
 -----------------------
@@ -731,9 +733,9 @@ power strap covered. There the router reached pins by a via from M5, and
 the via's M4 landing ran into the macro's own power stripes, which start
 48 nm inside the edge. The first column, whose pin edge lay under a strap,
 had none. With M5 blocked, the second run routed clean, on commit
-``0801824``. The script places a single tile array of ``cal_ram_1r1w``
-and stops on any other macro, so a unit with several arrays needs a
-placement of its own.
+``0801824`` [#absent]_. The script places a single tile array of
+``cal_ram_1r1w`` and stops on any other macro, so a unit with several arrays
+needs a placement of its own.
 
 Host read unit and CPU path whole
 ---------------------------------
@@ -804,8 +806,8 @@ Figures from ``make pnr-drd`` and ``make pnr-outb``, with the synthesized
 cells from ``make pnr-synth-<unit>``. Slacks are in ps. Both layouts are of
 commit ``cb16612``, ``cal_drd`` with its macros placed by
 ``pnr/macros_drd.tcl``. The text below describes the earlier layouts of
-commits ``ab1bcac`` (``cal_outb``) and ``0d98838`` (``cal_drd``), from which
-these settings came.
+commits ``ab1bcac`` [#absent]_ (``cal_outb``) and ``0d98838`` [#absent]_
+(``cal_drd``), from which these settings came.
 
 .. list-table::
    :header-rows: 1
@@ -864,8 +866,8 @@ met hold with 2,178 more. ``cal_outb`` took the settings of ``outb_port``
 and routed clean in its first layout. Of its 116,555 cells, 39,610 were
 hold buffers. On commit ``cb16612`` 35,063 of its 114,504 cells are.
 
-On the RTL of commit ``7217d07`` the layout of ``cal_drd`` no longer routes
-clean. With the settings above but the fence, the macro placer put every
+On the RTL of commit ``7217d07`` [#absent]_ the layout of ``cal_drd`` no longer
+routes clean. With the settings above but the fence, the macro placer put every
 macro against the die edge, and the router left 858 violations along the
 pin edges of two macros of channel 1. With the macros fenced 10 um off the
 die edge (``PNR_MACRO_FENCE_drd``) it left 151, all of them along the pin
@@ -886,17 +888,18 @@ less a 10 um margin at each side is split into four slots of about 61 um,
 and each macro sits at the right end of its slot with its pin edge facing
 the 53 um channel to its left. M5 is blocked over every pin edge, as for
 the posted payload RAM. With this placement the router ended with no
-violation after six passes on commit ``0d98838``, whose ``cal_drd_slots``
-also holds the later change to the sent report of a peer read. The hold
-repair after the clock tree stopped short of the margin with 9,102
-buffers, and the repair after global routing met hold with 5,277 more.
+violation after six passes on commit ``0d98838`` [#absent]_, whose
+``cal_drd_slots`` also holds the later change to the sent report of a peer
+read. The hold repair after the clock tree stopped short of the margin with
+9,102 buffers, and the repair after global routing met hold with 5,277 more.
 
 ``cal_outb`` misses the 40,000 cells of the specification at these sizes
 (71,509 cells on commit ``cb16612``).
 No choice of depths and counts alone brings it below, and we kept both
 ports so that port 1 and the arbitration between the ports are laid out.
 ``make pnr-split-outb PNR_SPLIT_PARAMETERS_outb="Build=1 NumSlots=8
-CpuIdWidth=4"`` gave the parts of its 69,277 cells on commit ``ab1bcac``:
+CpuIdWidth=4"`` gave the parts of its 69,277 cells on commit ``ab1bcac``
+[#absent]_:
 
 .. list-table::
    :header-rows: 1
@@ -943,8 +946,8 @@ everything below it:
 * ``cal_outb_wr`` holds its address decoder, write segment unit
   (``cal_outb_wseg``), ID order table, command and B queues and pickers.
 
-The layout of ``cal_drd_slots`` is of the RTL of commit ``7217d07``, after
-the quarantine record fix, and the others below of commit ``6ebc3dc``. Of
+The layout of ``cal_drd_slots`` is of the RTL of commit ``7217d07`` [#absent]_,
+after the quarantine record fix, and the others below of commit ``6ebc3dc``. Of
 the files of these modules only ``rtl/drd/cal_drd_slots.sv`` changed in
 between, apart from types and fields added to ``cal_pkg`` and
 ``cal_drd_pkg`` that none of the others uses. ``cal_drd_chan`` has also
@@ -1106,9 +1109,10 @@ laid them out again (``make pnr-<unit>``), with the same figures as in the
 table above, and proved each from any power-up state with the x left open,
 on two threads and with a budget of 30 to 45 minutes. Each proof took
 under three minutes. These runs were on commits ``563e8c1`` to
-``37b1aed``, which differ only in files that these units do not read.
-``make pnr-eq-<unit>`` now runs this check, and with the settings of commit
-``d760b54`` and the default 30-minute budget each of the five passed again.
+``37b1aed`` [#absent]_, which differ only in files that these units do not
+read. ``make pnr-eq-<unit>`` now runs this check, and with the settings of
+commit ``d760b54`` [#absent]_ and the default 30-minute budget each of the five
+passed again.
 
 .. list-table::
    :header-rows: 1
@@ -1136,25 +1140,27 @@ under three minutes. These runs were on commits ``563e8c1`` to
        (``PNR_EQ_OPTIONS_dwr=``) it gave no answer within a 20-minute
        budget on commit ``abe2289`` (exit 2).
    * - ``cal_time``
-     - proved equal, on commit ``6b021f2``, with the x of the RTL left
-       open (``make pnr-eq-time``). With the x taken as values it gave no
+     - proved equal, on commit ``6b021f2`` [#absent]_ and again on
+       ``cb16612``, with the x of the RTL left open (``make pnr-eq-time``). With the x taken as values it gave no
        answer (exit 2), because the PTM result fields read the queue's
        storage while no result is valid.
    * - ``cal_err``
-     - proved equal, on commit ``0d98838``, of the layout that meets hold
-       (``make pnr-eq-err``)
+     - proved equal, on commit ``0d98838`` [#absent]_ and again on
+       ``cb16612``, of the layout that meets hold (``make pnr-eq-err``)
    * - ``cal_tx``
-     - proved equal, on commit ``6b021f2``
+     - proved equal, on commit ``6b021f2`` [#absent]_ and again on
+       ``cb16612``
    * - ``cal_ptm``
      - proved equal from any power-up state, on commit ``6b021f2``
-       (``make pnr-eq-ptm``)
+       [#absent]_ and again on ``cb16612`` (``make pnr-eq-ptm``)
    * - ``cal_route``
-     - proved equal, on commit ``7217d07``. On commit ``010e5ae`` it was
-       also proved from reset with the x of the RTL left open.
+     - proved equal, on commit ``7217d07`` [#absent]_ and again on
+       ``cb16612``. On commit ``010e5ae`` it was also proved from reset
+       with the x of the RTL left open.
    * - ``cal_rx_hdrq``, posted queue of ``cal_rx``
      - proved equal
    * - ``cal_rx_hdrq``, non-posted queue of ``cal_rx``
-     - proved equal, on commit ``7217d07``
+     - proved equal, on commit ``7217d07`` [#absent]_
    * - ``cal_rx_hdrq``, completion queue of ``cal_rx``
      - proved equal
    * - ``cal_rx_syn``
@@ -1166,7 +1172,7 @@ under three minutes. These runs were on commits ``563e8c1`` to
    * - ``cal_ram_1r1w_stream``, route order headers of ``cal_rx``
      - proved equal
    * - ``cal_ram_1r1w``, posted payload of ``cal_rx``
-     - proved equal, on commit ``0801824``
+     - proved equal, on commit ``0801824`` [#absent]_
    * - ``cal_ram_1r1w``, completion payload of ``cal_rx``
      - proved equal
    * - ``cal_order_egress_port``
@@ -1181,17 +1187,17 @@ under three minutes. These runs were on commits ``563e8c1`` to
      - proved equal
    * - ``cal_rx``, whole, at reduced sizes
      - proved equal, from any power-up state, on commit ``cb16612``, in
-       31 s. On commit ``1a6a5af`` it was also proved from reset with the x
-       of the RTL left open.
+       31 s. On commit ``1a6a5af`` [#absent]_ it was also proved from reset
+       with the x of the RTL left open.
    * - ``cal_order_egress``, whole, at reduced sizes
      - proved equal from any power-up state with the x of the RTL left
        open, on commit ``cb16612``, in 25 s (``make
        pnr-eq-order_egress``). With the x taken as values
        (``make pnr-eq-order_egress PNR_EQ_OPTIONS_order_egress=``) it ended
-       without an answer after 24 minutes on commit ``ed7d70b`` (exit 2),
-       finding no relation between the registers.
+       without an answer after 24 minutes on commit ``ed7d70b`` [#absent]_
+       (exit 2), finding no relation between the registers.
    * - ``cal_drd_slots``
-     - proved equal, on commit ``7217d07``
+     - proved equal, on commit ``7217d07`` [#absent]_
    * - ``cal_fifo``, read queue of ``cal_drd``
      - proved equal
    * - ``cal_outb_port``
@@ -1204,7 +1210,7 @@ under three minutes. These runs were on commits ``563e8c1`` to
      - proved equal with the x of the RTL left open, in 15 s of a 30-minute
        budget (``make pnr-eq-drd_xbar``). An earlier run from any power-up
        state found no relation between the registers and gave no answer
-       (exit 2). Compared register by register on commit ``fcb0823``
+       (exit 2). Compared register by register on commit ``fcb0823`` [#absent]_
        (``PNR_EQ_OPTIONS_drd_xbar=EQUIV_REGISTERS=paired``, which takes the
        x as values), it found registers that no name pairs and gave no
        answer after about a minute (exit 2).
@@ -1216,16 +1222,16 @@ under three minutes. These runs were on commits ``563e8c1`` to
      - proved equal from any power-up state with the x of the RTL left
        open, on commit ``cb16612``, in 34 s (``make pnr-eq-drd``). From
        reset with the x left open it took 29 s on the same layout. On
-       commit ``ba3db1c``, with the x taken as values (``make pnr-eq-drd
-       PNR_EQ_OPTIONS_drd=``), the check found no relation between the
-       registers and gave no answer after 30 minutes (exit 2).
+       commit ``ba3db1c`` [#absent]_, with the x taken as values (``make
+       pnr-eq-drd PNR_EQ_OPTIONS_drd=``), the check found no relation between
+       the registers and gave no answer after 30 minutes (exit 2).
    * - ``cal_outb`` whole, at reduced sizes
      - proved equal from any power-up state with the x of the RTL left
        open, on commit ``cb16612``, in 71 s (``make pnr-eq-outb``). From
        reset with the x left open it took 44 s on the same layout. With the
        x taken as values (``make pnr-eq-outb PNR_EQ_OPTIONS_outb=``) it gave
-       no answer within its 30-minute budget on commit ``ba3db1c`` (exit
-       2).
+       no answer within its 30-minute budget on commit ``ba3db1c`` [#absent]_
+       (exit 2).
 
 Netlist tests
 -------------
@@ -1448,3 +1454,7 @@ Known issues
   the port budgets above, and no layout of ``cal_top`` exists.
 * The DRC figure is the router's own check. No sign-off DRC or LVS deck is
   run on ASAP7.
+
+.. [#absent] This commit is not in this repository's history, so its tree
+   cannot be checked out here. The text that names it came in with commit
+   ``baf869b``.
