@@ -125,12 +125,12 @@ Full runs
        coverage) took 851 s (large) and 403 s (small) of wall time. Spread
        over 2 cores the CPU time is at least 6,287 s (105 min)
    * - ``HOME= taskset -c 6,7 bash .ci/run`` on a clean clone of commit
-       ``1212842``, 2 cores, other work on the other 6 cores
+       ``1212842`` [#absent]_, 2 cores, other work on the other 6 cores
      - 6,405 s wall (1 h 46 min 45 s), 12,433 s of CPU time. 341 passed,
        0 failed, 23 known-issue runs
    * - ``HOME= taskset -c 0-5 bash .ci/run`` on a clean clone of commit
-       ``87f5c23``, 6 cores, with layouts, synthesis and seed sweeps at a
-       lower priority beside it for most of the run
+       ``87f5c23`` [#absent]_, 6 cores, with layouts, synthesis and seed sweeps
+       at a lower priority beside it for most of the run
      - 5,324 s wall (1 h 28 min 44 s), 13,207 s of CPU time. 365 passed,
        6 failed: ``test_peer_stale_cpl`` in Verilator in both builds, and
        the four coverage checks, which fail when a run leaves no data. The
@@ -157,9 +157,9 @@ The commits after ``d740f66`` change documents and, in
 runs of ``dv/tests/list.txt`` passed in the second simulator in both builds
 and in Verilator in the small build, not in Verilator in the large build.
 
-The 2-core run of ``1212842``, summed from the wall and CPU line at the end
-of each compile and run log, spent its CPU time as follows. Compiles: large
-testbench 4,580 s (``-O1``, 1 job, 4,765 s wall), small 649 s, unit
+The 2-core run of ``1212842`` [#absent]_, summed from the wall and CPU line at
+the end of each compile and run log, spent its CPU time as follows. Compiles:
+large testbench 4,580 s (``-O1``, 1 job, 4,765 s wall), small 649 s, unit
 testbenches 556 s. Verilator runs: large 852 s, small 459 s, unit 250 s.
 Second simulator runs: large 1,560 s, small 334 s, unit 131 s. Mutants:
 baselines 544 s compile and 245 s runs, the 31 mutants 1,046 s and 482 s.
@@ -234,7 +234,7 @@ compare. A row names its commit where one was recorded.
        compile 135 s, runs 20 to 26 s. The second seed of ``tb_outb`` and
        ``-O1`` were stopped unrun
    * - ``scripts/mutants.py run`` on every unit of ``make mutants`` at
-       ``-O0``, 2 jobs, cold compiler cache (commit ``a68c693``)
+       ``-O0``, 2 jobs, cold compiler cache (commit ``a68c693`` [#absent]_)
      - 2,493 s of CPU time in all. Baselines: compiles 579 s, runs 273 s.
        The 31 mutants: compiles 1,129 s, runs 506 s, of which the two
        survivors in ``tb_outb`` (``m33``, ``m36``) took 417 s. 30 passed,
@@ -254,21 +254,19 @@ cut.
 Unit layouts
 ------------
 
-Every unit below has every net routed, no router violation and no negative
-setup or hold slack at WC and BC, and its routed netlist is proved equal to
-its RTL. The proofs hold from any power-up state, apart from those of
-``cal_drd``, ``cal_outb`` and the egress side of ``cal_order``, which hold
-from reset only. The per-unit figures, settings and earlier runs are in
-``doc/layout.rst``.
+Every unit of ``make pnr`` was laid out on commit ``cb16612`` (``make
+pnr-<unit>``, then ``make pnr-report``), and each routed every net with no
+router violation and no negative setup or hold slack at WC and BC. Each
+routed netlist was proved equal to its RTL from any power-up state by ``make
+pnr-eq-<unit>``, some with the x of the RTL left open. The per-unit
+figures, settings and earlier runs are in ``doc/layout.rst``.
 
 At the small build's parameters, whole: the dividers, ``cal_p2pcam``,
 ``cal_dwr``, ``cal_regs``, ``cal_time``, ``cal_err``, the ingress side of
 ``cal_order``, port 0's ``cal_tx`` and ``cal_route``, and ``cal_ptm``.
 ``cal_ptm`` has 13,243 cells with +617.8 ps setup and +54.3 ps hold slack
-at WC (commit ``6b021f2``, ``make pnr-ptm``, proved from any power-up state
-by ``make pnr-eq-ptm``). ``cal_time``, ``cal_tx``, ``cal_rx`` and the
-egress side of ``cal_order``, which the PTM root changed, were laid out
-again and proved on the same commit.
+at WC. ``cal_err`` meets hold with hold buffers up to 80% of its cells, by
++53.0 ps at WC and +13.1 ps at BC.
 
 Whole at reduced depths and counts, parent logic included:
 
@@ -276,25 +274,21 @@ Whole at reduced depths and counts, parent logic included:
   and 64-beat payload RAMs
 * the egress side of ``cal_order`` (``make pnr-order_egress``), with 4
   entries a class queue
-* ``cal_drd`` (``make pnr-drd``), with two channels and four slots a port
+* ``cal_drd`` (``make pnr-drd``), with two channels and four slots a port,
+  which meets hold by +47.1 ps at WC and +6.6 ps at BC with its macros
+  placed by hand
 * ``cal_outb`` (``make pnr-outb``), with eight tags a port and 4-bit AXI
-  IDs, which at 69,277 cells is still past the specification's 40,000
+  IDs, which at 71,509 cells after synthesis is still past the 40,000 of
+  the specification
 
 The posted payload RAM of ``cal_rx`` is laid out alone at the build's size
 (``make pnr-rx_posted_data``).
 
-``cal_err`` meets hold with hold
-buffers up to 80% of its cells, by +53.0 ps at WC and +13.1 ps at BC
-(commit ``0d98838``, ``make pnr-err``, proved by ``make pnr-eq-err``).
-``cal_drd``, with its macros placed by hand, routes clean and meets hold by
-+53.1 ps at WC and +6.7 ps at BC (commit ``0d98838``, ``make pnr-drd``,
-proved by ``make pnr-eq-drd``).
-
 Not run: a layout of the full design, of a whole ``cal_drd`` or
 ``cal_outb``, or of ``cal_rx`` or the egress side of ``cal_order`` at the
 small build's sizes, and equivalence of the full netlists. Neither
-synthesis nor the layouts were run after R6-6 to R6-9, which change
-``cal_drd``, ``cal_outb``, ``cal_order`` and ``cal_rx``.
+synthesis nor the layouts were run after R6-10 and R6-12 to R6-16, which
+change ``cal_drd``, ``cal_outb``, ``cal_order`` and ``cal_tx``.
 
 Seed sweep
 ----------
@@ -313,3 +307,7 @@ Seed 1031 found the egress ordering fault fixed in release 1.2. Seed 1047
 sent just after its port's release, so the read timed out. The test now
 resets the models before the release. No part of the sweep was run after
 R6-8 and R6-9, or with that test fix.
+
+.. [#absent] This commit is not in this repository's history, so its tree
+   cannot be checked out here. The text that names it came in with commit
+   ``baf869b``.
