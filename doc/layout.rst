@@ -1427,9 +1427,152 @@ above their CPU times.
      - 4 s
      - 0.7 GB
 
+Early pass on commit ``bb269b2``
+--------------------------------
+
+Commit ``bb269b2`` changes four units of ``make pnr``. ``cal_drd`` gets the
+staged read-out (a staging buffer for each port, the completion RAM in
+blocks, the closure offers) and, in the small build, a larger completion
+RAM. ``cal_outb`` gets the parked CPU requests. The ingress side of
+``cal_order`` gets the peer completion hand-back at its push engine, and the
+egress side the fit check that goes with it. We laid out these four units
+again, each followed by its proof, before the release pass. The sizes and
+settings are those of ``syn/pnr.mk`` on this commit, except for the macros
+of ``cal_drd`` (below). The tables above keep the figures of the commits
+they name, and this table holds only these runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Target
+   * - ``cal_drd``, whole, at reduced sizes, with the staging macros
+       listed and placed by a copy of the macro script (below)
+     - 36,985
+     - 60,822
+     - +509.7
+     - +47.8
+     - +1,204.7
+     - +6.2
+     - 0
+     - 0
+     - proved equal
+     - ``make pnr-check-drd`` with ``PNR_MACROS_drd`` and
+       ``MACRO_PLACEMENT_TCL`` set on the command line
+   * - ``cal_outb``, whole, at reduced sizes
+     - 72,510
+     - 121,495
+     - +82.5
+     - +41.2
+     - +963.7
+     - +11.3
+     - 0
+     - 0
+     - proved equal
+     - ``make pnr-check-outb``
+   * - ``cal_order_egress``, whole, at reduced sizes
+     - 23,898
+     - 53,981
+     - +109.3
+     - +67.5
+     - +946.1
+     - +19.8
+     - 0
+     - 0
+     - proved equal
+     - ``make pnr-check-order_egress``
+   * - ``cal_order_ingress``
+     - 10,245
+     - 18,048
+     - +318.4
+     - +24.0
+     - +1,001.0
+     - +15.3
+     - 0
+     - 0
+     - proved equal
+     - ``make pnr-check-order_ingress``
+
+Slacks are in ps. Every unit routed with no unrouted net and no router
+violation, and met setup and hold at both corners. Each proof is that of
+``make pnr-eq-<unit>``, from any power-up state with the x of the RTL left
+open, and each ended with exit 0. Against the rows of commit ``cb16612``
+the WC setup slack of ``cal_outb`` fell by 4.3 ps and that of the egress
+side by 15.3 ps, and ``cal_outb`` has 6,991 more routed cells. Against
+commit ``4f2d5bb`` ``cal_order_ingress`` gained 43.0 ps.
+
+``make pnr-drd`` stops at its first stage on this commit, before placement.
+The staging buffer of each port holds 32 beats of 266 bits, which the RAM
+wrapper builds from six ``fakeregfile_32x46``. ``PNR_MACROS_drd`` names only
+``fakeregfile_128x64``, so the layout has no view of these twelve macros.
+``pnr/macros_drd.tcl`` would stop on them too, because it takes every macro
+for a completion RAM tile. The row of ``cal_drd`` is from a run with
+``PNR_MACROS_drd="fakeregfile_128x64 fakeregfile_32x46"`` and a copy of
+``pnr/macros_drd.tcl`` outside the repository, given as
+``MACRO_PLACEMENT_TCL`` on the make command line. The copy places the
+completion RAM tiles as the script does and the twelve staging tiles in one
+row across the middle of the core. Each staging tile sits at the right end
+of a slot of a twelfth of the core width, with its pin edge facing the
+channel to its left and M5 blocked over it. Neither ``syn/pnr.mk`` nor the
+script was changed, so this row cannot be repeated from this commit.
+
+The reduced ``cal_drd`` has 128 beats of completion RAM in each channel,
+which makes 7 blocks. A channel of the small build has 22 blocks and one of
+the large build 45. The path that fails in the synthesis of the small build
+on this commit counts the returned blocks of each port over every block of
+the channel (``doc/synthesis.rst``), so this layout does not show it, and
+its setup slack does not stand for the build.
+
+The runs took the times below, two at a time on two cores each, on a
+machine loaded to 8 to 15 by other work. Wall and CPU times cover the
+layout, its unit synthesis and its proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Of it, the proof
+     - CPU time
+     - Largest resident size
+   * - ``make pnr-check-outb``
+     - 607 s
+     - 144 s
+     - 398 s, with the unit synthesis of the stopped ``cal_drd`` run
+     - 2.1 GB
+   * - ``make pnr-check-drd``, with the settings above
+     - 551 s
+     - 73 s
+     - 255 s
+     - 1.5 GB
+   * - ``make pnr-check-order_egress``
+     - 468 s
+     - 39 s
+     - 271 s
+     - 1.1 GB
+   * - ``make pnr-check-order_ingress``
+     - 181 s
+     - 11 s
+     - 67 s
+     - 0.5 GB
+
 Known issues
 ------------
 
+* On commit ``bb269b2`` ``make pnr-drd`` and ``make pnr-check-drd`` stop
+  at their first stage, because the staging macros of ``cal_drd`` are
+  neither listed in ``PNR_MACROS_drd`` nor placed by
+  ``pnr/macros_drd.tcl``. The figures of that commit come from a run with
+  settings outside the repository (``Early pass on commit bb269b2``).
 * ``cal_drd`` and ``cal_outb`` are laid out whole only at reduced sizes:
   ``cal_drd`` with two of its three channels and 4 of its 16 slots a port,
   ``cal_outb`` with 8 of its 16 tags a port and 4-bit AXI IDs instead of

@@ -224,6 +224,70 @@ the large build lost about 390,000 cells and 106,000 registers, most of them
 from the receive queues and from the division circuits that the old round
 robins of the CPU path indexed with ``%``.
 
+Early pass on commit ``bb269b2``
+--------------------------------
+
+Commit ``bb269b2`` adds the staged read-out of ``cal_drd`` (the staging
+buffer of each port, the completion RAM in blocks and the closure offers),
+the parked CPU requests of ``cal_outb``, the peer completion hand-back at the
+ingress push engine with its fit check at the egress side, and the larger
+read completion RAM of the small build. We synthesized the small build on
+it before the release pass. The table above keeps the rows of the commits it
+names, and this table holds only this run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+     - Worst setup slack
+     - Failing endpoints
+     - Target
+   * - Small, commit ``bb269b2``
+     - 488,884
+     - 113,831
+     - 98,599
+     - 116 (72 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 28
+       ``fakeregfile_32x46``), 25,790 um\ :sup:`2`
+     - -356 ps
+     - 44
+     - ``make synth BUILDS=small``
+
+The small build misses the clock on this commit. The synthesis estimate of
+the layout gives -88 ps. The 44 failing endpoints fall in two groups.
+
+* 17 are the counts of completion RAM blocks that each port holds in a read
+  channel (``held_q`` in ``cal_drd_chan``), down to -356.0 ps in channel 1,
+  -287.6 ps in channel 0 and -12.6 ps in channel 2. The worst path starts
+  at the read pointer of port 0's landed-read FIFO in channel 1 and passes
+  75 cells. It reads the slot of the FIFO head, picks the port that starts a
+  read-out and takes the block of its read (``start_entry``, lines 354 to
+  408 of ``rtl/drd/cal_drd_chan.sv``). It then decodes the returned blocks
+  and counts them for each port (lines 121 to 138) before the count update
+  (lines 154 to 157). The RTL builds that count as a chain over every block
+  of the channel, 22 in the small build and 45 in the large one. In channel
+  0 the worst path starts at the ID register of the AXI read data
+  (``r_id_q``) and reaches the same count through the slot of the landing
+  read (lines 254 to 276), in 63 cells.
+* 27 are eligibility flags of the egress class queues of port 0, down to
+  -75.8 ps, from ``link_fc_limit_i``. This is the path of the earlier rows,
+  through the credit check of ``cal_tx``, the posted pop, the posted count
+  of the cycle (``posted_sent_d`` in ``cal_order_egress_port``) and the
+  stamp compare of every queue entry. It passes 40 cells and lost 240 ps
+  against commit ``cb16612``. Two inverters in a row drive 47 and 39 loads
+  and take 344 ps, because synthesis did not buffer that net. We did not
+  trace which change moved this path.
+
+The 24 added macros are the completion RAM of each of the three channels,
+now 384 beats in three rows of four ``fakeregfile_128x64`` instead of two,
+and the staging buffer of each port, 32 beats of 266 bits in six
+``fakeregfile_32x46``. The run took 2 min 19 s (122 s of CPU time, 1.4 GB)
+on two threads, beside two unit layouts on a machine loaded to 8 to 15 by
+other work. The large build was not run on this commit.
+
 Cells by unit
 -------------
 
@@ -510,6 +574,10 @@ combinational.
 Known issues
 ------------
 
+* The small build of commit ``bb269b2`` misses the clock by 356 ps, with 44
+  failing endpoints in the block counts of ``cal_drd_chan`` and the
+  eligibility flags of the egress class queues (``Early pass on commit
+  bb269b2``). The large build was not run on that commit.
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
