@@ -281,6 +281,14 @@ the layout gives -88 ps. The 44 failing endpoints fall in two groups.
   and take 344 ps, because synthesis did not buffer that net. We did not
   trace which change moved this path.
 
+Synthesized alone at the small build's sizes (``make pnr-synth-drd
+PNR_PARAMETERS_drd=Build=1``, with 89,201 cells), ``cal_drd`` met the clock
+by +312.5 ps on the same commit. Its worst path ends in the same block
+counts (channel 2) but starts at ``ctl_i`` and passes 49 cells, where the
+flat run of the build built this logic in up to 75. The logic into these
+counts therefore meets the clock in one synthesis and misses it by 356 ps in
+the other. We did not find what makes the flat run build it deeper.
+
 The 24 added macros are the completion RAM of each of the three channels,
 now 384 beats in three rows of four ``fakeregfile_128x64`` instead of two,
 and the staging buffer of each port, 32 beats of 266 bits in six
