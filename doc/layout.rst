@@ -1430,16 +1430,16 @@ above their CPU times.
 Early pass on commit ``bb269b2``
 --------------------------------
 
-Commit ``bb269b2`` changes four units of ``make pnr``. ``cal_drd`` gets the
-staged read-out (a staging buffer for each port, the completion RAM in
-blocks, the closure offers) and, in the small build, a larger completion
-RAM. ``cal_outb`` gets the parked CPU requests. The ingress side of
-``cal_order`` gets the peer completion hand-back at its push engine, and the
-egress side the fit check that goes with it. We laid out these four units
-again, each followed by its proof, before the release pass. The sizes and
-settings are those of ``syn/pnr.mk`` on this commit, except for the macros
-of ``cal_drd`` (below). The tables above keep the figures of the commits
-they name, and this table holds only these runs.
+Four units of ``make pnr`` changed between commits ``cb16612`` and
+``bb269b2``. ``cal_drd`` gets the staged read-out (a staging buffer for each
+port, the completion RAM in blocks, the closure offers) and, in the small
+build, a larger completion RAM. ``cal_outb`` gets the parked CPU requests.
+The ingress side of ``cal_order`` gets the peer completion hand-back at its
+push engine, and the egress side the fit check that goes with it. We laid
+out these four units again, each followed by its proof, before the release
+pass. The sizes and settings are those of ``syn/pnr.mk`` on this commit,
+except for the macros of ``cal_drd`` (below). The tables above keep the
+figures of the commits they name, and this table holds only these runs.
 
 .. list-table::
    :header-rows: 1

@@ -227,13 +227,13 @@ robins of the CPU path indexed with ``%``.
 Early pass on commit ``bb269b2``
 --------------------------------
 
-Commit ``bb269b2`` adds the staged read-out of ``cal_drd`` (the staging
-buffer of each port, the completion RAM in blocks and the closure offers),
-the parked CPU requests of ``cal_outb``, the peer completion hand-back at the
-ingress push engine with its fit check at the egress side, and the larger
-read completion RAM of the small build. We synthesized the small build on
-it before the release pass. The table above keeps the rows of the commits it
-names, and this table holds only this run.
+Against commit ``cb16612``, commit ``bb269b2`` adds the staged read-out of
+``cal_drd`` (the staging buffer of each port, the completion RAM in blocks
+and the closure offers), the parked CPU requests of ``cal_outb``, the peer
+completion hand-back at the ingress push engine with its fit check at the
+egress side, and the larger read completion RAM of the small build. We
+synthesized the small build on it before the release pass. The table above
+keeps the rows of the commits it names, and this table holds only this run.
 
 .. list-table::
    :header-rows: 1
