@@ -1509,7 +1509,7 @@ open, and each ended with exit 0. Against the rows of commit ``cb16612``
 the WC setup slack of ``cal_outb`` fell by 4.3 ps and that of the egress
 side by 15.3 ps, and ``cal_outb`` has 6,991 more routed cells. Against
 commit ``4f2d5bb`` ``cal_order_ingress`` gained 43.0 ps. The worst WC
-setup paths (``make pnr-paths-<unit>``) are no new ones. In ``cal_outb`` the
+setup paths were read with ``make pnr-paths-<unit>``. In ``cal_outb`` the
 path runs from ``cpl_i`` into an error register of port 0 (``err_q``), as
 on commit ``cb16612``. In the egress side it runs from ``ing_push_i`` into
 the data buffer free count of egress port 1 (``data_free_q``), where on
