@@ -294,7 +294,9 @@ now 384 beats in three rows of four ``fakeregfile_128x64`` instead of two,
 and the staging buffer of each port, 32 beats of 266 bits in six
 ``fakeregfile_32x46``. The run took 2 min 19 s (122 s of CPU time, 1.4 GB)
 on two threads, beside two unit layouts on a machine loaded to 8 to 15 by
-other work. The large build was not run on this commit.
+other work. The large build was not run on this commit, because that load
+stayed at 7 to 9 for the half hour after these runs and a large build
+needs 6.7 GB and about two cores for eight minutes or more.
 
 Cells by unit
 -------------
@@ -585,7 +587,8 @@ Known issues
 * The small build of commit ``bb269b2`` misses the clock by 356 ps, with 44
   failing endpoints in the block counts of ``cal_drd_chan`` and the
   eligibility flags of the egress class queues (``Early pass on commit
-  bb269b2``). The large build was not run on that commit.
+  bb269b2``). The large build was not run on that commit, and it has 45
+  blocks in each read channel where the small build has 22.
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
