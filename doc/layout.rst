@@ -1539,7 +1539,7 @@ the channel (``doc/synthesis.rst``), so this layout does not show it, and
 its setup slack does not stand for the build.
 
 The runs took the times below, two at a time on two cores each, on a
-machine loaded to 8 to 15 by other work. Wall and CPU times cover the
+machine loaded to 10 to 15 by other work. Wall and CPU times cover the
 layout, its unit synthesis and its proof.
 
 .. list-table::
