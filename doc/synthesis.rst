@@ -293,9 +293,9 @@ The 24 added macros are the completion RAM of each of the three channels,
 now 384 beats in three rows of four ``fakeregfile_128x64`` instead of two,
 and the staging buffer of each port, 32 beats of 266 bits in six
 ``fakeregfile_32x46``. The run took 2 min 19 s (122 s of CPU time, 1.4 GB)
-on two threads, beside two unit layouts on a machine loaded to 2 to 10 by
+on two threads, beside one unit layout on a machine loaded to 2 to 10 by
 other work. The large build was not run on this commit, because that load
-stayed at 7 to 9 for the half hour after these runs and a large build
+stayed at 7 to 10 for 25 minutes after these runs and a large build
 needs 6.7 GB and about two cores for eight minutes or more.
 
 Cells by unit
