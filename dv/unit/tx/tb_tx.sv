@@ -549,6 +549,42 @@ module tb_tx;
     end
   end
 
+  // NARROW STALL TIMER
+  // A timer of the same design with an 8-bit count, which saturates within a
+  // phase where the port's 24-bit count would take 16.8 million cycles
+  localparam int unsigned NarrowWidth = 8;
+  logic narrow_active;
+  logic [NarrowWidth-1:0] narrow_limit;
+  logic [2:0] narrow_queued;
+  logic [2:0] narrow_sent;
+  logic narrow_stall;
+  logic [2:0] narrow_class;
+  int unsigned narrow_count;
+  int unsigned narrow_cycle;
+  logic [2:0] narrow_classes;
+
+  cal_tx_stall #(
+      .NumClasses(3),
+      .LimitWidth(NarrowWidth)
+  ) u_narrow_stall (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .active_i(narrow_active),
+      .limit_i (narrow_limit),
+      .queued_i(narrow_queued),
+      .sent_i  (narrow_sent),
+      .stall_o (narrow_stall),
+      .class_o (narrow_class)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n && narrow_stall) begin
+      narrow_count++;
+      narrow_cycle = cycle;
+      narrow_classes = narrow_classes | narrow_class;
+    end
+  end
+
   // SOURCE DRIVERS
   // Drivers 0..NumPorts-1 are the ingress ports, then the outbound path, then the
   // read data path of each egress port. Synthesized completions have their own.
@@ -913,6 +949,121 @@ module tb_tx;
     end
   end
 
+  // NARROW TIMER PHASES
+  // Each case starts from an idle timer and ends with the class idle again
+  task automatic narrow_idle();
+    narrow_active <= 1'b1;
+    narrow_queued <= '0;
+    narrow_sent <= '0;
+    repeat (4) @(posedge clk);
+    narrow_count = 0;
+    narrow_classes = '0;
+  endtask
+
+  // The window is in cycles after the write, as the monitor counts them
+  task automatic narrow_expect(string label, int unsigned reports, logic [2:0] classes,
+                               int unsigned written, int unsigned first, int unsigned last);
+    if (narrow_count == 0) begin
+      $display("tb_tx: narrow timer, %s: no stall report", label);
+    end else begin
+      $display("tb_tx: narrow timer, %s: %0d stall reports, classes %b, the last %0d %s", label,
+               narrow_count, narrow_classes, int'(narrow_cycle) - int'(written),
+               "cycles after the write");
+    end
+    if (narrow_count != reports || (reports != 0 && narrow_classes != classes)) begin
+      fail($sformatf("narrow timer, %s: %0d stall reports, classes %b, expected %0d, classes %b",
+                     label, narrow_count, narrow_classes, reports, classes));
+    end else if (reports != 0 && (narrow_cycle < written + first || narrow_cycle > written + last))
+    begin
+      fail($sformatf("narrow timer, %s: stall reported %0d cycles after the write, expected %0d to %0d",
+                     label, int'(narrow_cycle) - int'(written), first, last));
+    end
+  endtask
+
+  task automatic run_narrow_phases();
+    localparam int unsigned Saturate = 300;  // waiting cycles past the all-ones count
+    int unsigned written;
+
+    // A non-zero limit written after the count saturated under a zero limit
+    // is met at once, and the wait is reported once, also when the limit is
+    // written again
+    narrow_idle();
+    narrow_limit <= '0;
+    narrow_queued <= 3'b010;
+    repeat (Saturate) @(posedge clk);
+    narrow_expect("saturated under a zero limit", 0, 3'b000, cycle, 0, 0);
+    narrow_limit <= NarrowWidth'(40);
+    written = cycle;
+    repeat (100) @(posedge clk);
+    narrow_expect("limit written after saturation", 1, 3'b010, written, 0, 3);
+    narrow_limit <= '0;
+    repeat (10) @(posedge clk);
+    narrow_limit <= NarrowWidth'(200);
+    repeat (100) @(posedge clk);
+    narrow_expect("limit rewritten after the report", 1, 3'b010, written, 0, 3);
+
+    // A limit set to zero under a wait holds the report until a non-zero
+    // limit comes back
+    narrow_idle();
+    narrow_limit <= NarrowWidth'(100);
+    narrow_queued <= 3'b001;
+    repeat (50) @(posedge clk);
+    narrow_limit <= '0;
+    repeat (Saturate) @(posedge clk);
+    narrow_expect("limit written to zero under a wait", 0, 3'b000, cycle, 0, 0);
+    narrow_limit <= NarrowWidth'(100);
+    written = cycle;
+    repeat (20) @(posedge clk);
+    narrow_expect("limit restored under a wait", 1, 3'b001, written, 0, 3);
+
+    // The wait ends in the cycle in which the limit is written, and the next
+    // TLP of the class waits from there
+    narrow_idle();
+    narrow_limit <= '0;
+    narrow_queued <= 3'b100;
+    repeat (Saturate) @(posedge clk);
+    narrow_limit <= NarrowWidth'(40);
+    narrow_sent <= 3'b100;
+    written = cycle;
+    @(posedge clk);
+    narrow_sent <= '0;
+    repeat (100) @(posedge clk);
+    narrow_expect("wait ended as the limit was written", 1, 3'b100, written, 38, 44);
+
+    // Link down or containment clears a saturated count
+    narrow_idle();
+    narrow_limit <= '0;
+    narrow_queued <= 3'b010;
+    repeat (Saturate) @(posedge clk);
+    narrow_active <= 1'b0;
+    repeat (2) @(posedge clk);
+    narrow_limit <= NarrowWidth'(40);
+    written = cycle;
+    repeat (4) @(posedge clk);
+    narrow_active <= 1'b1;
+    repeat (100) @(posedge clk);
+    narrow_expect("limit written while not normal", 1, 3'b010, written, 42, 48);
+
+    // A limit lowered below a running count is met at once
+    narrow_idle();
+    narrow_limit <= NarrowWidth'(200);
+    narrow_queued <= 3'b001;
+    repeat (100) @(posedge clk);
+    narrow_limit <= NarrowWidth'(50);
+    written = cycle;
+    repeat (150) @(posedge clk);
+    narrow_expect("limit lowered below the count", 1, 3'b001, written, 0, 3);
+
+    // A limit of one fires in the first waiting cycle of every wait
+    narrow_idle();
+    narrow_limit <= NarrowWidth'(1);
+    narrow_queued <= 3'b111;
+    written = cycle;
+    repeat (20) @(posedge clk);
+    narrow_expect("limit of one", 1, 3'b111, written, 0, 3);
+    narrow_idle();
+  endtask
+
   // HELPERS
   task automatic wait_drained(int unsigned limit);
     int unsigned waited;
@@ -1043,6 +1194,12 @@ module tb_tx;
     peer_rsp_valid = '0;
     peer_rsp = '0;
     link_up = '1;
+    narrow_active = 1'b1;
+    narrow_limit = '0;
+    narrow_queued = '0;
+    narrow_sent = '0;
+    narrow_count = 0;
+    narrow_classes = '0;
     for (int port = 0; port < NumPorts; port++) begin
       cfg.port[port].wrr_weight = 4'd1;
       cfg.port[port].mps = Mps256;
@@ -1589,6 +1746,9 @@ module tb_tx;
       wait_drained(20000);
     end
     cfg.egress_stall_limit = '0;
+
+    // R6-18: the narrow timer, whose count saturates within a phase
+    run_narrow_phases();
 
     // A request held for credits while more than 2048 younger writes pass it is
     // still the oldest once its credits come
