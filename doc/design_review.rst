@@ -13,7 +13,8 @@ left by the R4-2 and R4-4 fixes, and R5-4 was found by
 R6-6 to R6-8 were found by reading the RTL, R6-9 by
 ``test_cpu_np_after_mmio``, R6-10 to R6-13 by ``test_stuck_credits``, and
 R6-14 to R6-16 by reading the RTL, R6-14 and R6-16 confirmed by a probe
-simulation before the fix.
+simulation before the fix. R6-18 was found by reading the RTL and confirmed
+by its unit-test phase before the fix.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -724,6 +725,29 @@ that covers it.
      - ``tb_tx`` phase that lowers the limit from 1,600 to 400 at count
        800 and expects one non-posted stall within two cycles; assertion
        ``stall_once_per_wait``
+   * - R6-18
+     - A class waits while ``EGRESS_STALL_LIMIT`` is zero, and its timer
+       reaches all ones (2^24 - 1 cycles, about 47 ms). The timer used the
+       all-ones count also to mark a wait as reported, so a non-zero limit
+       written while the wait went on was never met, and the stuck port was
+       never contained. The same held for a limit set to zero under a wait
+       and restored after the count saturated. A ``tb_tx`` phase on a
+       timer with an 8-bit count showed no stall after the limit went from
+       zero to 40 at saturation.
+     - medium
+     - Each class has its own reported flag, cleared when the wait ends,
+       and the count only saturates. The compare is one bit wider than the
+       count, so a saturated count meets every limit. A non-zero limit
+       written under a wait that has not been reported fires at once when
+       the class has waited as long, and otherwise when the wait reaches
+       it.
+     - ``tb_tx`` narrow timer phase (8-bit count: limit written after
+       saturation, rewritten after the report, set to zero and restored,
+       written as the wait ends, written while the port is not normal,
+       lowered below the count, limit of one); assertion
+       ``stall_within_written_limit``; top-level
+       ``test_egress_stall_enable`` (limit written from zero under a
+       1,000-cycle wait, both builds)
 
 PTM root
 --------

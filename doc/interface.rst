@@ -571,6 +571,16 @@ still takes posted writes is found. A class that has waited
 ``EGRESS_STALL_LIMIT`` cycles is reported as a stall, and with the trigger
 enabled ``link_disable_o`` rises 2 to 4 cycles later.
 
+The timer runs also while the limit is zero, and the limit is a threshold on
+the whole wait. A non-zero limit written while a class waits is therefore
+met at once when the class has already waited as long, however long that is,
+and otherwise when the wait reaches it. A class is reported at most once per
+wait, so writing the limit again after a report, or setting it to zero and
+back, reports nothing more. A write of zero under a wait holds the report
+until a non-zero limit is written. A wait ends, and its count with it, when
+the last beat of a TLP of the class is taken in the cycle of the write, or
+when the port leaves normal state.
+
 When a peer read is closed early (containment or link down of its target
 or of its requester, or a timeout), any of its completions still queued at
 the requester's egress port are cancelled, however long they wait there.
@@ -654,6 +664,9 @@ Let S be the last cycle in which the withheld class of q had nothing
 queued or sent the last beat of a TLP. With the egress stall trigger of q
 enabled and ``EGRESS_STALL_LIMIT`` non-zero and not written since cycle S,
 q is not normal from cycle S + ``EGRESS_STALL_LIMIT`` + 4 at the latest.
+When a non-zero limit L is written after cycle S in a transfer whose PREADY
+is high in cycle W, and not written again, q is not normal from the later of
+cycles S + L + 4 and W + 4 at the latest.
 There is no such bound when the trigger is disabled, when the limit is
 zero, or when the partner grants credits for at least one TLP of the class
 in every ``EGRESS_STALL_LIMIT`` cycles.

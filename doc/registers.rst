@@ -157,8 +157,9 @@ Global registers
      - Cycles that one class (posted, non-posted or completion) of a port
        may hold a TLP without sending one before an egress stall is
        reported (1 ms at reset). A class that has already waited as long
-       as a newly written limit is reported at once. Zero disables the
-       detector
+       as a newly written limit is reported at once, also when the limit
+       was zero for the whole wait. Each wait is reported once. Zero
+       disables the detector, whose timers keep counting
 
 Per-port registers
 ------------------
