@@ -89,6 +89,7 @@ module cal_tx_stall
   // that many cycles, the cycle in which it arrives counted as the first,
   // however long the class had waited before.
   logic [LimitWidth-1:0] check_limit_q;
+  logic [NumClasses-1:0] check_fired_q;
   logic [NumClasses-1:0] check_armed_q;
   logic [NumClasses-1:0][LimitWidth-1:0] check_since_q;
   logic limit_written;
@@ -98,12 +99,14 @@ module cal_tx_stall
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       check_limit_q <= '0;
+      check_fired_q <= '0;
       check_armed_q <= '0;
       check_since_q <= '0;
     end else begin
       check_limit_q <= limit_i;
       for (int unsigned cls = 0; cls < NumClasses; cls++) begin
-        if (!waiting[cls] || hit[cls] || reported_q[cls] || (limit_i == '0)) begin
+        check_fired_q[cls] <= waiting[cls] && (check_fired_q[cls] || hit[cls]);
+        if (!waiting[cls] || hit[cls] || check_fired_q[cls] || (limit_i == '0)) begin
           check_armed_q[cls] <= 1'b0;
           check_since_q[cls] <= '0;
         end else if (limit_written) begin
