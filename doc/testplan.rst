@@ -511,6 +511,16 @@ Tests
        and link disable). The other class sent TLPs in the meantime. The
        waiting reads get UR within 360 cycles.
      - R2-3
+   * - ``test_egress_stall_enable``
+     - ``EGRESS_STALL_LIMIT`` of zero while the target's partner withholds
+       non-posted credits and a peer read waits. The limit is written to
+       200 after 1,000 cycles of the wait, and in a second round to 600
+       after 300 cycles.
+     - Containment with cause egress stall at most 4 cycles after the
+       PREADY cycle of the first write, and after the second write no
+       earlier than 600 cycles after the read's last beat and at most 16
+       cycles later. The read gets UR within 360 cycles.
+     - R6-18
    * - ``test_contain_release_random``
      - One port is contained and released once per trigger (malformed,
        overflow, poisoned, source validation, ERR_NONFATAL, ERR_FATAL, link

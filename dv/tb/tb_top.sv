@@ -317,6 +317,7 @@ module tb_top
 `endif
   `include "test_peer_late_cpl.svh"
   `include "test_egress_stall_np.svh"
+  `include "test_egress_stall_enable.svh"
   `include "test_contain_release_random.svh"
   `include "test_egress_fanin.svh"
   `include "cal_cpu_lib.svh"
@@ -437,6 +438,7 @@ module tb_top
 `endif
       "test_peer_late_cpl": return 1'b1;
       "test_egress_stall_np": return 1'b1;
+      "test_egress_stall_enable": return 1'b1;
       "test_contain_release_random": return 1'b1;
       "test_egress_fanin": return 1'b1;
       "test_cpu_tags_per_port": return 1'b1;
@@ -545,6 +547,7 @@ module tb_top
 `endif
   `CAL_TEST_PROCESS(test_peer_late_cpl)
   `CAL_TEST_PROCESS(test_egress_stall_np)
+  `CAL_TEST_PROCESS(test_egress_stall_enable)
   `CAL_TEST_PROCESS(test_contain_release_random)
   `CAL_TEST_PROCESS(test_egress_fanin)
   `CAL_TEST_PROCESS(test_cpu_tags_per_port)
