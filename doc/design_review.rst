@@ -745,9 +745,11 @@ that covers it.
        saturation, rewritten after the report, set to zero and restored,
        written as the wait ends, written while the port is not normal,
        lowered below the count, limit of one); assertion
-       ``stall_within_written_limit``; top-level
+       ``stall_within_written_limit``, which fails on the old timer in
+       that phase; top-level
        ``test_egress_stall_enable`` (limit written from zero under a
-       1,000-cycle wait, both builds)
+       1,000-cycle wait, both builds), which does not reach the saturated
+       24-bit count
 
 PTM root
 --------
