@@ -67,16 +67,16 @@ large build alone (``make synth BUILDS=large``), beside each other on two
 threads each. Both met the clock with no failing endpoint. The worst paths
 still run from ``link_fc_limit_i`` into the eligibility flags and heads of
 the egress class queues (+53.3 ps large, +164.5 ps small). The large build
-lost 81 ps there against commit ``6b021f2`` and the small build 21 ps. We
-did not trace which change moved them. In the worst path of the large build
-(the posted queue of egress port 7) two inverters in a row drive 42 and 41
-loads and take 411 ps, because synthesis did not buffer that net. Of the 200
+lost 81 ps there against commit ``6b021f2`` [#absent]_ and the small build 21
+ps. We did not trace which change moved them. In the worst path of the large
+build (the posted queue of egress port 7) two inverters in a row drive 42 and
+41 loads and take 411 ps, because synthesis did not buffer that net. Of the 200
 worst endpoints of the large build (+53.3 to +221.2 ps), 182 are egress
 queue registers, 14 are receive data credit counters, two are a pick
 register of the CPU path (+206.9 ps), one is in the time divider and one
 in a target record of a receive header queue. None is in ``cal_drd``.
 
-The rows of commit ``6b021f2`` are both builds with the PTM root
+The rows of commit ``6b021f2`` [#absent]_ are both builds with the PTM root
 (``cal_ptm``, the time base epoch and the shared converter, the PTM decode
 in ``cal_rx``, the PTM source of the egress ports and the report of
 ``cal_tx``) and the egress fix that lets a request become eligible in the
@@ -88,8 +88,8 @@ small). No path into ``cal_ptm`` was among the worst paths that the report
 lists (20 pairs of buses in the large build, 12 in the small). The two
 builds ran as on commit ``cb16612``.
 
-The row of commit ``7217d07`` is the small build alone, after the fixes
-that take a route read into the drained decision of ``cal_err`` in the
+The row of commit ``7217d07`` [#absent]_ is the small build alone, after the
+fixes that take a route read into the drained decision of ``cal_err`` in the
 cycle of its take, flag a read routed to a port that is not normal at the
 head of the non-posted receive queue, and compare a quarantine record of
 ``cal_drd`` with its target's completion count. It met the clock with no
@@ -135,21 +135,21 @@ rows are the runs before this work, kept for comparison.
      - 410, 99,297 um\ :sup:`2`
      - +53 ps
      - 0
-   * - Small, commit ``6b021f2``
+   * - Small, commit ``6b021f2`` [#absent]_
      - 479,198
      - 112,769
      - 93,167
      - 92, 21,499 um\ :sup:`2`
      - +185 ps
      - 0
-   * - Large, commit ``6b021f2``
+   * - Large, commit ``6b021f2`` [#absent]_
      - 2,417,998
      - 476,553
      - 451,497
      - 410, 99,297 um\ :sup:`2`
      - +134 ps
      - 0
-   * - Small, commit ``7217d07``
+   * - Small, commit ``7217d07`` [#absent]_
      - 469,427
      - 110,006
      - 91,555
@@ -219,10 +219,84 @@ rows are the runs before this work, kept for comparison.
 The synthesis estimate of the layout gives +451 ps (small) and +439 ps
 (large) on commit ``cb16612``, +507 ps (small) and +407 ps (large) on the
 design released with commits ``b108827`` and ``a89acdb``, and +455 ps for
-the small build on commit ``7217d07``. Against commit ``5ddbf6a`` the large build lost about 390,000
-cells and 106,000 registers, most of them from the receive queues and from
-the division circuits that the old round robins of the CPU path indexed
-with ``%``.
+the small build on commit ``7217d07`` [#absent]_. Against commit ``5ddbf6a``
+the large build lost about 390,000 cells and 106,000 registers, most of them
+from the receive queues and from the division circuits that the old round
+robins of the CPU path indexed with ``%``.
+
+Early pass on commit ``bb269b2``
+--------------------------------
+
+Against commit ``cb16612``, commit ``bb269b2`` adds the staged read-out of
+``cal_drd`` (the staging buffer of each port, the completion RAM in blocks
+and the closure offers), the parked CPU requests of ``cal_outb``, the peer
+completion hand-back at the ingress push engine with its fit check at the
+egress side, and the larger read completion RAM of the small build. We
+synthesized the small build on it before the release pass. The table above
+keeps the rows of the commits it names, and this table holds only this run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+     - Worst setup slack
+     - Failing endpoints
+     - Target
+   * - Small, commit ``bb269b2``
+     - 488,884
+     - 113,831
+     - 98,599
+     - 116 (72 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 28
+       ``fakeregfile_32x46``), 25,790 um\ :sup:`2`
+     - -356 ps
+     - 44
+     - ``make synth BUILDS=small``
+
+The small build misses the clock on this commit. The synthesis estimate of
+the layout gives -88 ps. The 44 failing endpoints fall in two groups.
+
+* 17 are the counts of completion RAM blocks that each port holds in a read
+  channel (``held_q`` in ``cal_drd_chan``), down to -356.0 ps in channel 1,
+  -287.6 ps in channel 0 and -12.6 ps in channel 2. The worst path starts
+  at the read pointer of port 0's landed-read FIFO in channel 1 and passes
+  75 cells. It reads the slot of the FIFO head, picks the port that starts a
+  read-out and takes the block of its read (``start_entry``, lines 354 to
+  408 of ``rtl/drd/cal_drd_chan.sv``). It then decodes the returned blocks
+  and counts them for each port (lines 121 to 138) before the count update
+  (lines 154 to 157). The RTL builds that count as a chain over every block
+  of the channel, 22 in the small build and 45 in the large one. In channel
+  0 the worst path starts at the ID register of the AXI read data
+  (``r_id_q``) and reaches the same count through the slot of the landing
+  read (lines 254 to 276), in 63 cells.
+* 27 are eligibility flags of the egress class queues of port 0, down to
+  -75.8 ps, from ``link_fc_limit_i``. This is the path of the earlier rows,
+  through the credit check of ``cal_tx``, the posted pop, the posted count
+  of the cycle (``posted_sent_d`` in ``cal_order_egress_port``) and the
+  stamp compare of every queue entry. It passes 40 cells and lost 240 ps
+  against commit ``cb16612``. Two inverters in a row drive 47 and 39 loads
+  and take 344 ps, because synthesis did not buffer that net. We did not
+  trace which change moved this path.
+
+Synthesized alone at the small build's sizes (``make pnr-synth-drd
+PNR_PARAMETERS_drd=Build=1``, with 89,201 cells), ``cal_drd`` met the clock
+by +312.5 ps on the same commit. Its worst path ends in the same block
+counts (channel 2) but starts at ``ctl_i`` and passes 49 cells, where the
+flat run of the build built this logic in up to 75. The logic into these
+counts therefore meets the clock in one synthesis and misses it by 356 ps in
+the other. We did not find what makes the flat run build it deeper.
+
+The 24 added macros are the completion RAM of each of the three channels,
+now 384 beats in three rows of four ``fakeregfile_128x64`` instead of two,
+and the staging buffer of each port, 32 beats of 266 bits in six
+``fakeregfile_32x46``. The run took 2 min 19 s (122 s of CPU time, 1.4 GB)
+on two threads, beside one unit layout on a machine loaded to 2 to 10 by
+other work. The large build was not run on this commit, because that load
+stayed at 7 to 10 for 25 minutes after these runs and a large build
+needs 6.7 GB and about two cores for eight minutes or more.
 
 Cells by unit
 -------------
@@ -510,6 +584,11 @@ combinational.
 Known issues
 ------------
 
+* The small build of commit ``bb269b2`` misses the clock by 356 ps, with 44
+  failing endpoints in the block counts of ``cal_drd_chan`` and the
+  eligibility flags of the egress class queues (``Early pass on commit
+  bb269b2``). The large build was not run on that commit, and it has 45
+  blocks in each read channel where the small build has 22.
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
@@ -525,3 +604,7 @@ Known issues
   earlier large-build run on an idle machine took about half an hour.
 * The summary lists the worst paths from the 200 worst endpoints only, so
   where wide buses fill that list it shows fewer than twenty distinct paths.
+
+.. [#absent] This commit is not in this repository's history, so its tree
+   cannot be checked out here. The text that names it came in with commit
+   ``baf869b``.
