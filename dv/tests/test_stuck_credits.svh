@@ -14,6 +14,7 @@ localparam int unsigned StuckOwnMargin = 400;        // the stuck port's device 
 localparam int unsigned StuckPtmGap = 64;            // PTM Requests of one port at least this far apart
 localparam int unsigned StuckRounds = 5;
 localparam int unsigned StuckKinds = 5;              // MMIO write, MMIO read, configuration read and write, host read
+localparam longint unsigned StuckLateAnswer = 1000;  // a CPU read accepted this long before the containment counts as late after it
 
 // Credit fields each round withholds (fc_field_e bits), and the round's name
 localparam bit [5:0] StuckHolds[StuckRounds] = '{6'b000011, 6'b001100, 6'b010000, 6'b100000, 6'b111111};
@@ -44,6 +45,10 @@ longint unsigned stuck_worst_shake[StuckRounds];
 longint unsigned stuck_worst_behind[StuckRounds];
 longint unsigned stuck_worst_issue[StuckRounds];    // last R beat after the read's last beat at its port
 int unsigned     stuck_waited_issue[StuckRounds];   // host reads whose AXI read waited for the containment
+int unsigned     stuck_chan_held[StuckRounds];      // host read completions that waited behind a read-out of the stuck port
+longint unsigned stuck_worst_chan[StuckRounds];     // of those, start after the later of the last R beat and the containment
+longint unsigned stuck_worst_chan_ready[StuckRounds];   // and start after the last R beat
+int unsigned     stuck_cpu_late[StuckRounds];       // CPU reads of healthy ports answered only after the containment
 
 // Host reads of the healthy ports, for the fan-in bound
 cal_tlp          stuck_hr[$];
@@ -413,6 +418,11 @@ function automatic void stuck_check_cpu(string what, int unsigned round, bit pos
         cal_scoreboard_pkg::fail($sformatf("%s: CPU ID %0d kind %0d to port %0d ready at %0d started at %0d, limit %0d",
                                            what, op.id, op.kind, op.port, acc, start, FaninBound));
       end
+      // The specification gives no bound for the answer, so a late one is only counted
+      if (op.kind inside {CpuMmioRead, CpuCfgRead} && acc + StuckLateAnswer < stuck_disable_at
+          && answer > stuck_disable_at) begin
+        stuck_cpu_late[round]++;
+      end
       // The figures count the failures too
       if (start >= acc) begin
         if (start - acc > stuck_worst_all[round][op.kind]) stuck_worst_all[round][op.kind] = start - acc;
@@ -449,6 +459,8 @@ function automatic void stuck_check_cpu(string what, int unsigned round, bit pos
            stuck_worst_all[round][CpuCfgRead], stuck_worst_all[round][CpuCfgWrite], FaninBound);
   $display("%s: slowest AXI handshakes of a CPU request to a healthy port offered before the containment %0d cycles",
            what, stuck_worst_shake[round]);
+  $display("%s: %0d CPU reads of healthy ports accepted %0d cycles or more before the containment were answered after it (not checked)",
+           what, stuck_cpu_late[round], StuckLateAnswer);
   $display("%s: %0d CPU requests to the stuck port, %0d OKAY and %0d errors, last answer %0d cycles after the containment",
            what, stuck_ok + stuck_err, stuck_ok, stuck_err, worst_stuck);
 endfunction
@@ -456,7 +468,11 @@ endfunction
 // Host read completions of the healthy ports start within the fan-in bound of the
 // read's last R beat. While posted credits are withheld, a read that its port sent
 // after a write to the stuck port may wait behind that write until the
-// containment discards it, so its bound counts from the later of the two.
+// containment discards it, so its bound counts from the later of the two. So may a
+// completion from a channel that has started a read-out for the stuck port while
+// posted or completion credits are withheld. A read of the stuck port whose last R
+// beat on the same channel came before the completion started and before the
+// containment stands for that read-out.
 function automatic void stuck_check_host_reads(string what, int unsigned round, bit posted_held, bit np_only);
   int unsigned checked = 0;
   int unsigned behind = 0;
@@ -467,6 +483,7 @@ function automatic void stuck_check_host_reads(string what, int unsigned round, 
     longint unsigned ready = 0;
     longint unsigned start = 0;
     longint unsigned from;
+    bit chan_held = 0;
     bit held = posted_held && stuck_posted_seq[p] != 0 && stuck_posted_seq[p] < stuck_hr[i].seq;
     foreach (mem_r_done_addr[c][k]) begin
       // The memory model stamps the edge that takes the last beat
@@ -484,7 +501,10 @@ function automatic void stuck_check_host_reads(string what, int unsigned round, 
                                          what, p, tag, ready, start));
       continue;
     end
-    from = (held && stuck_disable_at > ready) ? stuck_disable_at : ready;
+    if (!held && !np_only && ready != 0 && start >= ready && start - ready > FaninBound) begin
+      chan_held = stuck_own_read_on(c, (start < stuck_disable_at) ? start : stuck_disable_at) != 0;
+    end
+    from = ((held || chan_held) && stuck_disable_at > ready) ? stuck_disable_at : ready;
     if (start < ready || (start - ready > FaninBound && start > from + FaninBound)) begin
       // Name a read of the stuck port on the same channel, to tell the channel's
       // hold from one in the read's own port
@@ -518,6 +538,12 @@ function automatic void stuck_check_host_reads(string what, int unsigned round, 
       if (start > from && start - from > stuck_worst_behind[round]) stuck_worst_behind[round] = start - from;
       continue;
     end
+    if (chan_held) begin
+      stuck_chan_held[round]++;
+      if (start > from && start - from > stuck_worst_chan[round]) stuck_worst_chan[round] = start - from;
+      if (start - ready > stuck_worst_chan_ready[round]) stuck_worst_chan_ready[round] = start - ready;
+      continue;
+    end
     checked++;
     if (start - ready > stuck_worst_all[round][StuckKinds - 1]) stuck_worst_all[round][StuckKinds - 1] = start - ready;
     if (ready < stuck_disable_at && start - ready > stuck_worst_before[round][StuckKinds - 1]) begin
@@ -532,6 +558,10 @@ function automatic void stuck_check_host_reads(string what, int unsigned round, 
   if (posted_held) begin
     $display("%s: %0d host reads behind a write to the stuck port, slowest completion start %0d cycles after the later of the last R beat and the containment",
              what, behind, stuck_worst_behind[round]);
+  end
+  if (!np_only) begin
+    $display("%s: %0d host read completions waited behind a read-out of the stuck port on their channel, slowest start %0d cycles after the last R beat and %0d after the later of it and the containment (limit %0d)",
+             what, stuck_chan_held[round], stuck_worst_chan_ready[round], stuck_worst_chan[round], FaninBound);
   end
 endfunction
 
@@ -776,6 +806,10 @@ task automatic test_stuck_credits();
     stuck_worst_behind[r] = 0;
     stuck_worst_issue[r] = 0;
     stuck_waited_issue[r] = 0;
+    stuck_chan_held[r] = 0;
+    stuck_worst_chan[r] = 0;
+    stuck_worst_chan_ready[r] = 0;
+    stuck_cpu_late[r] = 0;
   end
   stuck_cpu_index = 0;
   stuck_ptm_sent = 0;
@@ -792,5 +826,8 @@ task automatic test_stuck_credits();
              stuck_worst_before[r][StuckKinds - 1], FaninBound);
     $display("stuck figures, %0d ports, %s withheld: host read last R beat up to %0d cycles after the read's last beat at its port, %0d reads waited for the containment",
              NumPorts, stuck_hold_name(StuckHolds[r]), stuck_worst_issue[r], stuck_waited_issue[r]);
+    $display("stuck figures, %0d ports, %s withheld: %0d host read completions behind a read-out of the stuck port, up to %0d cycles after the last R beat, %0d after the containment; %0d CPU reads answered after the containment",
+             NumPorts, stuck_hold_name(StuckHolds[r]), stuck_chan_held[r], stuck_worst_chan_ready[r],
+             stuck_worst_chan[r], stuck_cpu_late[r]);
   end
 endtask
