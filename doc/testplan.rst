@@ -761,6 +761,26 @@ Tests
        simulator), where the other ports' requests start 2,940 to 2,950
        cycles after their offer, just after the containment.
      - R6-10
+   * - ``test_stuck_posted_hold``
+     - Both builds, ``EGRESS_STALL_LIMIT`` of 2,000. The last port's
+       partner grants no posted credits. Port 0's device sends it twelve
+       256-byte peer writes, so that the first eight fill its 2 KB of
+       posted egress payload and the rest wait at port 0. Behind them port
+       0 receives four host writes, four 64-byte host reads, two MSIs, two
+       peer reads to the stuck port and (large build) two peer writes and
+       two peer reads to port 1. The CPU then sends four MMIO reads to
+       port 0's device. The stuck port is contained by the egress stall,
+       drained, released, and takes one more write from port 0.
+     - Containment 2,000 to 2,016 cycles after the first write's last
+       beat. No host memory AW or AR, doorbell AW, peer TLP of port 0 at
+       port 1 or R beat of the CPU reads before the containment. The CPU
+       reads start at port 0 within 360 cycles of their AR. After the
+       containment both peer reads to the stuck port get UR within 360
+       cycles, each host read completion starts within 360 cycles of its
+       last R beat, each CPU read is answered once with OKAY, and
+       everything else is delivered once through the scoreboard. Credits
+       and error logs at the end.
+     -
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
        to channel 1, then B released one a cycle.

@@ -493,6 +493,7 @@ module tb_top
       "test_cpl_stuck_dest": return 1'b1;
       "test_contain_tag_reuse": return 1'b1;
       "test_cpu_np_stuck": return 1'b1;
+      "test_stuck_posted_hold": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -627,5 +628,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_contain_tag_reuse)
   `include "test_cpu_np_stuck.svh"
   `CAL_TEST_PROCESS(test_cpu_np_stuck)
+  `include "test_stuck_posted_hold.svh"
+  `CAL_TEST_PROCESS(test_stuck_posted_hold)
 
 endmodule
