@@ -14,7 +14,7 @@ localparam int unsigned StuckOwnMargin = 400;        // the stuck port's device 
 localparam int unsigned StuckPtmGap = 64;            // PTM Requests of one port at least this far apart
 localparam int unsigned StuckRounds = 5;
 localparam int unsigned StuckKinds = 5;              // MMIO write, MMIO read, configuration read and write, host read
-localparam longint unsigned StuckLateAnswer = 1000;  // a CPU read accepted this long before the containment counts as late after it
+localparam longint unsigned StuckLateAnswer = 1000;  // a CPU read that started this long before the containment and is answered after it waited for it
 
 // Credit fields each round withholds (fc_field_e bits), and the round's name
 localparam bit [5:0] StuckHolds[StuckRounds] = '{6'b000011, 6'b001100, 6'b010000, 6'b100000, 6'b111111};
@@ -418,10 +418,17 @@ function automatic void stuck_check_cpu(string what, int unsigned round, bit pos
         cal_scoreboard_pkg::fail($sformatf("%s: CPU ID %0d kind %0d to port %0d ready at %0d started at %0d, limit %0d",
                                            what, op.id, op.kind, op.port, acc, start, FaninBound));
       end
-      // The specification gives no bound for the answer, so a late one is only counted
-      if (op.kind inside {CpuMmioRead, CpuCfgRead} && acc + StuckLateAnswer < stuck_disable_at
+      // The device answers in 20 cycles, so a read that started long before the
+      // containment and is answered only after it waited for the stuck port. That
+      // is allowed only while posted credits are withheld, behind a write of the
+      // read's port to the stuck port.
+      if (op.kind inside {CpuMmioRead, CpuCfgRead} && start != 0 && start + StuckLateAnswer < stuck_disable_at
           && answer > stuck_disable_at) begin
         stuck_cpu_late[round]++;
+        if (!posted_held) begin
+          cal_scoreboard_pkg::fail($sformatf("%s: CPU read ID %0d kind %0d to port %0d started at the port at %0d and was answered at %0d, after the containment at %0d",
+                                             what, op.id, op.kind, op.port, start, answer, stuck_disable_at));
+        end
       end
       // The figures count the failures too
       if (start >= acc) begin
@@ -459,8 +466,8 @@ function automatic void stuck_check_cpu(string what, int unsigned round, bit pos
            stuck_worst_all[round][CpuCfgRead], stuck_worst_all[round][CpuCfgWrite], FaninBound);
   $display("%s: slowest AXI handshakes of a CPU request to a healthy port offered before the containment %0d cycles",
            what, stuck_worst_shake[round]);
-  $display("%s: %0d CPU reads of healthy ports accepted %0d cycles or more before the containment were answered after it (not checked)",
-           what, stuck_cpu_late[round], StuckLateAnswer);
+  $display("%s: %0d CPU reads of healthy ports started %0d cycles or more before the containment were answered after it%s",
+           what, stuck_cpu_late[round], StuckLateAnswer, posted_held ? " (allowed in this round)" : "");
   $display("%s: %0d CPU requests to the stuck port, %0d OKAY and %0d errors, last answer %0d cycles after the containment",
            what, stuck_ok + stuck_err, stuck_ok, stuck_err, worst_stuck);
 endfunction
