@@ -711,11 +711,11 @@ Tests
        read-out for the stuck port on that channel. Their number and
        worst delays are printed. A late host read completion is reported
        with whether its channel had returned a host read of the stuck
-       port. A CPU read of a healthy port that started at its port 1,000
-       cycles or more before the containment (its device answers in 20
-       cycles) and is answered only after it has waited for the stuck
-       port, which fails in the non-posted and completion rounds and is
-       counted in the others. The worst start after ready at healthy
+       port. A CPU read of a healthy port whose completion reached the
+       port 1,000 cycles or more before the containment and that is
+       answered only after it has waited for the stuck port, which fails
+       in the non-posted and completion rounds and is counted in the
+       others. The worst start after ready at healthy
        ports before the containment is printed per round and kind
        (``stuck figures``). Credits and error logs after every round.
        Known in the runs that ``dv/tests/list.txt`` lists with their

@@ -14,7 +14,7 @@ localparam int unsigned StuckOwnMargin = 400;        // the stuck port's device 
 localparam int unsigned StuckPtmGap = 64;            // PTM Requests of one port at least this far apart
 localparam int unsigned StuckRounds = 5;
 localparam int unsigned StuckKinds = 5;              // MMIO write, MMIO read, configuration read and write, host read
-localparam longint unsigned StuckLateAnswer = 1000;  // a CPU read that started this long before the containment and is answered after it waited for it
+localparam longint unsigned StuckLateAnswer = 1000;  // a CPU completion that arrived this long before the containment and is answered after it waited for it
 
 // Credit fields each round withholds (fc_field_e bits), and the round's name
 localparam bit [5:0] StuckHolds[StuckRounds] = '{6'b000011, 6'b001100, 6'b010000, 6'b100000, 6'b111111};
@@ -67,12 +67,19 @@ longint unsigned stuck_shake_at[256];
 bit [7:0]        stuck_w_id;            // the write whose W beats the CPU model sends
 longint unsigned stuck_class_eop[MaxPorts][3];
 tlp_class_e      stuck_tx_class[MaxPorts];
+bit [7:0]        stuck_rx_cpl_tag[MaxPorts][$];   // completions for the CPU at each port, by tag
+longint unsigned stuck_rx_cpl_at[MaxPorts][$];
 
 always @(posedge clk) begin
   if (rst_n) begin
     if (cpu_awvalid && cpu_awready) stuck_aw_at[cpu_awid] = cal_scoreboard_pkg::now + 1;
     if (cpu_wvalid && cpu_wready && cpu_w.last) stuck_w_last_at[stuck_w_id] = cal_scoreboard_pkg::now + 1;
     for (int p = 0; p < NumPorts; p++) begin
+      if (link_rx[p].valid && link_rx[p].sop && ref_class(link_rx[p].hdr) == ClassCpl
+          && ref_requester_id(link_rx[p].hdr) == own_id(p)) begin
+        stuck_rx_cpl_tag[p].push_back(ref_tag(link_rx[p].hdr));
+        stuck_rx_cpl_at[p].push_back(cal_scoreboard_pkg::now + 1);
+      end
       if (link_tx[p].valid && link_tx_ready[p] && link_up_sig[p]) begin
         if (link_tx[p].sop) stuck_tx_class[p] = ref_class(link_tx[p].hdr);
         if (link_tx[p].eop) stuck_class_eop[p][stuck_tx_class[p]] = cal_scoreboard_pkg::now + 1;
@@ -348,22 +355,41 @@ function automatic longint unsigned stuck_cpu_answer(mix_cpu_op_t op, output axi
   return 0;
 endfunction
 
-// Start cycle of the first TLP of a CPU request at its port, zero when none left
-function automatic longint unsigned stuck_cpu_start(mix_cpu_op_t op);
+// Index of the first TLP of a CPU request among its port's requests, -1 when none
+function automatic int stuck_cpu_request(mix_cpu_op_t op);
   int unsigned p = op.port;
   for (int i = 0; i < own_req_hdr[p].size(); i++) begin
     tlp_hdr_t h = own_req_hdr[p][i];
     bit [7:0] ft = h[0][31:24];
     case (op.kind)
-      CpuMmioWrite: if (ref_is_mem_write(h) && (ref_addr(h) >> 5) == (64'(op.addr) >> 5)) return own_req_cycle[p][i];
-      CpuMmioRead: if (ref_is_mem_read(h) && ref_addr(h) == 64'(op.addr)) return own_req_cycle[p][i];
+      CpuMmioWrite: if (ref_is_mem_write(h) && (ref_addr(h) >> 5) == (64'(op.addr) >> 5)) return i;
+      CpuMmioRead: if (ref_is_mem_read(h) && ref_addr(h) == 64'(op.addr)) return i;
       default: begin
         bit write = op.kind == CpuCfgWrite;
         tlp_hdr_t want = ref_cfg_hdr(write, op.target[15:8] != port_sec_bus(p), op.target, op.addr[11:0], own_id(p),
                                      8'h0, 4'hF);
-        if (ft == want[0][31:24] && h[2] == want[2]) return own_req_cycle[p][i];
+        if (ft == want[0][31:24] && h[2] == want[2]) return i;
       end
     endcase
+  end
+  return -1;
+endfunction
+
+// Start cycle of the first TLP of a CPU request at its port, zero when none left
+function automatic longint unsigned stuck_cpu_start(mix_cpu_op_t op);
+  int i = stuck_cpu_request(op);
+  return (i < 0) ? 0 : own_req_cycle[op.port][i];
+endfunction
+
+// First completion for a CPU read at its port after its request, zero when none
+function automatic longint unsigned stuck_cpu_cpl_arrival(mix_cpu_op_t op);
+  int i = stuck_cpu_request(op);
+  int unsigned p = op.port;
+  if (i < 0) return 0;
+  foreach (stuck_rx_cpl_tag[p][k]) begin
+    if (stuck_rx_cpl_tag[p][k] == ref_tag(own_req_hdr[p][i]) && stuck_rx_cpl_at[p][k] > own_req_cycle[p][i]) begin
+      return stuck_rx_cpl_at[p][k];
+    end
   end
   return 0;
 endfunction
@@ -418,16 +444,18 @@ function automatic void stuck_check_cpu(string what, int unsigned round, bit pos
         cal_scoreboard_pkg::fail($sformatf("%s: CPU ID %0d kind %0d to port %0d ready at %0d started at %0d, limit %0d",
                                            what, op.id, op.kind, op.port, acc, start, FaninBound));
       end
-      // The device answers in 20 cycles, so a read that started long before the
-      // containment and is answered only after it waited for the stuck port. That
-      // is allowed only while posted credits are withheld, behind a write of the
-      // read's port to the stuck port.
-      if (op.kind inside {CpuMmioRead, CpuCfgRead} && start != 0 && start + StuckLateAnswer < stuck_disable_at
-          && answer > stuck_disable_at) begin
-        stuck_cpu_late[round]++;
-        if (!posted_held) begin
-          cal_scoreboard_pkg::fail($sformatf("%s: CPU read ID %0d kind %0d to port %0d started at the port at %0d and was answered at %0d, after the containment at %0d",
-                                             what, op.id, op.kind, op.port, start, answer, stuck_disable_at));
+      // A completion that reached its port long before the containment and is
+      // answered only after it waited for the stuck port. That is allowed only
+      // while posted credits are withheld, behind a write of the port to the stuck
+      // port.
+      if (op.kind inside {CpuMmioRead, CpuCfgRead}) begin
+        longint unsigned arrival = stuck_cpu_cpl_arrival(op);
+        if (arrival != 0 && arrival + StuckLateAnswer < stuck_disable_at && answer > stuck_disable_at) begin
+          stuck_cpu_late[round]++;
+          if (!posted_held) begin
+            cal_scoreboard_pkg::fail($sformatf("%s: CPU read ID %0d kind %0d to port %0d started at the port at %0d, its completion arrived at %0d and was answered at %0d, after the containment at %0d",
+                                               what, op.id, op.kind, op.port, start, arrival, answer, stuck_disable_at));
+          end
         end
       end
       // The figures count the failures too
@@ -466,7 +494,7 @@ function automatic void stuck_check_cpu(string what, int unsigned round, bit pos
            stuck_worst_all[round][CpuCfgRead], stuck_worst_all[round][CpuCfgWrite], FaninBound);
   $display("%s: slowest AXI handshakes of a CPU request to a healthy port offered before the containment %0d cycles",
            what, stuck_worst_shake[round]);
-  $display("%s: %0d CPU reads of healthy ports started %0d cycles or more before the containment were answered after it%s",
+  $display("%s: %0d CPU reads of healthy ports whose completion arrived %0d cycles or more before the containment were answered after it%s",
            what, stuck_cpu_late[round], StuckLateAnswer, posted_held ? " (allowed in this round)" : "");
   $display("%s: %0d CPU requests to the stuck port, %0d OKAY and %0d errors, last answer %0d cycles after the containment",
            what, stuck_ok + stuck_err, stuck_ok, stuck_err, worst_stuck);
@@ -639,6 +667,10 @@ task automatic stuck_round(int unsigned round, bit [5:0] fields);
   u_cpu.rec_clear();
   mix_ops.delete();
   own_req_clear();
+  for (int p = 0; p < MaxPorts; p++) begin
+    stuck_rx_cpl_tag[p].delete();
+    stuck_rx_cpl_at[p].delete();
+  end
   stuck_hr.delete();
   stuck_hr_port.delete();
   stuck_hr_chan.delete();
