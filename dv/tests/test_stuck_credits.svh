@@ -494,8 +494,13 @@ function automatic void stuck_check_cpu(string what, int unsigned round, bit pos
            stuck_worst_all[round][CpuCfgRead], stuck_worst_all[round][CpuCfgWrite], FaninBound);
   $display("%s: slowest AXI handshakes of a CPU request to a healthy port offered before the containment %0d cycles",
            what, stuck_worst_shake[round]);
-  $display("%s: %0d CPU reads of healthy ports whose completion arrived %0d cycles or more before the containment were answered after it%s",
-           what, stuck_cpu_late[round], StuckLateAnswer, posted_held ? " (allowed in this round)" : "");
+  if (posted_held) begin
+    $display("%s: %0d CPU reads of healthy ports whose completion arrived %0d cycles or more before the containment were answered after it (allowed in this round)",
+             what, stuck_cpu_late[round], StuckLateAnswer);
+  end else begin
+    $display("%s: %0d CPU reads of healthy ports whose completion arrived %0d cycles or more before the containment were answered after it",
+             what, stuck_cpu_late[round], StuckLateAnswer);
+  end
   $display("%s: %0d CPU requests to the stuck port, %0d OKAY and %0d errors, last answer %0d cycles after the containment",
            what, stuck_ok + stuck_err, stuck_ok, stuck_err, worst_stuck);
 endfunction
