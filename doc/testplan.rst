@@ -718,9 +718,14 @@ Tests
        others. The worst start after ready at healthy
        ports before the containment is printed per round and kind
        (``stuck figures``). Credits and error logs after every round.
-       Known in the runs that ``dv/tests/list.txt`` lists with their
-       reasons.
-     -
+       Known in both builds (``dv/tests/list.txt``): while non-posted
+       credits are withheld, host reads of healthy ports behind their
+       port's peer read to the stuck port take their last R beat only
+       after its containment, and while non-posted or completion credits
+       are withheld, CPU reads of healthy ports are answered only after
+       it although their completions reached the port long before
+       (R6-12).
+     - R6-12
    * - ``test_cpl_stuck_dest``
      - Both builds. Port 0's partner withholds completion credits, and
        port 0's device sends six 512-byte peer reads to port 1, whose
