@@ -714,19 +714,28 @@ Tests
        that withhold posted credits, a host read that its port sent after
        one of its writes to the stuck port may start its completion up to
        360 cycles after the later of its last R beat and the containment.
-       A late host read completion is reported with whether its channel
-       had returned a host read of the stuck port. The worst start after
-       ready at healthy ports before the containment is printed per round
-       and kind (``stuck figures``). Credits and error logs after every
-       round. Known in both builds (``dv/tests/list.txt``): CPU requests
-       to healthy ports wait for the stuck port's containment (R6-10), the
-       model takes completions of a new peer read for ones of a closed
-       read with the same requester ID and tag (R6-13), host reads of
-       healthy ports behind their port's peer read to a port without
-       non-posted credits wait for its containment, and host read
-       completions of healthy ports from a channel that returned a read of
-       the stuck port wait for its containment (R6-12).
-     -
+       In every round but the non-posted one, so may a host read
+       completion that misses the 360 cycles after its last R beat while
+       its channel had returned a host read of the stuck port before the
+       completion started and before the containment, which stands for a
+       read-out for the stuck port on that channel. Their number and
+       worst delays are printed. A late host read completion is reported
+       with whether its channel had returned a host read of the stuck
+       port. A CPU read of a healthy port whose completion reached the
+       port 1,000 cycles or more before the containment and that is
+       answered only after it has waited for the stuck port, which fails
+       in the non-posted and completion rounds and is counted in the
+       others. The worst start after ready at healthy
+       ports before the containment is printed per round and kind
+       (``stuck figures``). Credits and error logs after every round.
+       Known in both builds (``dv/tests/list.txt``): while non-posted
+       credits are withheld, host reads of healthy ports behind their
+       port's peer read to the stuck port take their last R beat only
+       after its containment, and while non-posted or completion credits
+       are withheld, CPU reads of healthy ports are answered only after
+       it although their completions reached the port long before
+       (R6-12).
+     - R6-12
    * - ``test_cpl_stuck_dest``
      - Both builds. Port 0's partner withholds completion credits, and
        port 0's device sends six 512-byte peer reads to port 1, whose
@@ -768,6 +777,26 @@ Tests
        simulator), where the other ports' requests start 2,940 to 2,950
        cycles after their offer, just after the containment.
      - R6-10
+   * - ``test_stuck_posted_hold``
+     - Both builds, ``EGRESS_STALL_LIMIT`` of 2,000. The last port's
+       partner grants no posted credits. Port 0's device sends it twelve
+       256-byte peer writes, so that the first eight fill its 2 KB of
+       posted egress payload and the rest wait at port 0. Behind them port
+       0 receives four host writes, four 64-byte host reads, two MSIs, two
+       peer reads to the stuck port and (large build) two peer writes and
+       two peer reads to port 1. The CPU then sends four MMIO reads to
+       port 0's device. The stuck port is contained by the egress stall,
+       drained, released, and takes one more write from port 0.
+     - Containment 2,000 to 2,016 cycles after the first write's last
+       beat. No host memory AW or AR, doorbell AW, peer TLP of port 0 at
+       port 1 or R beat of the CPU reads before the containment. The CPU
+       reads start at port 0 within 360 cycles of their AR. After the
+       containment both peer reads to the stuck port get UR within 360
+       cycles, each host read completion starts within 360 cycles of its
+       last R beat, each CPU read is answered once with OKAY, and
+       everything else is delivered once through the scoreboard. Credits
+       and error logs at the end.
+     -
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
        to channel 1, then B released one a cycle.
