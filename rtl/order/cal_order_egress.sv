@@ -243,10 +243,10 @@ module cal_order_egress
   for (genvar source = 0; source < NumPorts; source++) begin : gen_ing_checks
     `CAL_ASSERT(egr_ing_dest_range,
                 ing_push_valid_i[source] |-> {1'b0, ing_push_i[source].dest_port} < (PortIdxWidth + 1)'(NumPorts))
-    // An ingress port may withdraw a completion start beat that does not fit
+    // An ingress port may withdraw a completion or request start beat that does not fit
     `CAL_ASSERT(egr_ing_handshake,
                 ing_push_valid_i[source] && !ing_push_ready_o[source] && !(ing_push_full_o[source] &&
-                ing_push_i[source].sop && (ing_push_i[source].cls == ClassCpl)) |=>
+                ing_push_i[source].sop && (ing_push_i[source].cls != ClassPosted)) |=>
                 ing_push_valid_i[source] && $stable(
                     ing_push_i[source]
                 ))

@@ -20,7 +20,7 @@ module cal_order_issue_push
     input logic [RxDataPtrWidth-1:0] cmd_ptr_i,
     output logic read_done_o,  // last payload read issued, and a held start beat taken
     input logic others_wait_i,  // another class handler asks for the engine
-    output logic withdraw_o,  // a held completion was handed back unsent
+    output logic withdraw_o,  // a held command was handed back unsent
 
     // Receive data RAMs
     output rx_data_rd_t                 p_rd_o,
@@ -77,17 +77,22 @@ module cal_order_issue_push
   logic [DwCountWidth-1:0] cmd_dwords;
   logic cmd_load;
   logic cmd_held;
+  logic cmd_data;
   logic held_q;  // the command's start beat is not yet taken
   logic held_read_q;  // its last read was issued before that
   logic held_taken;
   logic withdraw;
 
-  // A completion to an egress queue is held until its start beat is taken, so
-  // that it can be handed back when its queue has no room. No other command is
-  // loaded meanwhile, so the output queue holds nothing else behind it.
+  // A completion or a request without data to an egress queue is held until
+  // its start beat is taken, so that it can be handed back when its queue has
+  // no room. No other command is loaded meanwhile, so the output queue holds
+  // nothing else behind it. A request with data streams the posted RAM and is
+  // never held.
   assign cmd_ready_o = !active_q && !held_q;
   assign cmd_load = cmd_valid_i && cmd_ready_o;
-  assign cmd_held = (cmd_cls_i == ClassCpl) && !cmd_cpu_i;
+  assign cmd_data = hdr_has_data(cmd_hdr_i);
+  assign cmd_held = !cmd_cpu_i
+      && ((cmd_cls_i == ClassCpl) || ((cmd_cls_i == ClassNonPosted) && !cmd_data));
   assign cmd_dwords = !hdr_has_data(
       cmd_hdr_i
   ) ? '0 : (cmd_hdr_i[0][LengthWidth-1:0] == '0) ? DwCountWidth'(1024) :
@@ -265,7 +270,7 @@ module cal_order_issue_push
 
   // HAND-BACK
   // Only the held command's own start beat at the head is handed back, and only
-  // while another class waits, so a completion alone keeps its offer.
+  // while another TLP waits, so a command alone keeps its offer.
   assign held_taken = held_q && push_valid_o && push_ready_i && out_head.held && push_o.sop;
   assign withdraw = held_q && push_valid_o && !push_ready_i && push_full_i && out_head.held
       && push_o.sop && others_wait_i;
@@ -275,8 +280,9 @@ module cal_order_issue_push
   `CAL_ASSERT(push_no_overflow, !(step_valid_q && out_full))
   `CAL_ASSERT(push_handshake,
               push_valid_o && !push_ready_i && !withdraw |=> push_valid_o && $stable(push_o))
-  `CAL_ASSERT(push_withdraw_start,
-              withdraw |-> push_o.sop && (push_o.cls == ClassCpl) && !out_head.cpu)
+  `CAL_ASSERT(
+      push_withdraw_start,
+      withdraw |-> push_o.sop && (push_o.cls inside {ClassCpl, ClassNonPosted}) && !out_head.cpu)
   `CAL_ASSERT(push_held_no_load, held_q |-> !cmd_load)
   `CAL_ASSERT_HANDSHAKE(cpu_handshake, cpu_valid_o, cpu_ready_i, cpu_o)
   `CAL_ASSERT(push_one_ram, !(p_rd_o.en && cpl_rd_o.en))
