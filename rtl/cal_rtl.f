@@ -29,6 +29,7 @@ rtl/p2pcam/cal_p2pcam.sv
 rtl/order/cal_order_fence.sv
 rtl/order/cal_order_issue_push.sv
 rtl/order/cal_order_issue_cpl.sv
+rtl/order/cal_order_issue_park.sv
 rtl/order/cal_order_issue_release.sv
 rtl/order/cal_order_ingress.sv
 rtl/order/cal_order_egress_queue.sv

@@ -210,6 +210,11 @@ module cal_order_ingress
   logic posted_stream;
   logic engine_others_wait;
   logic engine_withdraw;
+  logic np_use_park;
+  logic np_others_wait;
+  logic park_offer_valid;
+  logic [PortIdxWidth-1:0] park_offer_dest;
+  tlp_hdr_t park_offer_hdr;
 
   assign engine_req = {cpl_engine_req, np_engine_req, p_engine_req};
 
@@ -238,8 +243,8 @@ module cal_order_ingress
     engine_ptr = p_head.data_ptr;
     if (engine_grant[ClsNp]) begin
       engine_cls  = ClassNonPosted;
-      engine_dest = np_head.route.egress_port;
-      engine_hdr  = np_head.hdr;
+      engine_dest = np_use_park ? park_offer_dest : np_head.route.egress_port;
+      engine_hdr  = np_use_park ? park_offer_hdr : np_head.hdr;
       engine_ptr  = np_head.data_ptr;
     end else if (engine_grant[ClsCpl]) begin
       engine_cpu = (cpl_head.route.dest == RouteCpu);
@@ -302,7 +307,8 @@ module cal_order_ingress
   // A peer completion whose queue has no room is handed back while a posted or
   // non-posted TLP waits for the engine, because either may pass a completion. A
   // port that left normal hands it back at once, so that it is dropped.
-  assign engine_others_wait = p_engine_req || np_engine_req || drop_mode;
+  assign engine_others_wait = (owner_q == OwnerNp) ? np_others_wait
+      : (p_engine_req || np_engine_req || drop_mode);
 
   // A peer write has completed for the fences once its last beat is queued
   always_comb begin
@@ -526,6 +532,23 @@ module cal_order_ingress
   logic np_wait;
   logic np_skip;
   logic np_refused_q;
+  logic np_head_engine_req;
+  logic np_head_granted;
+  logic np_head_taken;
+  logic np_head_withdrawn;
+  logic np_sent_q;  // the head's request is held by the engine
+  logic np_data_cmd_q;  // the engine streams a request with data
+  logic np_park_cmd_q;  // the engine's request came from the park
+  logic np_turn_q;  // the park goes first when both ask
+  logic np_dest_parked;
+  logic np_park_put;
+  logic park_room;
+  logic park_busy;
+  logic park_others_wait;
+  logic park_grant;
+  logic park_taken;
+  logic park_withdraw;
+  logic [NumPorts-1:0] park_dest_held;
 
   assign np_stamp_ok = np_head.posted_clear;
   assign np_fence_ok = np_stamp_ok && snap_met[SnapNp];
@@ -543,9 +566,12 @@ module cal_order_ingress
   assign snap_done[SnapNp] = np_pop;
   assign np_err_req = head_valid_i[ClsNp] && (np_state_q == NpIdle) && !drop_mode && !np_routed;
   assign np_has_data = hdr_has_data(np_head.hdr);
-  assign np_engine_req = (np_state_q == NpPush) && !np_refused_q && !drop_mode
-      && (host_reads_idle || !np_has_data);
-  assign posted_stream = (!engine_ready && (owner_q != OwnerCpl))
+  assign np_dest_parked = park_dest_held[np_head.route.egress_port[PortSelWidth-1:0]];
+  assign np_head_engine_req = (np_state_q == NpPush) && !np_refused_q && !drop_mode && !np_sent_q
+      && !np_dest_parked && (host_reads_idle || !np_has_data);
+  assign np_engine_req = np_head_engine_req || park_offer_valid;
+  assign np_use_park = park_offer_valid && (!np_head_engine_req || np_turn_q);
+  assign posted_stream = (!engine_ready && ((owner_q == OwnerP) || ((owner_q == OwnerNp) && np_data_cmd_q)))
       || ((np_state_q == NpPush) && np_has_data);
   assign rd_req_valid_o = (np_state_q == NpRead) && !drop_mode;
   assign syn_valid_o = (np_state_q == NpSyn);
@@ -553,9 +579,11 @@ module cal_order_ingress
   always_comb begin
     np_pop = 1'b0;
     case (np_state_q)
-      NpRead:  np_pop = drop_mode ? 1'b0 : (rd_req_ready_i && (np_head.route.dest == RouteHost));
-      NpPush:  np_pop = drop_mode || np_refused_q || engine_grant[ClsNp];
-      NpSyn:   np_pop = syn_ready_i;
+      NpRead: np_pop = drop_mode ? 1'b0 : (rd_req_ready_i && (np_head.route.dest == RouteHost));
+      NpPush:
+      np_pop = drop_mode || np_refused_q || (np_head_granted && np_has_data) || np_head_taken
+          || np_park_put;
+      NpSyn: np_pop = syn_ready_i;
       default: np_pop = np_skip;
     endcase
   end
@@ -608,6 +636,70 @@ module cal_order_ingress
       np_refused_q <= !rd_req_open_i;
     end
   end
+
+  // PARKED PEER REQUESTS
+  // A peer request without data is held by the push engine until its start beat
+  // is taken. If it does not fit, the engine hands it back and it moves to the
+  // park, so the port's later requests and host reads pass it. A request whose
+  // target already has a parked entry follows it there, to keep the order per
+  // target. With the park full the head waits in the push state as before, until
+  // the target takes a request or is contained.
+  assign np_head_granted = engine_grant[ClsNp] && !np_use_park;
+  assign np_head_taken = engine_read_done && (engine_owner == OwnerNp) && np_sent_q && !np_park_cmd_q;
+  assign np_head_withdrawn = engine_withdraw && (owner_q == OwnerNp) && !np_park_cmd_q;
+  assign park_grant = engine_grant[ClsNp] && np_use_park;
+  assign park_taken = engine_read_done && (engine_owner == OwnerNp) && np_park_cmd_q;
+  assign park_withdraw = engine_withdraw && (owner_q == OwnerNp) && np_park_cmd_q;
+  assign np_park_put = (np_state_q == NpPush) && !drop_mode && !np_refused_q && !np_target_down
+      && park_room && (np_head_withdrawn || (!np_sent_q && !np_has_data && np_dest_parked));
+
+  // A held request is handed back while a posted TLP or a completion waits for
+  // the engine, or the port left normal. One from the head is also handed back
+  // while the park has room, one from the park while another request could go.
+  assign np_others_wait = p_engine_req || cpl_engine_req || drop_mode
+      || (np_park_cmd_q ? (np_head_engine_req || park_others_wait) : park_room);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      np_sent_q <= 1'b0;
+      np_data_cmd_q <= 1'b0;
+      np_park_cmd_q <= 1'b0;
+      np_turn_q <= 1'b0;
+    end else begin
+      if (np_pop || np_head_withdrawn) begin
+        np_sent_q <= 1'b0;
+      end else if (np_head_granted && !np_has_data) begin
+        np_sent_q <= 1'b1;
+      end
+      if (engine_grant[ClsNp]) begin
+        np_data_cmd_q <= !np_use_park && np_has_data;
+        np_park_cmd_q <= np_use_park;
+        np_turn_q <= !np_use_park;
+      end
+    end
+  end
+
+  cal_order_issue_park #(
+      .NumPorts(NumPorts)
+  ) u_park (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .drop_i       (drop_mode),
+      .port_down_i  (port_down_i),
+      .put_i        (np_park_put),
+      .put_dest_i   (np_head.route.egress_port),
+      .put_hdr_i    (np_head.hdr),
+      .room_o       (park_room),
+      .dest_held_o  (park_dest_held),
+      .offer_valid_o(park_offer_valid),
+      .offer_dest_o (park_offer_dest),
+      .offer_hdr_o  (park_offer_hdr),
+      .grant_i      (park_grant),
+      .taken_i      (park_taken),
+      .withdraw_i   (park_withdraw),
+      .others_wait_o(park_others_wait),
+      .busy_o       (park_busy)
+  );
 
   // Read request and UR completion, both from the held head
   logic [AddrWidth-1:0] np_addr;
@@ -708,10 +800,10 @@ module cal_order_ingress
   // OPEN ISSUES
   assign busy_o = (head_valid_i != '0) || host_wr_valid_q || msi_read_q || msi_valid_q ||
                   (end_count != '0) || !engine_ready || push_valid_o || cpu_cpl_valid_o ||
-                  (np_state_q != NpIdle) || cpl_busy;
+                  (np_state_q != NpIdle) || cpl_busy || park_busy;
 
   always_comb begin
-    busy_to_o = '0;
+    busy_to_o = park_dest_held;
     if (((np_state_q == NpRead) || (np_state_q == NpPush)) && (np_head.route.dest == RoutePeer)) begin
       busy_to_o[np_head.route.egress_port[PortSelWidth-1:0]] = 1'b1;
     end
@@ -733,7 +825,8 @@ module cal_order_ingress
       p_ready && (p_head.route.dest == RouteDiscard) |-> p_pop && !p_err_req && !fence_issue && !p_engine_req)
 
   `CAL_ASSERT(ingress_refused_not_pushed,
-              (np_state_q == NpPush) && np_refused_q |-> !engine_grant[ClsNp])
+              (np_state_q == NpPush) && np_refused_q |-> !np_head_granted && !np_park_put)
+  `CAL_ASSERT(ingress_park_order, np_head_granted |-> !np_dest_parked)
   `CAL_ASSERT(ingress_skip_only_idle, np_skip_i && head_valid_i[ClsNp] |-> (np_state_q == NpIdle))
 
   // Read and check offers are withdrawn only when the port leaves normal

@@ -9,6 +9,7 @@ rtl/macros/fakeregfile_32x46.sv
 rtl/order/cal_order_fence.sv
 rtl/order/cal_order_issue_push.sv
 rtl/order/cal_order_issue_cpl.sv
+rtl/order/cal_order_issue_park.sv
 rtl/order/cal_order_issue_release.sv
 rtl/order/cal_order_ingress.sv
 rtl/order/cal_order_egress_queue.sv

@@ -1,0 +1,181 @@
+// Park of peer requests whose egress queue had no room, offered again to the push engine.
+`include "cal_assert.svh"
+
+module cal_order_issue_park
+  import cal_pkg::*;
+#(
+    parameter int unsigned NumPorts = 8,
+    parameter int unsigned Depth    = 2
+) (
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                drop_i,      // the requester port left normal
+    input logic [NumPorts-1:0] port_down_i, // targets that are not normal
+
+    // Entry from the non-posted handler
+    input  logic                        put_i,
+    input  logic     [PortIdxWidth-1:0] put_dest_i,
+    input  tlp_hdr_t                    put_hdr_i,
+    output logic                        room_o,
+    output logic     [    NumPorts-1:0] dest_held_o, // an entry for the port is parked
+
+    // Push engine
+    output logic                        offer_valid_o,
+    output logic     [PortIdxWidth-1:0] offer_dest_o,
+    output tlp_hdr_t                    offer_hdr_o,
+    input  logic                        grant_i,
+    input  logic                        taken_i,        // start beat of the granted entry taken
+    input  logic                        withdraw_i,     // granted entry handed back
+    output logic                        others_wait_o,  // another entry could be offered
+
+    output logic busy_o
+);
+
+  localparam int unsigned IdxWidth = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
+
+  // ENTRIES
+  logic     [   Depth-1:0]                   valid_q;
+  logic     [   Depth-1:0][PortIdxWidth-1:0] dest_q;
+  tlp_hdr_t [   Depth-1:0]                   hdr_q;
+  logic     [   Depth-1:0][       Depth-1:0] older_q;  // older_q[i][j]: i was parked before j
+  logic                                      sent_q;  // an entry is with the engine
+  logic     [IdxWidth-1:0]                   sent_idx_q;
+  logic     [IdxWidth-1:0]                   ptr_q;
+
+  logic     [   Depth-1:0]                   down;
+  logic     [   Depth-1:0]                   first;  // oldest entry for its target
+  logic     [   Depth-1:0]                   eligible;
+  logic     [   Depth-1:0]                   leave;
+  logic     [IdxWidth-1:0]                   put_idx;
+  logic     [IdxWidth-1:0]                   offer_idx;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      down[i]  = port_down_i[dest_q[i][PortSelWidth-1:0]];
+      first[i] = 1'b1;
+      for (int unsigned j = 0; j < Depth; j++) begin
+        if ((j != i) && valid_q[j] && older_q[j][i] && (dest_q[j] == dest_q[i])) begin
+          first[i] = 1'b0;
+        end
+      end
+      eligible[i] = valid_q[i] && first[i] && !down[i] && !sent_q && !drop_i;
+    end
+  end
+
+  // Free entry, lowest first
+  always_comb begin
+    room_o  = 1'b0;
+    put_idx = '0;
+    for (int unsigned i = Depth; i > 0; i--) begin
+      if (!valid_q[i-1]) begin
+        room_o  = 1'b1;
+        put_idx = IdxWidth'(i - 1);
+      end
+    end
+  end
+
+  always_comb begin
+    dest_held_o = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (valid_q[i]) begin
+        dest_held_o[dest_q[i][PortSelWidth-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // OFFER
+  // Rotating from the entry after the last one handed back, so that a target
+  // without room does not keep the offer from another target.
+  always_comb begin
+    offer_valid_o = 1'b0;
+    offer_idx = ptr_q;
+    for (int unsigned offset = 0; offset < Depth; offset++) begin
+      int unsigned idx;
+      idx = 32'(ptr_q) + offset;
+      if (idx >= Depth) begin
+        idx = idx - Depth;
+      end
+      if (!offer_valid_o && eligible[idx]) begin
+        offer_valid_o = 1'b1;
+        offer_idx = IdxWidth'(idx);
+      end
+    end
+  end
+
+  assign offer_dest_o = dest_q[offer_idx];
+  assign offer_hdr_o  = hdr_q[offer_idx];
+
+  // Any other entry that is first for its target and whose target is normal
+  always_comb begin
+    others_wait_o = 1'b0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (valid_q[i] && first[i] && !down[i] && !(sent_q && (sent_idx_q == IdxWidth'(i)))) begin
+        others_wait_o = 1'b1;
+      end
+    end
+  end
+
+  // STATE
+  // An entry leaves when its start beat is taken, when its target leaves normal
+  // (the read slots answer it) or when the requester leaves normal.
+  always_comb begin
+    for (int unsigned i = 0; i < Depth; i++) begin
+      leave[i] = valid_q[i] && (drop_i || (taken_i && sent_q && (sent_idx_q == IdxWidth'(i)))
+          || (down[i] && !(sent_q && (sent_idx_q == IdxWidth'(i)))));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      dest_q <= '0;
+      hdr_q <= '0;
+      older_q <= '0;
+      sent_q <= 1'b0;
+      sent_idx_q <= '0;
+      ptr_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (leave[i]) begin
+          valid_q[i] <= 1'b0;
+        end
+      end
+      if (put_i) begin
+        valid_q[put_idx] <= 1'b1;
+        dest_q[put_idx]  <= put_dest_i;
+        hdr_q[put_idx]   <= put_hdr_i;
+        for (int unsigned i = 0; i < Depth; i++) begin
+          older_q[i][put_idx] <= valid_q[i] && !leave[i];
+          older_q[put_idx][i] <= 1'b0;
+        end
+      end
+
+      if (drop_i || taken_i || withdraw_i) begin
+        sent_q <= 1'b0;
+      end else if (grant_i) begin
+        sent_q <= 1'b1;
+        sent_idx_q <= offer_idx;
+      end
+      if (withdraw_i && sent_q) begin
+        ptr_q <= (32'(sent_idx_q) + 1 >= Depth) ? '0 : sent_idx_q + 1'b1;
+      end
+    end
+  end
+
+  assign busy_o = (valid_q != '0);
+
+  // ASSERTIONS
+  `CAL_ASSERT(park_put_room, put_i |-> room_o && !drop_i)
+  `CAL_ASSERT(park_grant_offered, grant_i |-> offer_valid_o)
+  `CAL_ASSERT(park_offer_normal, offer_valid_o |-> !port_down_i[offer_dest_o[PortSelWidth-1:0]])
+  `CAL_ASSERT(park_sent_valid, sent_q |-> valid_q[sent_idx_q])
+  `CAL_ASSERT(park_return_sent, (taken_i || withdraw_i) |-> sent_q || drop_i)
+  `CAL_ASSERT(park_taken_first, taken_i && sent_q |-> first[sent_idx_q])
+  for (genvar i = 0; i < Depth; i++) begin : gen_park_checks
+    // An entry leaves only by its taken start beat or a flush of either port
+    `CAL_ASSERT(park_no_loss,
+                valid_q[i] && !leave[i] |=> valid_q[i] && $stable(dest_q[i]) && $stable(hdr_q[i]))
+  end
+
+endmodule
