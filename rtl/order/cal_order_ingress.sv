@@ -757,7 +757,7 @@ module cal_order_ingress
       .engine_grant_i    (engine_grant[ClsCpl]),
       .engine_read_done_i(engine_read_done),
       .engine_owned_i    (owner_q == OwnerCpl),
-      .engine_withdraw_i (engine_withdraw),
+      .engine_withdraw_i (engine_withdraw && (owner_q == OwnerCpl)),
       .peer_chk_valid_o  (peer_chk_valid_o),
       .peer_chk_ready_i  (peer_chk_ready_i),
       .peer_chk_o        (peer_chk_o),
@@ -827,6 +827,16 @@ module cal_order_ingress
   `CAL_ASSERT(ingress_refused_not_pushed,
               (np_state_q == NpPush) && np_refused_q |-> !np_head_granted && !np_park_put)
   `CAL_ASSERT(ingress_park_order, np_head_granted |-> !np_dest_parked)
+
+  // A request that the engine holds leaves the head only when its start beat
+  // is taken or it moves to the park, and one handed back unparked is offered
+  // again from the push state
+  `CAL_ASSERT(ingress_np_sent_pop,
+              np_sent_q && np_pop |-> np_head_taken || np_park_put || drop_mode)
+  `CAL_ASSERT(
+      ingress_np_withdraw_kept,
+      np_head_withdrawn && !np_park_put && !drop_mode |=> (np_state_q == NpPush) && !np_sent_q)
+  `CAL_ASSERT(ingress_np_withdraw_waits, engine_withdraw && (owner_q == OwnerNp) |-> np_others_wait)
   `CAL_ASSERT(ingress_skip_only_idle, np_skip_i && head_valid_i[ClsNp] |-> (np_state_q == NpIdle))
 
   // Read and check offers are withdrawn only when the port leaves normal

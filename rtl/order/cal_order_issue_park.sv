@@ -1,11 +1,11 @@
-// Park of peer requests whose egress queue had no room, offered again to the push engine.
+// Park of peer reads whose egress queue had no room, offered again to the push engine.
 `include "cal_assert.svh"
 
 module cal_order_issue_park
   import cal_pkg::*;
 #(
     parameter int unsigned NumPorts = 8,
-    parameter int unsigned Depth    = 2
+    parameter int unsigned Depth    = 8
 ) (
     input logic                clk_i,
     input logic                rst_ni,
@@ -38,28 +38,28 @@ module cal_order_issue_park
   logic     [   Depth-1:0]                   valid_q;
   logic     [   Depth-1:0][PortIdxWidth-1:0] dest_q;
   tlp_hdr_t [   Depth-1:0]                   hdr_q;
-  logic     [   Depth-1:0][       Depth-1:0] older_q;  // older_q[i][j]: i was parked before j
+  logic     [   Depth-1:0][       Depth-1:0] ahead_q;  // ahead_q[i][j]: j is older, same target
+  logic     [NumPorts-1:0]                   held_q;
   logic                                      sent_q;  // an entry is with the engine
   logic     [IdxWidth-1:0]                   sent_idx_q;
   logic     [IdxWidth-1:0]                   ptr_q;
+  logic     [IdxWidth-1:0]                   pick_q;  // entry offered next
 
   logic     [   Depth-1:0]                   down;
   logic     [   Depth-1:0]                   first;  // oldest entry for its target
-  logic     [   Depth-1:0]                   eligible;
+  logic     [   Depth-1:0]                   sent_one;
   logic     [   Depth-1:0]                   leave;
+  logic     [   Depth-1:0]                   valid_d;
+  logic     [   Depth-1:0][PortIdxWidth-1:0] dest_d;
+  logic     [NumPorts-1:0]                   held_d;
   logic     [IdxWidth-1:0]                   put_idx;
-  logic     [IdxWidth-1:0]                   offer_idx;
+  logic     [IdxWidth-1:0]                   pick_d;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      down[i]  = port_down_i[dest_q[i][PortSelWidth-1:0]];
-      first[i] = 1'b1;
-      for (int unsigned j = 0; j < Depth; j++) begin
-        if ((j != i) && valid_q[j] && older_q[j][i] && (dest_q[j] == dest_q[i])) begin
-          first[i] = 1'b0;
-        end
-      end
-      eligible[i] = valid_q[i] && first[i] && !down[i] && !sent_q && !drop_i;
+      down[i] = port_down_i[dest_q[i][PortSelWidth-1:0]];
+      first[i] = (ahead_q[i] == '0);
+      sent_one[i] = sent_q && (sent_idx_q == IdxWidth'(i));
     end
   end
 
@@ -75,54 +75,48 @@ module cal_order_issue_park
     end
   end
 
+  // STATE
+  // An entry leaves when its start beat is taken, when its target leaves normal
+  // (the read slots answer it) or when the requester leaves normal. One that
+  // the engine holds waits for the engine's outcome.
   always_comb begin
-    dest_held_o = '0;
     for (int unsigned i = 0; i < Depth; i++) begin
-      if (valid_q[i]) begin
-        dest_held_o[dest_q[i][PortSelWidth-1:0]] = 1'b1;
+      leave[i] = valid_q[i] && (drop_i || (taken_i && sent_one[i]) || (down[i] && !sent_one[i]));
+    end
+  end
+
+  always_comb begin
+    valid_d = valid_q & ~leave;
+    dest_d  = dest_q;
+    if (put_i) begin
+      valid_d[put_idx] = 1'b1;
+      dest_d[put_idx]  = put_dest_i;
+    end
+    held_d = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (valid_d[i]) begin
+        held_d[dest_d[i][PortSelWidth-1:0]] = 1'b1;
       end
     end
   end
 
-  // OFFER
-  // Rotating from the entry after the last one handed back, so that a target
-  // without room does not keep the offer from another target.
+  // Next offer, rotating from the entry after the last one handed back, so
+  // that a target without room does not keep the offer from another target.
+  // The pick is registered and checked again when it is offered.
   always_comb begin
-    offer_valid_o = 1'b0;
-    offer_idx = ptr_q;
+    logic found;
+    found  = 1'b0;
+    pick_d = ptr_q;
     for (int unsigned offset = 0; offset < Depth; offset++) begin
       int unsigned idx;
       idx = 32'(ptr_q) + offset;
       if (idx >= Depth) begin
         idx = idx - Depth;
       end
-      if (!offer_valid_o && eligible[idx]) begin
-        offer_valid_o = 1'b1;
-        offer_idx = IdxWidth'(idx);
+      if (!found && valid_q[idx] && first[idx] && !leave[idx] && !sent_one[idx]) begin
+        found  = 1'b1;
+        pick_d = IdxWidth'(idx);
       end
-    end
-  end
-
-  assign offer_dest_o = dest_q[offer_idx];
-  assign offer_hdr_o  = hdr_q[offer_idx];
-
-  // Any other entry that is first for its target and whose target is normal
-  always_comb begin
-    others_wait_o = 1'b0;
-    for (int unsigned i = 0; i < Depth; i++) begin
-      if (valid_q[i] && first[i] && !down[i] && !(sent_q && (sent_idx_q == IdxWidth'(i)))) begin
-        others_wait_o = 1'b1;
-      end
-    end
-  end
-
-  // STATE
-  // An entry leaves when its start beat is taken, when its target leaves normal
-  // (the read slots answer it) or when the requester leaves normal.
-  always_comb begin
-    for (int unsigned i = 0; i < Depth; i++) begin
-      leave[i] = valid_q[i] && (drop_i || (taken_i && sent_q && (sent_idx_q == IdxWidth'(i)))
-          || (down[i] && !(sent_q && (sent_idx_q == IdxWidth'(i)))));
     end
   end
 
@@ -131,23 +125,29 @@ module cal_order_issue_park
       valid_q <= '0;
       dest_q <= '0;
       hdr_q <= '0;
-      older_q <= '0;
+      ahead_q <= '0;
+      held_q <= '0;
       sent_q <= 1'b0;
       sent_idx_q <= '0;
       ptr_q <= '0;
+      pick_q <= '0;
     end else begin
+      valid_q <= valid_d;
+      dest_q  <= dest_d;
+      held_q  <= held_d;
+      pick_q  <= pick_d;
       for (int unsigned i = 0; i < Depth; i++) begin
-        if (leave[i]) begin
-          valid_q[i] <= 1'b0;
+        for (int unsigned j = 0; j < Depth; j++) begin
+          if (leave[j]) begin
+            ahead_q[i][j] <= 1'b0;
+          end
         end
       end
       if (put_i) begin
-        valid_q[put_idx] <= 1'b1;
-        dest_q[put_idx]  <= put_dest_i;
-        hdr_q[put_idx]   <= put_hdr_i;
-        for (int unsigned i = 0; i < Depth; i++) begin
-          older_q[i][put_idx] <= valid_q[i] && !leave[i];
-          older_q[put_idx][i] <= 1'b0;
+        hdr_q[put_idx] <= put_hdr_i;
+        for (int unsigned j = 0; j < Depth; j++) begin
+          ahead_q[put_idx][j] <= valid_q[j] && !leave[j] && (dest_q[j] == put_dest_i);
+          ahead_q[j][put_idx] <= 1'b0;
         end
       end
 
@@ -155,10 +155,26 @@ module cal_order_issue_park
         sent_q <= 1'b0;
       end else if (grant_i) begin
         sent_q <= 1'b1;
-        sent_idx_q <= offer_idx;
+        sent_idx_q <= pick_q;
       end
       if (withdraw_i && sent_q) begin
         ptr_q <= (32'(sent_idx_q) + 1 >= Depth) ? '0 : sent_idx_q + 1'b1;
+      end
+    end
+  end
+
+  // OFFER
+  assign offer_valid_o = valid_q[pick_q] && first[pick_q] && !down[pick_q] && !sent_q && !drop_i;
+  assign offer_dest_o  = dest_q[pick_q];
+  assign offer_hdr_o   = hdr_q[pick_q];
+  assign dest_held_o   = held_q;
+
+  // Any other entry that is first for its target and whose target is normal
+  always_comb begin
+    others_wait_o = 1'b0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      if (valid_q[i] && first[i] && !down[i] && !sent_one[i]) begin
+        others_wait_o = 1'b1;
       end
     end
   end
@@ -170,12 +186,23 @@ module cal_order_issue_park
   `CAL_ASSERT(park_grant_offered, grant_i |-> offer_valid_o)
   `CAL_ASSERT(park_offer_normal, offer_valid_o |-> !port_down_i[offer_dest_o[PortSelWidth-1:0]])
   `CAL_ASSERT(park_sent_valid, sent_q |-> valid_q[sent_idx_q])
+  `CAL_ASSERT(park_one_sent, grant_i |-> !sent_q)
   `CAL_ASSERT(park_return_sent, (taken_i || withdraw_i) |-> sent_q || drop_i)
+  `CAL_ASSERT(park_held_exact, (held_q != '0) == (valid_q != '0))
+
+  // Reads to one target leave in the order they were parked
   `CAL_ASSERT(park_taken_first, taken_i && sent_q |-> first[sent_idx_q])
   for (genvar i = 0; i < Depth; i++) begin : gen_park_checks
+    for (genvar j = 0; j < Depth; j++) begin : gen_pair
+      `CAL_ASSERT(park_ahead_same,
+                  ahead_q[i][j] |-> valid_q[i] && valid_q[j] && (dest_q[i] == dest_q[j]))
+    end
+
     // An entry leaves only by its taken start beat or a flush of either port
     `CAL_ASSERT(park_no_loss,
                 valid_q[i] && !leave[i] |=> valid_q[i] && $stable(dest_q[i]) && $stable(hdr_q[i]))
+    // An entry whose start beat was taken is never offered again
+    `CAL_ASSERT(park_no_duplicate, taken_i && sent_one[i] |=> !valid_q[i])
   end
 
 endmodule
