@@ -96,9 +96,14 @@ module tb_order;
   logic push_take;
   egr_beat_t push;
   int signed full_port;  // egress port whose completion queue has no room, -1 for none
+  int signed np_full_port;  // egress port whose non-posted queue has no room, -1 for none
+  logic open_all;  // the read slots take every peer read
 
-  // A completion start beat for the full port is never taken
-  assign push_full = push_valid && push.sop && (push.cls == ClassCpl) && (int'(push.dest_port) == full_port);
+  // A start beat for a full queue is never taken. A port that left normal
+  // takes every beat and discards it.
+  assign push_full = push_valid && push.sop && !port_down[push.dest_port[$clog2(NumPorts)-1:0]]
+      && (((push.cls == ClassCpl) && (int'(push.dest_port) == full_port))
+      || ((push.cls == ClassNonPosted) && (int'(push.dest_port) == np_full_port)));
   assign push_take = push_ready && !push_full;
   err_report_t err;
   logic syn_valid;
@@ -198,6 +203,7 @@ module tb_order;
     int signed   completed;      // cycle a write completed for the fences, -1 before
     int signed   read_end;       // host write beats read by then, -1 before its grant
     int signed   granted;        // cycle of the host write grant, -1 before
+    int signed   pushed;         // cycle its start beat was taken by the egress queue, -1 before
     logic        flushed;
     logic        doomed;         // queued read for a peer port that left normal
     logic        answered;       // its UR completion was sent by the receive queue model
@@ -294,6 +300,7 @@ module tb_order;
     it.completed = -1;
     it.read_end = -1;
     it.granted = -1;
+    it.pushed = -1;
     it.flushed = 1'b0;
     it.doomed = 1'b0;
     it.answered = 1'b0;
@@ -762,6 +769,7 @@ module tb_order;
           end else begin
             push_id = push_ids[found];
             push_ids.delete(found);
+            items[push_id].pushed = int'(cycle);
             if (int'(push.dest_port) != items[push_id].port) begin
               fail($sformatf("push %0d to port %0d", push_id, push.dest_port));
             end
@@ -876,7 +884,7 @@ module tb_order;
         end
       end
       rd_req_ready <= !read_block && (rand_below(100) >= stall_pct);
-      rd_req_open <= (rand_below(100) >= 10);
+      rd_req_open <= (rand_below(100) >= 10) || open_all;
       peer_chk_ready <= (rand_below(100) >= stall_pct);
       push_ready <= (rand_below(100) >= stall_pct);
       cpu_cpl_ready <= !cpl_block && (rand_below(100) >= stall_pct);
@@ -1207,6 +1215,8 @@ module tb_order;
     cpu_cpl_ready = 1'b0;
     push_ready = 1'b0;
     full_port <= -1;
+    np_full_port <= -1;
+    open_all = 1'b0;
     syn_ready = 1'b0;
     dwr_rd = '0;
     accepted_beats = 0;
@@ -1445,6 +1455,85 @@ module tb_order;
     if (items[mark].offered < 0) begin
       fail("the completion to the full port never left once there was room");
     end
+
+    // A peer read whose egress queue has no non-posted room is parked, so the
+    // port's later host read, peer read to another port and peer write leave
+    // while it waits. A later read to the same port follows it into the park,
+    // and both leave in order once there is room.
+    open_all = 1'b1;
+    np_full_port <= 6;
+    mark = items.size();
+    add_item(KindPeerRd, 0, 6, 1'b0, 4);
+    while (!(push_valid && push.sop && push_full)) begin
+      @(negedge clk);
+    end
+    add_item(KindPeerRd, 0, 6, 1'b0, 2);
+    add_item(KindHostRd, 1, 0, 1'b0, 8);
+    add_item(KindPeerRd, 0, 5, 1'b0, 4);
+    add_item(KindPeerWr, 0, 5, 1'b1, 8);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (waited < FullPortWait && (items[mark+2].offered < 0 || items[mark+3].pushed < 0
+             || items[mark+4].completed < 0)) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("order: host read, peer read and peer write left %0d cycles after a read to a port without non-posted room",
+               waited);
+      if (waited >= FullPortWait) begin
+        fail("a TLP waited behind a peer read to a port without non-posted room");
+      end
+      if (items[mark].pushed >= 0 || items[mark+1].pushed >= 0) begin
+        fail("a read to the full port left before there was room");
+      end
+      if (!ingress_busy_to[6]) fail("parked reads do not keep their target busy");
+    end
+    np_full_port <= -1;
+    wait_idle();
+    if (items[mark].pushed < 0 || items[mark+1].pushed < 0) begin
+      fail("a parked read never left once there was room");
+    end else if (items[mark+1].pushed <= items[mark].pushed) begin
+      fail("two reads to one port left out of order");
+    end
+
+    // Parked reads whose target leaves normal are dropped, because the read
+    // slots answer them. The one the engine holds is taken and discarded by
+    // the egress queue.
+    np_full_port <= 6;
+    mark = items.size();
+    add_item(KindPeerRd, 0, 6, 1'b0, 4);
+    while (!(push_valid && push.sop && push_full)) begin
+      @(negedge clk);
+    end
+    add_item(KindPeerRd, 0, 6, 1'b0, 2);
+    add_item(KindHostRd, 1, 0, 1'b0, 8);
+    while (items[mark+2].offered < 0 || items[mark+1].offered < 0) begin
+      @(posedge clk);
+    end
+    repeat (10) @(posedge clk);
+    port_down[6] <= 1'b1;
+    repeat (10) @(posedge clk);
+    if (ingress_busy_to[6]) fail("a parked read kept its target busy after it left normal");
+    begin
+      int unsigned dropped;
+      dropped = 0;
+      for (int unsigned id = mark; id < mark + 2; id++) begin
+        for (int unsigned index = 0; index < push_ids.size(); index++) begin
+          if (push_ids[index] == id) begin
+            push_ids.delete(index);
+            dropped++;
+            break;
+          end
+        end
+      end
+      $display("order: %0d parked reads dropped when their target left normal", dropped);
+      if (dropped == 0) fail("no parked read was dropped when its target left normal");
+    end
+    wait_idle();
+    port_down[6] <= 1'b0;
+    np_full_port <= -1;
+    open_all = 1'b0;
 
     // Host write payloads read long after the grant while the partner keeps sending
     set_latency(20, 0);
