@@ -5,7 +5,7 @@ module cal_order_issue_park
   import cal_pkg::*;
 #(
     parameter int unsigned NumPorts = 8,
-    parameter int unsigned Depth    = 8
+    parameter int unsigned Depth    = 16
 ) (
     input logic                clk_i,
     input logic                rst_ni,
@@ -136,9 +136,11 @@ module cal_order_issue_park
       dest_q  <= dest_d;
       held_q  <= held_d;
       pick_q  <= pick_d;
+      // A read behind the one the engine holds can leave first at its
+      // target's flush, so a leaving entry clears its own row as well
       for (int unsigned i = 0; i < Depth; i++) begin
         for (int unsigned j = 0; j < Depth; j++) begin
-          if (leave[j]) begin
+          if (leave[i] || leave[j]) begin
             ahead_q[i][j] <= 1'b0;
           end
         end
