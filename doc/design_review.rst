@@ -13,7 +13,7 @@ left by the R4-2 and R4-4 fixes, and R5-4 was found by
 R6-6 to R6-8 were found by reading the RTL, R6-9 by
 ``test_cpu_np_after_mmio``, R6-10 to R6-13 by ``test_stuck_credits``, and
 R6-14 to R6-16 by reading the RTL, R6-14 and R6-16 confirmed by a probe
-simulation before the fix.
+simulation before the fix, and R6-17 by ``test_stuck_credits``.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -724,6 +724,36 @@ that covers it.
      - ``tb_tx`` phase that lowers the limit from 1,600 to 400 at count
        800 and expects one non-posted stall within two cycles; assertion
        ``stall_once_per_wait``
+   * - R6-17
+     - Found by ``test_stuck_credits`` in its non-posted round. The stuck
+       port's partner stops granting non-posted credits and its egress
+       non-posted queue fills. A peer read of a healthy port A to the
+       stuck port then waits at A's push engine, and so does everything
+       behind it in A's non-posted queue: host reads, peer reads to other
+       ports and the engine's later commands. A's host reads that followed
+       such a read took their last R beat only after the containment,
+       about 1,776 cycles after arrival where 360 are allowed.
+     - medium
+     - The push engine holds a peer read until its start beat is taken and
+       hands it back, as a peer completion, when it does not fit while
+       another TLP of A waits for the engine, another parked read could go
+       or A has left normal. A read handed back from the head moves to A's
+       park of 16 reads (``cal_order_issue_park``), so the NP handler moves
+       on. Reads to one target leave the park in their order, and a read
+       whose target has a parked entry follows it there. A parked read is
+       dropped when its target leaves normal (its read slot answers it
+       with one UR) or when A does. The cost is 16 headers per port, and
+       peer reads are pushed at one every second cycle. With the park
+       full, a further read to the stuck port holds A's later non-posted
+       requests until the containment, as ``interface.rst`` states.
+     - ``tb_order`` phases (a host read, a peer read to another port and a
+       peer write pass two reads to a port without non-posted room within
+       200 cycles, the two leave in order once there is room, failing on
+       the old RTL; parked reads are dropped when their target leaves
+       normal); assertions ``park_no_loss``, ``park_no_duplicate``,
+       ``park_taken_first``, ``park_ahead_same``,
+       ``ingress_np_withdraw_waits``, ``ingress_np_sent_pop`` and
+       ``egr_ing_handshake``; top-level TOPRESULTS
 
 PTM root
 --------

@@ -688,13 +688,20 @@ Below, p is any other port, and a TLP of p is one that p received.
      - * q's non-posted TLPs: CPU reads and configuration requests, and
          peer reads of other ports.
        * Later non-posted requests of a port p to q, after a peer read of
-         p that waits for room in q's non-posted queue.
+         p that waits for room in q's non-posted queue. A port parks up to
+         16 such reads and sends them to q in their order.
+       * Every later non-posted request of p, host reads and peer reads to
+         other ports included, behind a peer read of p to q that arrives
+         while 16 peer reads of p wait for room in q's non-posted queue, or
+         that needs a read slot while every read slot of p holds a read
+         to q.
        * Later CPU requests with the same AXI IDs as requests to q. AR or
          AW holds a request to q, and every later request on that channel,
          while q's queue of reads or of configuration writes is full (see
          "CPU requests").
      - Posted TLPs and completions to and from every port, q included.
-       Host reads of every port. Peer reads of p to other ports.
+       Host reads of every port and peer reads of p to other ports, apart
+       from the holds of the second item.
    * - Completion (CplH or CplD)
      - * q's completions: host read data for q's device, peer completions
          for q's reads and completions that the block synthesizes for q.

@@ -248,7 +248,7 @@ TLP of one of its classes needs. That class stops sending, its egress
 queue fills, and TLPs for it then wait at their sources. The table lists
 every place where the traffic of different ports meets, and what a TLP
 waiting for q's credits can hold there. The list describes the design with
-the fixes of R6-10 and R6-12 in ``design_review.rst``.
+the fixes of R6-10, R6-12 and R6-17 in ``design_review.rst``.
 
 "Until contained" means that the hold ends in the first cycle in which q
 is not normal. From that cycle every egress queue of q accepts and drops
@@ -281,8 +281,17 @@ and each of these holds ends at the same cycle.
        MSIs and INTx through the fences, host reads, and completions (one
        with RO only until the write is issued). A completion of p to q's
        requester holds only later completions of p with the same
-       transaction ID. A peer read of p to q holds only later non-posted
-       requests of p to q.
+       transaction ID. A peer read of p to q that does not fit is handed
+       back to p's park and holds nothing here.
+     - until contained
+   * - Peer read park of p (``cal_order_issue_park``, 16 reads)
+     - peer reads of p
+     - A parked read to q holds only later peer reads of p to q, which
+       follow it into the park. Once the park is full, a later peer read
+       of p to q, or one to a port without room, waits at the head of p's
+       non-posted queue, and every later non-posted request of p waits
+       behind it (host reads and peer reads to other ports). A parked
+       read also keeps its read slot (read slots row).
      - until contained
    * - Receive queues and credit return of p (``cal_rx``, ``cal_order``
        issue logic)
@@ -319,7 +328,9 @@ and each of these holds ends at the same cycle.
      - host and peer reads of that port
      - q's reads keep q's slots while their data waits. A peer read of p
        to q keeps p's slot until its completion, its timeout or the UR of
-       q's containment.
+       q's containment, also while it is parked. Once every slot of p is
+       held this way, p's next read waits for a slot, and p's later
+       non-posted requests wait behind it.
      - until contained, or the read's timeout
    * - Memory channel c: AR issue, completion RAM and read-out
        (``cal_drd_chan``, ``cal_drd_reader``)

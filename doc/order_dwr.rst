@@ -91,6 +91,36 @@ CPU path is never held this way. Peer completions of a port are pushed at
 one every second cycle, because a new command is loaded only after the
 start beat has been taken.
 
+Peer reads are held and handed back in the same way. A device sends only
+memory reads to a peer (the route decoder answers every other non-posted
+request with UR), so a peer request never carries data. The engine hands
+a peer read back when its start beat does not fit and a posted TLP or a
+completion of the port waits for the engine, another read could be
+offered, or the port has left normal. A read handed back from the head
+moves to the port's park (``cal_order_issue_park``) and the NP handler pops
+it, so the port's later host reads and peer reads to other ports go ahead.
+Peer reads of a port are therefore pushed at one every second cycle too.
+
+The park holds up to 16 peer reads with their headers. Each entry notes
+which older entries have the same target, and only the oldest entry of a
+target is offered, so reads to one target are pushed in the order they
+were received. A read whose target already has a parked entry goes to the
+park without asking for the engine. The park and the head take turns for
+the engine, and after a hand-back the park offers the entry after the one
+that was handed back, so a target without room does not keep the offer
+from the others. The next offer is picked a cycle ahead.
+
+A parked read has its read slot in ``cal_drd``. An entry whose target
+leaves normal is dropped, because ``cal_drd`` closes the open read with
+one UR as for any read open to that target, and every entry is dropped
+when the port itself leaves normal. An entry that the engine holds at that
+moment is pushed or handed back first. The park reports its targets on
+``busy_to``, so a contained target is not drained while a read for it is
+parked. With the park full, a read that does not fit is offered again
+from the head, and a read whose target has a parked entry waits at the
+head for a free entry. In both cases the port's later non-posted requests
+wait behind it.
+
 The egress queues send a peer request cut-through, so a push that reads the
 posted RAM must not pause once its first beat is out. Host write reads share
 that RAM and are served first, so we keep them apart:
@@ -272,7 +302,12 @@ the queue must be skipped within 360 cycles, before the B), and a 64-dword peer
 completion to a port whose completion queue has no room, with a peer write, a
 peer read, a host read and a peer write to the full port behind it (all but the
 completion must leave within 200 cycles, and the completion once there is
-room). A random phase of 600 entries mixes
+room), two peer reads to a port whose non-posted queue has no room with a
+host read, a peer read to another port and a peer write behind them (the
+three must leave within 200 cycles, the two reads only once there is room
+and in their order), and two parked reads whose target then leaves normal
+(the target must not stay busy, and at least one read is dropped unpushed).
+A random phase of 600 entries mixes
 every route outcome. Posted data releases are checked against the pop order
 and the host write reads. The receive queue model writes a posted payload
 only into RAM space already released and reads host write payloads at their
@@ -293,7 +328,11 @@ read, the back-to-back check fails (63 cycles for 32 writes). With the host writ
 removed in a copy, the no-pause check fails on seeds 1 to 3. With the issue
 logic before the completion hand-back (in a copy, without the ``push_full``
 input), the peer write, peer read and host read behind the completion to a
-full port waited the whole 200 cycles on seeds 1 and 2.
+full port waited the whole 200 cycles on seeds 1 and 2. With the issue
+logic before the park (in a copy), the host read, peer read and peer write
+behind a read to a port without non-posted room waited the whole 200 cycles
+on seed 1. ``dv/unit/order`` with the park passes seeds 1 and 2 in Verilator
+and in the simulator.
 
 ==========================================================  ================  ===================
 measurement                                                 result            make target
