@@ -753,7 +753,14 @@ that covers it.
        normal); assertions ``park_no_loss``, ``park_no_duplicate``,
        ``park_taken_first``, ``park_ahead_same``,
        ``ingress_np_withdraw_waits``, ``ingress_np_sent_pop`` and
-       ``egr_ing_handshake``; top-level TOPRESULTS
+       ``egr_ing_handshake``; top-level ``test_stuck_credits`` (large
+       build seeds 1 to 3 pass in Verilator; small build seeds 2 and 3
+       pass in both simulators). Small-build seed 1 still fails in both:
+       a peer read to the stuck port waits in ``cal_drd`` for a read slot
+       without a quarantine record, because the records of the first
+       round's containment and the reads open to the stuck port hold the
+       others, and the port's later host reads wait behind it (known
+       issue, stated in ``interface.rst``)
 
 PTM root
 --------

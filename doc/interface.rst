@@ -693,8 +693,8 @@ Below, p is any other port, and a TLP of p is one that p received.
        * Every later non-posted request of p, host reads and peer reads to
          other ports included, behind a peer read of p to q that arrives
          while 16 peer reads of p wait for room in q's non-posted queue, or
-         that needs a read slot while every read slot of p holds a read
-         to q.
+         that needs a read slot while every slot of p without a quarantine
+         record in use holds a peer read to q.
        * Later CPU requests with the same AXI IDs as requests to q. AR or
          AW holds a request to q, and every later request on that channel,
          while q's queue of reads or of configuration writes is full (see

@@ -328,9 +328,13 @@ and each of these holds ends at the same cycle.
      - host and peer reads of that port
      - q's reads keep q's slots while their data waits. A peer read of p
        to q keeps p's slot until its completion, its timeout or the UR of
-       q's containment, also while it is parked. Once every slot of p is
-       held this way, p's next read waits for a slot, and p's later
-       non-posted requests wait behind it.
+       q's containment, also while it is parked. A peer read needs a slot
+       without a quarantine record in use, so once every such slot of p
+       holds a read to q, p's next peer read waits at the head of p's
+       non-posted queue and p's later non-posted requests, host reads
+       included, wait behind it. Records left by an earlier containment
+       of p or q last at least one timeout period, so this can happen with few
+       reads to q (``test_stuck_credits`` small build, seed 1).
      - until contained, or the read's timeout
    * - Memory channel c: AR issue, completion RAM and read-out
        (``cal_drd_chan``, ``cal_drd_reader``)
