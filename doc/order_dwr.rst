@@ -93,13 +93,15 @@ start beat has been taken.
 
 Peer reads are held and handed back in the same way. A device sends only
 memory reads to a peer (the route decoder answers every other non-posted
-request with UR), so a peer request never carries data. The engine hands
-a peer read back when its start beat does not fit and a posted TLP or a
-completion of the port waits for the engine, another read could be
-offered, or the port has left normal. A read handed back from the head
-moves to the port's park (``cal_order_issue_park``) and the NP handler pops
-it, so the port's later host reads and peer reads to other ports go ahead.
-Peer reads of a port are therefore pushed at one every second cycle too.
+request with UR), so a peer request never carries data. When a peer
+read's start beat does not fit, the engine hands it back while a posted TLP
+or a completion of the port waits for the engine, or the port has left
+normal. A read from the head is also handed back while the port's park
+(``cal_order_issue_park``) has room, and it moves there and the NP handler
+pops it, so the port's later host reads and peer reads to other ports go
+ahead. A parked read is also handed back while the head or another parked
+read could be offered. Peer reads of a port are therefore pushed at one
+every second cycle too.
 
 The park holds up to 16 peer reads with their headers. Each entry notes
 which older entries have the same target, and only the oldest entry of a
