@@ -306,7 +306,8 @@ module cal_order_ingress
 
   // A peer completion whose queue has no room is handed back while a posted or
   // non-posted TLP waits for the engine, because either may pass a completion. A
-  // port that left normal hands it back at once, so that it is dropped.
+  // port that left normal hands it back at once, so that it is dropped. Peer
+  // reads follow the rule of the non-posted handler below.
   assign engine_others_wait = (owner_q == OwnerNp) ? np_others_wait
       : (p_engine_req || np_engine_req || drop_mode);
 
@@ -638,12 +639,12 @@ module cal_order_ingress
   end
 
   // PARKED PEER REQUESTS
-  // A peer request without data is held by the push engine until its start beat
-  // is taken. If it does not fit, the engine hands it back and it moves to the
-  // park, so the port's later requests and host reads pass it. A request whose
-  // target already has a parked entry follows it there, to keep the order per
-  // target. With the park full the head waits in the push state as before, until
-  // the target takes a request or is contained.
+  // A peer read is held by the push engine until its start beat is taken. If
+  // it does not fit, the engine hands it back and it moves to the park, so the
+  // port's later requests and host reads pass it. A read whose target already
+  // has a parked entry follows it there, to keep the order per target. With the
+  // park full the head waits in the push state until the target takes a read
+  // or leaves normal.
   assign np_head_granted = engine_grant[ClsNp] && !np_use_park;
   assign np_head_taken = engine_read_done && (engine_owner == OwnerNp) && np_sent_q && !np_park_cmd_q;
   assign np_head_withdrawn = engine_withdraw && (owner_q == OwnerNp) && !np_park_cmd_q;
