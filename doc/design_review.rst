@@ -755,9 +755,11 @@ that covers it.
        ``park_taken_first``, ``park_ahead_same``,
        ``ingress_np_withdraw_waits``, ``ingress_np_sent_pop`` and
        ``egr_ing_handshake``; top-level ``test_stuck_credits`` (large
-       build seeds 1 to 3 pass in Verilator; small build seeds 2 and 3
-       pass in both simulators). Small-build seed 1 still fails in both:
-       a peer read to the stuck port waits in ``cal_drd`` for a read slot
+       build seeds 1 to 3 pass in both simulators; small build seed 3
+       passes in both and seed 2 in Verilator). Small-build seed 1 still
+       fails in both simulators, and seed 2 in the second simulator with
+       the same symptom: a peer read to the stuck port waits in
+       ``cal_drd`` for a read slot
        without a quarantine record, because the records of the first
        round's containment and the reads open to the stuck port hold the
        others, and the port's later host reads wait behind it (known
