@@ -333,7 +333,7 @@ input), the peer write, peer read and host read behind the completion to a
 full port waited the whole 200 cycles on seeds 1 and 2. With the issue
 logic before the park (in a copy), the host read, peer read and peer write
 behind a read to a port without non-posted room waited the whole 200 cycles
-on seed 1. ``dv/unit/order`` with the park passes seeds 1 and 2 in Verilator
+on seeds 1 and 2. ``dv/unit/order`` with the park passes seeds 1 and 2 in Verilator
 and in the simulator.
 
 ==========================================================  ================  ===================
