@@ -316,6 +316,53 @@ The answer does not take a slot of the error completion queue, because an
 answered entry returns its header credit only when it is popped, and the
 queue could otherwise fill behind credits the partner has reused.
 
+Completions past a port without room
+------------------------------------
+
+The completion queue (``cal_rx_cplq``) lets a completion to the CPU path
+pass a peer completion whose requester's egress queue has no room. Peer
+completions of one port keep their arrival order among themselves, and
+every completion keeps the posted stamps, so only the ordering that the PCI
+Express rules allow to be relaxed is relaxed: a completion passes another
+completion with a different transaction ID.
+
+We chose this over a queue that reorders every destination, because peer
+completions must stay in order for two other units:
+
+* the egress side gives each peer completion of an ingress port the slot
+  reference at the head of that port's reference FIFO, which is filled in
+  peer check order
+* the read unit's held quarantine records compare the pop count with a
+  commit count, which says which completions have left only while peer
+  completions leave in order
+
+The queue keeps its circular slots and its circular data RAM. A pop no
+longer frees its slot. It sets the slot's left bit, and a release pointer
+frees the oldest slot once it has left, one a cycle, returning the slot's
+header credit and the payload credits kept for it since its sop. A
+completion that passed a waiting one therefore returns its credits only
+when the waiting one has left. The partner can send at most the rest of
+the queue (32 headers and 128 beats, less the waiting completions) past it.
+
+The head is the first slot from the release pointer that is committed and
+not left, skipping routed peer entries while the issue logic asks for it
+(``hold_peer_i``). A peer head is valid only at the release pointer, so a
+peer completion is checked and popped only once every completion before it
+has been released, and the pop count then moves as it did in order. The
+pick is registered, and the head slot moves only at a pop or while the head
+is not valid, so the fence snapshot and the peer check always see one
+entry. The body and route register files are read at the next head slot,
+with a bypass for a write to that slot in the same cycle.
+
+The issue logic parks a peer completion that the push engine hands back.
+It keeps the peer check's accept, asks the queue to skip peer entries and
+lets CPU and refused completions pass. It offers the parked completion
+again from the release pointer, straight to the push engine, once a retry
+count of 32 cycles has run out or no other completion waits. The engine
+hands a completion back while a posted, non-posted or non-peer completion
+entry waits, so a parked completion alone keeps its offer until its queue
+takes it.
+
 Completions for a port that left normal
 ---------------------------------------
 
