@@ -53,7 +53,10 @@ module cal_rx
     output logic np_head_skip_o,  // NP head was answered, pop it unserved
     output logic [MaxPorts-1:0] busy_to_o,  // a queued request to the port is open
     output logic busy_o,  // a queue slot is in use
-    output rx_cpl_count_t cpl_count_o,  // completion queue commits and pops
+    output rx_cpl_count_t cpl_count_o,  // completion queue commits and releases
+    input logic cpl_hold_peer_i,  // skip peer completions, one is parked
+    input logic cpl_head_keep_i,  // the issue logic serves the completion head
+    output logic cpl_nonpeer_o,  // a routed completion that is not for a peer waits
     // PRECISION TIME MEASUREMENT
     input logic [63:0] cycles_i,
     input logic [TimeEpochWidth-1:0] epoch_i,
@@ -291,7 +294,7 @@ module cal_rx
   logic [StampWidth-1:0] posted_pops_q;
   logic [StampWidth-1:0] posted_pops_next_q;
   logic commit_clear;
-  // Only the posted queue holds popped slots until their release
+  // Only the posted and completion queues hold popped slots until their release
   // verilator lint_off UNUSEDSIGNAL
   logic [NumClasses-1:0][11:0] release_credits;
   logic [NumClasses-1:0] class_released;
@@ -309,6 +312,7 @@ module cal_rx
   logic doom_valid;
   tlp_hdr_t doom_hdr;
   logic doom_ack;
+  logic cpl_release;
 
   // A queued NP or Cpl entry is clear of posted entries once the posted pops
   // reach its stamp. A commit can meet a pop in the same cycle.
@@ -328,51 +332,96 @@ module cal_rx
     assign class_cancel[cls] = cancel && (info.cls == tlp_class_e'(cls));
     assign class_wb[cls] = wb_apply && (route_wb_i.cls == tlp_class_e'(cls));
 
-    cal_rx_hdrq #(
-        .Depth           (Depth),
-        .HoldUntilRelease(cls == ClassPosted),
-        .TrackPosted     (cls != ClassPosted),
-        .TrackTarget     (cls == ClassNonPosted),
-        .TrackRequester  (cls == ClassCpl)
-    ) u_hdrq (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .alloc_i           (class_alloc[cls]),
-        .alloc_hdr_i       (beat_q.hdr),
-        .alloc_data_ptr_i  (data_write_ptr[cls]),
-        .alloc_stamp_i     (posted_count_q),
-        .alloc_credits_i   (parse_q.data_credits),
-        .commit_i          (class_commit[cls]),
-        .commit_clear_i    (commit_clear),
-        .cancel_i          (class_cancel[cls]),
-        .cancel_taken_o    (class_cancel_taken[cls]),
-        .write_slot_o      (write_slot_narrow),
-        .take_i            (class_take[cls]),
-        .take_slot_o       (take_slot_narrow),
-        .wb_valid_i        (class_wb[cls]),
-        .wb_slot_i         (route_wb_i.slot[SlotWidth-1:0]),
-        .wb_route_i        (route_wb_i.route),
-        .head_valid_o      (head_valid_o[cls]),
-        .head_o            (head_o[cls]),
-        .pop_i             (pop_i[cls]),
-        .empty_o           (class_empty[cls]),
-        .inuse_o           (class_inuse[cls]),
-        .release_i         ((cls == ClassPosted) && p_release_i),
-        .posted_pop_i      (pop_i[ClassPosted]),
-        .posted_pops_i     (posted_pops_q),
-        .posted_pops_next_i(posted_pops_next_q),
-        .release_credits_o (release_credits[cls]),
-        .released_o        (class_released[cls]),
-        .port_down_i       (port_down_i),
-        .head_held_i       (np_held_i),
-        .doom_ack_i        ((cls == ClassNonPosted) && doom_ack),
-        .doom_valid_o      (class_doom_valid[cls]),
-        .doom_hdr_o        (class_doom_hdr[cls]),
-        .head_doom_o       (class_head_doom[cls]),
-        .head_skip_o       (class_head_skip[cls]),
-        .busy_to_o         (class_busy_to[cls]),
-        .live_o            (class_live[cls])
-    );
+    if (cls == ClassCpl) begin : gen_cpl
+      cal_rx_cplq #(
+          .Depth(Depth)
+      ) u_cplq (
+          .clk_i             (clk_i),
+          .rst_ni            (rst_ni),
+          .alloc_i           (class_alloc[cls]),
+          .alloc_hdr_i       (beat_q.hdr),
+          .alloc_data_ptr_i  (data_write_ptr[cls]),
+          .alloc_stamp_i     (posted_count_q),
+          .alloc_credits_i   (parse_q.data_credits),
+          .commit_i          (class_commit[cls]),
+          .commit_clear_i    (commit_clear),
+          .cancel_i          (class_cancel[cls]),
+          .cancel_taken_o    (class_cancel_taken[cls]),
+          .write_slot_o      (write_slot_narrow),
+          .take_i            (class_take[cls]),
+          .take_slot_o       (take_slot_narrow),
+          .wb_valid_i        (class_wb[cls]),
+          .wb_slot_i         (route_wb_i.slot[SlotWidth-1:0]),
+          .wb_route_i        (route_wb_i.route),
+          .head_valid_o      (head_valid_o[cls]),
+          .head_o            (head_o[cls]),
+          .pop_i             (pop_i[cls]),
+          .hold_peer_i       (cpl_hold_peer_i),
+          .head_keep_i       (cpl_head_keep_i),
+          .nonpeer_o         (cpl_nonpeer_o),
+          .empty_o           (class_empty[cls]),
+          .inuse_o           (class_inuse[cls]),
+          .release_o         (cpl_release),
+          .release_credits_o (release_credits[cls]),
+          .posted_pop_i      (pop_i[ClassPosted]),
+          .posted_pops_i     (posted_pops_q),
+          .posted_pops_next_i(posted_pops_next_q),
+          .port_down_i       (port_down_i),
+          .busy_to_o         (class_busy_to[cls]),
+          .live_o            (class_live[cls])
+      );
+
+      assign class_released[cls]   = 1'b1;
+      assign class_doom_valid[cls] = 1'b0;
+      assign class_doom_hdr[cls]   = '0;
+      assign class_head_doom[cls]  = 1'b0;
+      assign class_head_skip[cls]  = 1'b0;
+    end else begin : gen_hdrq
+      cal_rx_hdrq #(
+          .Depth           (Depth),
+          .HoldUntilRelease(cls == ClassPosted),
+          .TrackPosted     (cls != ClassPosted),
+          .TrackTarget     (cls == ClassNonPosted)
+      ) u_hdrq (
+          .clk_i             (clk_i),
+          .rst_ni            (rst_ni),
+          .alloc_i           (class_alloc[cls]),
+          .alloc_hdr_i       (beat_q.hdr),
+          .alloc_data_ptr_i  (data_write_ptr[cls]),
+          .alloc_stamp_i     (posted_count_q),
+          .alloc_credits_i   (parse_q.data_credits),
+          .commit_i          (class_commit[cls]),
+          .commit_clear_i    (commit_clear),
+          .cancel_i          (class_cancel[cls]),
+          .cancel_taken_o    (class_cancel_taken[cls]),
+          .write_slot_o      (write_slot_narrow),
+          .take_i            (class_take[cls]),
+          .take_slot_o       (take_slot_narrow),
+          .wb_valid_i        (class_wb[cls]),
+          .wb_slot_i         (route_wb_i.slot[SlotWidth-1:0]),
+          .wb_route_i        (route_wb_i.route),
+          .head_valid_o      (head_valid_o[cls]),
+          .head_o            (head_o[cls]),
+          .pop_i             (pop_i[cls]),
+          .empty_o           (class_empty[cls]),
+          .inuse_o           (class_inuse[cls]),
+          .release_i         ((cls == ClassPosted) && p_release_i),
+          .posted_pop_i      (pop_i[ClassPosted]),
+          .posted_pops_i     (posted_pops_q),
+          .posted_pops_next_i(posted_pops_next_q),
+          .release_credits_o (release_credits[cls]),
+          .released_o        (class_released[cls]),
+          .port_down_i       (port_down_i),
+          .head_held_i       (np_held_i),
+          .doom_ack_i        ((cls == ClassNonPosted) && doom_ack),
+          .doom_valid_o      (class_doom_valid[cls]),
+          .doom_hdr_o        (class_doom_hdr[cls]),
+          .head_doom_o       (class_head_doom[cls]),
+          .head_skip_o       (class_head_skip[cls]),
+          .busy_to_o         (class_busy_to[cls]),
+          .live_o            (class_live[cls])
+      );
+    end
 
     assign write_slot[cls] = RxSlotWidth'(write_slot_narrow);
     assign take_slot[cls]  = RxSlotWidth'(take_slot_narrow);
@@ -418,7 +467,7 @@ module cal_rx
       if (class_commit[ClassCpl]) begin
         cpl_count_q.committed <= cpl_count_q.committed + 1'b1;
       end
-      if (pop_i[ClassCpl]) begin
+      if (cpl_release) begin
         cpl_count_q.popped <= cpl_count_q.popped + 1'b1;
       end
     end
@@ -683,7 +732,8 @@ module cal_rx
       .p_release_i      (p_release_i),
       .release_credits_i(release_credits[ClassPosted]),
       .pop_i            (pop_i),
-      .cpl_head_hdr_i   (head_o[ClassCpl].hdr),
+      .cpl_release_i    (cpl_release),
+      .cpl_credits_i    (release_credits[ClassCpl]),
       .syn_release_i    (syn_release),
       .hdr_free_o       (hdr_free),
       .data_free_o      (data_free),

@@ -25,11 +25,12 @@ module cal_rx_credit
     input  logic       [          11:0]       eop_credits_i,
     input  logic                              p_release_i,
     input  logic       [          11:0]       release_credits_i,
-    // A posted pop returns nothing, its credits wait for the release
+    // Posted and completion pops return nothing, their credits wait for the release
     // verilator lint_off UNUSEDSIGNAL
     input  logic       [           2:0]       pop_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  tlp_hdr_t                          cpl_head_hdr_i,
+    input  logic                              cpl_release_i,
+    input  logic       [          11:0]       cpl_credits_i,
     input  logic                              syn_release_i,
     output logic       [ClassCodes-1:0][ 7:0] hdr_free_o,
     output logic       [ClassCodes-1:0][11:0] data_free_o,
@@ -63,18 +64,16 @@ module cal_rx_credit
   // header credit too keeps the popped and queued entries within 64 headers,
   // which the data RAM size relies on.
   logic [11:0] posted_release_credits;
-  logic [11:0] cpl_head_credits;
 
   assign posted_release_credits = release_credits_i;
-  assign cpl_head_credits = (payload_dwords(cpl_head_hdr_i) + 12'd3) >> 2;
 
   always_comb begin
     released = '0;
     released.ph = 8'(p_release_i);
     released.pd = p_release_i ? posted_release_credits : '0;
     released.nph = 8'(pop_i[ClassNonPosted]) + 8'(syn_release_i);
-    released.cplh = 8'(pop_i[ClassCpl]);
-    released.cpld = pop_i[ClassCpl] ? cpl_head_credits : '0;
+    released.cplh = 8'(cpl_release_i);
+    released.cpld = cpl_release_i ? cpl_credits_i : '0;
 
     // TLPs consumed without a commit return their credits at the last beat
     if (eop_i && !eop_commit_i && (eop_cls_i == ClassPosted)) begin

@@ -6,9 +6,8 @@ module cal_rx_hdrq
 #(
     parameter int unsigned Depth = 64,
     parameter bit HoldUntilRelease = 1'b0,  // posted: a popped slot is kept until its data is freed
-    parameter bit TrackPosted = 1'b0,  // NP and Cpl: keep a posted clear bit per entry
+    parameter bit TrackPosted = 1'b0,  // NP: keep a posted clear bit per entry
     parameter bit TrackTarget = 1'b0,  // NP: answer entries whose peer target left normal
-    parameter bit TrackRequester = 1'b0,  // Cpl: mark entries whose requester left normal
     localparam int unsigned SlotWidth = $clog2(Depth)
 ) (
     input logic clk_i,
@@ -58,7 +57,7 @@ module cal_rx_hdrq
     output logic                  released_o,          // every popped slot has been released
 
     // PEER TARGETS AND REQUESTERS THAT LEFT NORMAL
-    // Only the non-posted and completion instances read these
+    // Only the non-posted instance reads these
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [MaxPorts-1:0] port_down_i,
     input  logic                    head_held_i,   // the issue logic is serving the head
@@ -302,7 +301,6 @@ module cal_rx_hdrq
   // HEAD
   // A write-back to the head slot is passed straight through to the issue logic.
   logic head_wb;
-  logic head_stale;
 
   assign head_wb = wb_valid_i && (wb_slot_i == read_slot);
   assign head_valid_o = !empty_o && committed_q[read_slot] && (routed_q[read_slot] || head_wb);
@@ -314,7 +312,6 @@ module cal_rx_hdrq
     head_o.data_ptr = head_body.data_ptr;
     head_o.p_stamp = head_body.stamp;
     head_o.posted_clear = clear_q[read_slot];
-    head_o.stale = head_stale;
   end
 
   // CAM TABLE USE
@@ -480,59 +477,12 @@ module cal_rx_hdrq
     assign doom_hdr_o   = '0;
     assign head_doom_o  = 1'b0;
     assign head_skip_o  = 1'b0;
-  end else if (TrackRequester) begin : gen_requester
-    // A peer completion that was queued here while its requester port was not
-    // normal belongs to a read that the requester's flush closed. It is marked
-    // stale, so that it is dropped as unexpected and never checked against a
-    // read that the requester opened afterwards with the same tag. An entry is
-    // marked at its write-back too, so one routed in the requester's last cycle
-    // before normal is caught.
-    logic [Depth-1:0] stale_q;
-    logic wb_stale;
-    logic [Depth-1:0] unrouted;
-
-    assign wb_stale = (wb_route_i.dest == RoutePeer) && port_down_i[wb_route_i.egress_port];
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        stale_q <= '0;
-      end else begin
-        for (int slot = 0; slot < Depth; slot++) begin
-          if (routed_q[slot] && peer_q[slot] && port_down_i[egress_port_q[slot]]) begin
-            stale_q[slot] <= 1'b1;
-          end
-        end
-        if (wb_valid_i) begin
-          stale_q[wb_slot_i] <= wb_stale;
-        end
-        if (alloc_i) begin
-          stale_q[write_slot] <= 1'b0;
-        end
-      end
-    end
-
-    assign head_stale = routed_q[read_slot] ? stale_q[read_slot] : wb_stale;
-
-    // Until it is routed, an entry's requester is not known, so an entry waiting
-    // for its route keeps every port that left normal from draining. Each one is
-    // routed within a few cycles.
-    assign unrouted = live_q & ~routed_q;
-    assign busy_to_o = {MaxPorts{|unrouted}};
-
-    assign doom_valid_o = 1'b0;
-    assign doom_hdr_o = '0;
-    assign head_doom_o = 1'b0;
-    assign head_skip_o = 1'b0;
   end else begin : gen_no_target
     assign doom_valid_o = 1'b0;
     assign doom_hdr_o = '0;
     assign head_doom_o = 1'b0;
     assign head_skip_o = 1'b0;
     assign busy_to_o = '0;
-  end
-
-  if (!TrackRequester) begin : gen_no_stale
-    assign head_stale = 1'b0;
   end
 
   // ASSERTIONS

@@ -86,6 +86,9 @@ module tb_rx;
   logic rx_busy;
   rx_cpl_count_t cpl_count;
   logic [RxCplCountWidth-1:0] cpl_pops_seen = '0;
+  logic cpl_hold_peer = 1'b0;
+  logic cpl_nonpeer;
+  logic cpl_passing = 1'b0;  // pops leave out of order, the count follows the releases
   logic div_valid;
   logic [PageWidth-1:0] div_page;
   logic div_chan_valid;
@@ -141,6 +144,9 @@ module tb_rx;
       .busy_to_o       (busy_to),
       .busy_o          (rx_busy),
       .cpl_count_o     (cpl_count),
+      .cpl_hold_peer_i (cpl_hold_peer),
+      .cpl_head_keep_i (issue_busy[ClassCpl]),
+      .cpl_nonpeer_o   (cpl_nonpeer),
       .cycles_i        (time_count),
       .epoch_i         (time_epoch),
       .ptm_enable_i    (ptm_enable),
@@ -153,10 +159,10 @@ module tb_rx;
     if (!rst_n) begin
       cpl_pops_seen <= '0;
     end else begin
-      if (cpl_count.popped != cpl_pops_seen) begin
+      if (!cpl_passing && (cpl_count.popped != cpl_pops_seen)) begin
         fail($sformatf("completion pop count %0d, %0d pops seen", cpl_count.popped, cpl_pops_seen));
       end
-      cpl_pops_seen <= cpl_pops_seen + RxCplCountWidth'(pop[ClassCpl]);
+      cpl_pops_seen <= cpl_passing ? cpl_count.popped : cpl_pops_seen + RxCplCountWidth'(pop[ClassCpl]);
     end
   end
 
@@ -1343,6 +1349,99 @@ module tb_rx;
     drain("posted writes passing a held read and completion");
   endtask
 
+  // COMPLETIONS PASSING A PARKED PEER COMPLETION
+  // Pops the completion head at the falling edge, after checking its header
+  task automatic pop_cpl_head(tlp_hdr_t want, string what);
+    int index;
+    if (!head_valid[ClassCpl] || head[ClassCpl].hdr != want) begin
+      fail($sformatf("%s: completion head valid %0d header %h, expected %h", what,
+                     head_valid[ClassCpl], head[ClassCpl].hdr, want));
+    end
+    index = -1;
+    foreach (expected[ClassCpl][i]) begin
+      if (index < 0 && expected[ClassCpl][i].hdr == want) begin
+        index = i;
+      end
+    end
+    if (index < 0) begin
+      fail($sformatf("%s: completion %h not expected", what, want));
+    end else begin
+      check_route(expected[ClassCpl][index], head[ClassCpl].route);
+      expected[ClassCpl].delete(index);
+    end
+    pop[ClassCpl] = 1'b1;
+    @(negedge clk);
+    pop[ClassCpl] = 1'b0;
+    pops_seen++;
+  endtask
+
+  // A peer completion at the head is parked. Completions for the CPU pass it,
+  // in their own order, while the later peer completion waits behind it. The
+  // pops of the passing completions do not move the pop count, and the header
+  // and payload credits of every completion are back once all have left.
+  task automatic test_cpl_pass();
+    logic [15:0] cpu_requester;
+    tlp_hdr_t peer_first;
+    tlp_hdr_t peer_second;
+    tlp_hdr_t cpu_cpl[3];
+    logic [RxCplCountWidth-1:0] popped_before;
+    cpu_requester = {8'h00, 5'(PortIndex), 3'd0};
+    class_hold = 3'b100;
+    repeat (4) @(negedge clk);
+    cpl_passing = 1'b1;
+    popped_before = cpl_count.popped;
+    peer_first = cpl_hdr(dev_rid(PortIndex), dev_rid(5), 8'h60, 16);
+    peer_second = cpl_hdr(dev_rid(PortIndex), dev_rid(6), 8'h61, 4);
+    for (int i = 0; i < 3; i++) begin
+      cpu_cpl[i] = cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h62 + 8'(i), 4);
+    end
+    random_payload(payload, 16);
+    send_good(peer_first, payload);
+    random_payload(payload, 4);
+    send_good(cpu_cpl[0], payload);
+    send_good(cpu_cpl[1], payload);
+    send_good(peer_second, payload);
+    send_good(cpu_cpl[2], payload);
+    repeat (30) @(negedge clk);
+    if (!head_valid[ClassCpl] || head[ClassCpl].hdr != peer_first || !cpl_nonpeer) begin
+      fail($sformatf("parked completion: head valid %0d header %h, CPU completions waiting %0d",
+                     head_valid[ClassCpl], head[ClassCpl].hdr, cpl_nonpeer));
+    end
+
+    // Passing
+    cpl_hold_peer = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    for (int i = 0; i < 3; i++) begin
+      pop_cpl_head(cpu_cpl[i], "completion passing a parked one");
+    end
+    repeat (4) @(negedge clk);
+    if (head_valid[ClassCpl] || cpl_nonpeer) begin
+      fail($sformatf("only peer completions wait: head valid %0d header %h, CPU waiting %0d",
+                     head_valid[ClassCpl], head[ClassCpl].hdr, cpl_nonpeer));
+    end
+    if (cpl_count.popped != popped_before) begin
+      fail($sformatf("pop count moved from %0d to %0d past a parked completion", popped_before,
+                     cpl_count.popped));
+    end
+
+    // The parked completion and the one behind it leave in order
+    cpl_hold_peer = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    pop_cpl_head(peer_first, "parked completion");
+    repeat (4) @(negedge clk);
+    if (cpl_count.popped != popped_before + RxCplCountWidth'(3)) begin
+      fail($sformatf("pop count %0d after the parked completion left, expected %0d",
+                     cpl_count.popped, popped_before + RxCplCountWidth'(3)));
+    end
+    pop_cpl_head(peer_second, "peer completion behind the parked one");
+    repeat (4) @(negedge clk);
+    cpl_passing = 1'b0;
+    class_hold = '0;
+    drain("completions passing a parked peer completion");
+  endtask
+
   // Peer completions queued while their requester port is not normal are
   // marked stale, also when the port is normal again before they leave. A
   // completion queued after that, and one for a CPU tag, are not marked.
@@ -1917,6 +2016,7 @@ module tb_rx;
     test_window_stand_in();
     test_read_boundary();
     test_requester_down();
+    test_cpl_pass();
     test_flush();
     test_cam_answer_behind_head();
     test_ur_completion_fields();
