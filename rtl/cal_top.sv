@@ -118,6 +118,9 @@ module cal_top
   rx_data_rd_t   [NumPorts-1:0]                              rx_p_rd;
   logic          [NumPorts-1:0][              DataWidth-1:0] rx_p_data;
   rx_data_rd_t   [NumPorts-1:0]                              rx_cpl_rd;
+  logic          [NumPorts-1:0]                              rx_cpl_nonpeer;
+  logic          [NumPorts-1:0]                              rx_cpl_hold;
+  logic          [NumPorts-1:0]                              rx_cpl_keep;
   logic          [NumPorts-1:0][              DataWidth-1:0] rx_cpl_data;
   logic          [NumPorts-1:0][                        1:0] rx_cam_inuse;
   err_report_t   [NumPorts-1:0]                              rx_err;
@@ -286,6 +289,9 @@ module cal_top
         .busy_to_o       (rx_busy_to[port]),
         .busy_o          (rx_busy[port]),
         .cpl_count_o     (rx_cpl_count[port]),
+        .cpl_hold_peer_i (rx_cpl_hold[port]),
+        .cpl_head_keep_i (rx_cpl_keep[port]),
+        .cpl_nonpeer_o   (rx_cpl_nonpeer[port]),
         .cycles_i        (time_cycles),
         .epoch_i         (time_epoch),
         .ptm_enable_i    (ptm_enable[port]),
@@ -390,6 +396,9 @@ module cal_top
       .rx_p_data_i      (rx_p_data),
       .rx_cpl_rd_o      (rx_cpl_rd),
       .rx_cpl_data_i    (rx_cpl_data),
+      .rx_cpl_nonpeer_i (rx_cpl_nonpeer),
+      .rx_cpl_hold_o    (rx_cpl_hold),
+      .rx_cpl_keep_o    (rx_cpl_keep),
       .host_wr_valid_o  (host_wr_valid),
       .host_wr_ready_i  (host_wr_ready),
       .host_wr_o        (host_wr),

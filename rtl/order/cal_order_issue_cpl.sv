@@ -30,10 +30,14 @@ module cal_order_issue_cpl
     input  peer_cpl_rsp_t peer_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic          pop_o,
-    output logic          busy_o
+    output logic          busy_o,
+    input  logic          nonpeer_i,           // a completion that may pass a peer one waits
+    output logic          hold_peer_o          // the queue skips peer completions
 );
 
   localparam int unsigned RoBit = 13;
+  localparam int unsigned RetryCycles = 32;
+  localparam int unsigned RetryWidth = $clog2(RetryCycles + 1);
 
   typedef enum logic [2:0] {
     CplIdle   = 3'd0,
@@ -60,6 +64,9 @@ module cal_order_issue_cpl
   logic cpl_routed;
   logic cpl_stale;
   logic cpl_refused;
+  logic cpl_resume;
+  logic parked_q;
+  logic [RetryWidth-1:0] retry_q;
 
   assign cpl_head = head_i;
   assign cpl_stamp_ok = cpl_head.posted_clear;
@@ -72,10 +79,36 @@ module cal_order_issue_cpl
   assign cpl_stale = (cpl_head.route.dest == RoutePeer) && cpl_head.stale;
   assign cpl_refused = !cpl_routed || cpl_stale;
 
+  // PARKED PEER COMPLETION
+  // A peer completion that the push engine handed back keeps its peer check's
+  // accept, and the queue skips peer completions, so CPU and refused ones
+  // pass it. Peer completions leave in order, so the next peer head is the
+  // parked one, and it goes straight back to the engine even when it has
+  // turned stale since, because the egress side holds its slot reference.
+  assign cpl_resume = parked_q && head_valid_i && (cpl_head.route.dest == RoutePeer) && !drop_i;
+  assign hold_peer_o = parked_q && (retry_q != '0) && nonpeer_i && !drop_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= 1'b0;
+      retry_q  <= '0;
+    end else begin
+      if (retry_q != '0) begin
+        retry_q <= retry_q - 1'b1;
+      end
+      if (drop_i || ((cpl_state_q == CplIdle) && cpl_resume)) begin
+        parked_q <= 1'b0;
+      end else if (engine_withdraw_i) begin
+        parked_q <= 1'b1;
+        retry_q  <= RetryWidth'(RetryCycles);
+      end
+    end
+  end
+
   assign snap_take_o = head_valid_i && (cpl_state_q == CplIdle) && cpl_stamp_ok
-                            && !cpl_ro && !cpl_refused && !drop_i;
+                            && !cpl_ro && !cpl_refused && !drop_i && !cpl_resume;
   assign err_req_o = head_valid_i && !drop_i
-      && (((cpl_state_q == CplIdle) && cpl_refused) || (cpl_state_q == CplReject));
+      && (((cpl_state_q == CplIdle) && cpl_refused && !cpl_resume) || (cpl_state_q == CplReject));
   assign err_type_o = (cpl_refused && !cpl_stale) ? route_err(cpl_head.route) : ErrUnexpCpl;
   assign engine_req_o = !drop_i && (((cpl_state_q == CplIdle) && cpl_routed
       && (cpl_head.route.dest == RouteCpu) && cpl_fence_ok && head_valid_i)
@@ -85,7 +118,7 @@ module cal_order_issue_cpl
   always_comb begin
     pop_o = 1'b0;
     case (cpl_state_q)
-      CplIdle:   pop_o = head_valid_i && (drop_i || (cpl_refused && err_grant_i));
+      CplIdle:   pop_o = head_valid_i && (drop_i || (cpl_refused && !cpl_resume && err_grant_i));
       CplCheck:  pop_o = drop_i;
       CplWait:   pop_o = peer_rsp_valid_i && peer_rsp_i.accept && drop_i;
       CplReject: pop_o = drop_i || err_grant_i;
@@ -107,6 +140,8 @@ module cal_order_issue_cpl
         CplIdle: begin
           if (engine_grant_i) begin
             cpl_state_q <= pop_o ? CplIdle : CplStream;
+          end else if (cpl_resume) begin
+            cpl_state_q <= CplPush;
           end else if (head_valid_i && !drop_i && cpl_fence_ok && !cpl_stale
                        && (cpl_head.route.dest == RoutePeer)) begin
             cpl_state_q <= CplCheck;
@@ -144,7 +179,7 @@ module cal_order_issue_cpl
           if (pop_o) begin
             cpl_state_q <= CplIdle;
           end else if (engine_withdraw_i) begin
-            cpl_state_q <= CplPush;
+            cpl_state_q <= CplIdle;
           end
         end
       endcase
@@ -170,12 +205,28 @@ module cal_order_issue_cpl
 
   assign busy_o = (cpl_state_q != CplIdle);
 
+
   // ASSERTIONS
   `CAL_ASSERT(ingress_cpl_clear_held, head_valid_i && cpl_stamp_ok && !pop_o |=> cpl_stamp_ok)
   `CAL_ASSERT(ingress_rsp_expected, peer_rsp_valid_i |-> (cpl_state_q == CplWait))
   `CAL_ASSERT(
       ingress_withdraw_streamed,
       engine_withdraw_i |-> (cpl_state_q == CplStream) && (cpl_head.route.dest == RoutePeer) && !pop_o)
+  `CAL_ASSERT(ingress_no_engine_while_parked_peer,
+              engine_req_o && (cpl_state_q == CplIdle) |-> (cpl_head.route.dest == RouteCpu))
+`ifndef SYNTHESIS
+  // The peer head after a hand-back is the parked completion itself
+  logic [31:0] parked_dw2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (engine_withdraw_i) begin
+      parked_dw2_q <= cpl_head.hdr[2];
+    end
+  end
+
+  `CAL_ASSERT(ingress_resume_parked,
+              (cpl_state_q == CplIdle) && cpl_resume |-> (cpl_head.hdr[2] == parked_dw2_q))
+`endif
   `CAL_ASSERT(ingress_stale_not_checked,
               (cpl_state_q == CplIdle) && head_valid_i && cpl_stale |=> (cpl_state_q != CplCheck))
 

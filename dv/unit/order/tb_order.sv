@@ -111,6 +111,10 @@ module tb_order;
   logic np_held;
   logic ingress_busy;
   logic [NumPorts-1:0] ingress_busy_to;
+  // The queue model keeps its completions in order, so none waits to pass
+  logic cpl_nonpeer = 1'b0;
+  logic cpl_hold_peer;
+  logic cpl_head_keep;
   intx_update_t intx;
 
   cal_order_ingress #(
@@ -134,6 +138,9 @@ module tb_order;
       .p_data_i        (p_data),
       .cpl_rd_o        (cpl_rd),
       .cpl_data_i      (cpl_data),
+      .cpl_nonpeer_i   (cpl_nonpeer),
+      .cpl_hold_peer_o (cpl_hold_peer),
+      .cpl_head_keep_o (cpl_head_keep),
       .host_wr_valid_o (host_wr_valid),
       .host_wr_ready_i (host_wr_ready),
       .host_wr_o       (host_wr),
