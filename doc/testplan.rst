@@ -94,9 +94,15 @@ beats of a 256-byte write while two reads of its data and a configuration
 read to the same port wait, and checks that a read to the next port is
 answered meanwhile. It then sends a write with a configuration write and a
 read right behind it. The phase checks 96 requests (review case R6-7).
-The egress model of ``tb_outb`` reports a stalled posted start beat as not
+The egress model of ``tb_outb`` reports a stalled start beat as not
 fitting in about half of its stalled cycles, so the CPU path hands such
-beats back and pushes other ports' TLPs past them (R6-9).
+beats back and pushes other ports' TLPs past them (R6-9). A phase of
+``tb_outb`` has one port take no non-posted TLP while three MMIO reads, a
+configuration read and a configuration write to it wait, and sends 40
+requests to the other ports one at a time, each of which must be answered
+within 220 cycles. The credits then return, and in a second round the port
+goes down and every request to it must be answered within 360 cycles
+(R6-10).
 
 Checks made at the end of every test:
 
@@ -647,51 +653,69 @@ Tests
        OKAY with the written data or the device's configuration dword.
      - R6-9
    * - ``test_stuck_credits``
-     - ``EGRESS_STALL_LIMIT`` of 2,000 and ``CPL_TIMEOUT`` of 200. Four
-       rounds, each with a random stuck port whose partner grants no more
-       posted, then non-posted, then completion credits, then none of the
-       three. At the start of a round another port sends one peer write
-       and one peer read to the stuck port and the stuck port's device
-       reads host memory, so that each withheld class has a TLP waiting.
-       Its device also sends host writes and reads, an MSI and 512-byte
-       peer reads of the other ports. Every other port sends host writes
-       and reads, MSIs, and peer writes and reads to the stuck port and
-       (large build) between healthy ports, before, during and after the
-       containment. The CPU issues MMIO reads and writes and Type 0 and
-       Type 1 configuration reads and writes to every port. While the
-       stuck port is normal, the CPU sends it at most 8 MMIO writes in a
-       round, so that fewer than 16 wait for its posted credits at any
-       time (before R6-9, 17 or more held other ports' requests in
-       the shared MMIO write ring), at most 3 reads and one configuration
-       write, and it keeps at most 6 reads and
-       configuration writes open to each healthy port. The other ports'
-       partners grant every credit and hold ready high in at least 75% of
-       the cycles. The stuck port is released once drained, and its
-       device sends a write and a read after the release.
-     - Every host write, MSI, read and TLP of the healthy ports once and
-       unchanged, through the scoreboard. Containment with cause egress
-       stall no earlier than the limit after the last beat of every class
-       at the stuck port (or the hold, if later), and no later than the
-       limit plus 16 cycles after a withheld probe's last beat (posted or
+     - ``EGRESS_STALL_LIMIT`` of 2,000, ``CPL_TIMEOUT`` of 200 and PTM
+       enabled on every port. Five rounds, each with a random stuck port
+       whose partner grants no more posted (PH and PD), then non-posted
+       (NPH and NPD), then completion header (CplH) only, then completion
+       data (CplD) only, then no credits at all. At the start of a round
+       another port sends one peer write and one peer read to the stuck
+       port and the stuck port's device reads host memory, so that each
+       withheld class has a TLP waiting. Until 400 cycles before the stall
+       limit the stuck port's device keeps sending host writes and reads,
+       MSIs, peer writes and 512-byte peer reads of the other ports, and
+       PTM Requests. Every other port sends host writes and reads, MSIs,
+       PTM Requests at least 64 cycles apart, and peer writes and reads to
+       the stuck port and (large build) between healthy ports, before,
+       during and after the containment. The CPU issues MMIO reads and
+       writes and Type 0 and Type 1 configuration reads and writes to
+       every port, one at a time. While the stuck port is normal, the CPU
+       sends it at most 8 MMIO writes, 3 reads and one configuration write
+       in a round, so that its read and configuration write queues never
+       fill, and it keeps at most 6 reads and configuration writes open to
+       each healthy port. The other ports' partners grant every credit and
+       hold ready high in at least 75% of the cycles. The stuck port is
+       released once drained, and its device sends a write, a read and PTM
+       Requests after the release.
+     - Every host write, MSI, read, TLP and PTM answer of every port once
+       and unchanged, through the scoreboard, and the PTM counters of
+       every port after each round. Containment with cause egress stall
+       no earlier than the limit after the last beat of every class at
+       the stuck port (or the hold, if later), and no later than the limit
+       plus 16 cycles after a withheld probe's last beat (posted or
        non-posted) or the limit plus 364 cycles after the probe read's
        last R beat (completion). Peer reads open to the stuck port at the
        containment get UR within 360 cycles. CPU requests to the stuck
        port that are outstanding at the containment are answered within
        360 cycles, later ones before the release with SLVERR within 360
-       cycles, and ones after the release with OKAY. Every CPU request to
-       a healthy port starts at its port within 360 cycles of its address
-       handshake, and every host read completion of a healthy port within
-       360 cycles of the read's last R beat. In rounds that withhold
-       posted credits, host reads that their port sent after one of its
-       writes to the stuck port are left out of that bound, because the
-       ordering rules hold them behind the write. Credits and error logs
-       after every round. Known in both builds (``dv/tests/list.txt``):
-       CPU requests to healthy ports and host read completions of healthy
-       ports wait for the stuck port's containment, and in the large
-       build a port's device gets completions after the UR that the model
-       expected while TLPs that the model expects never leave (R6-10 to
-       R6-13). Before R6-9 the large build also failed the assertion
-       ``wseg_push_handshake`` at the containment.
+       cycles, and ones after the release with OKAY. Every CPU request
+       gets exactly one answer. Every CPU request to a healthy port starts
+       at its port within 360 cycles of being ready (its AR handshake, or
+       the later of its AW and last W handshakes), and every host read
+       completion of a healthy port within 360 cycles of the read's last
+       R beat, before and after the containment. While only non-posted
+       credits are withheld, a host read of a healthy port received at
+       least 360 cycles before the containment takes its last R beat
+       before it. In the other rounds how long host reads wait for their
+       AXI read is printed and not checked. A CPU request to a
+       healthy port offered before the containment completes its AXI
+       handshakes within 360 cycles, or, for a write in a round that
+       withholds posted credits, within 360 cycles of the containment,
+       because W may wait for the full posted write buffer. In rounds
+       that withhold posted credits, a host read that its port sent after
+       one of its writes to the stuck port may start its completion up to
+       360 cycles after the later of its last R beat and the containment.
+       A late host read completion is reported with whether its channel
+       had returned a host read of the stuck port. The worst start after
+       ready at healthy ports before the containment is printed per round
+       and kind (``stuck figures``). Credits and error logs after every
+       round. Known in both builds (``dv/tests/list.txt``): CPU requests
+       to healthy ports wait for the stuck port's containment (R6-10), the
+       model takes completions of a new peer read for ones of a closed
+       read with the same requester ID and tag (R6-13), host reads of
+       healthy ports behind their port's peer read to a port without
+       non-posted credits wait for its containment, and host read
+       completions of healthy ports from a channel that returned a read of
+       the stuck port wait for its containment (R6-12).
      -
    * - ``test_cpl_stuck_dest``
      - Both builds. Port 0's partner withholds completion credits, and
@@ -714,6 +738,26 @@ Tests
        before the R6-12 hand-back the host reads also waited, 1,644
        cycles in the small build.
      - R6-12
+   * - ``test_cpu_np_stuck``
+     - ``EGRESS_STALL_LIMIT`` of 3,000. The last port's partner grants no
+       non-posted credits. The CPU sends it nine one-beat MMIO reads, a
+       configuration read and a configuration write, so that its
+       non-posted egress queue fills, one request waits in the CPU path
+       and two in the port's queues. Then four rounds with an MMIO read, a
+       configuration read, a configuration write and an MMIO write, each
+       round one request to every other port. The egress stall contains
+       the port, which is then released and read once more.
+     - No request leaves the stuck port before its containment. Every
+       request to another port starts at its port within 360 cycles of
+       the cycle in which its address was first offered, and is answered
+       once, before the containment, with OKAY and the device's data.
+       Every request to the stuck port is answered once with SLVERR, all
+       ones for reads, within 360 cycles of its link disable. The port
+       drains, returns to normal and answers a read with its data. Fails
+       on the RTL before the parked requests in both builds (second
+       simulator), where the other ports' requests start 2,940 to 2,950
+       cycles after their offer, just after the containment.
+     - R6-10
    * - ``test_order_serial_wrap``
      - Channel 0 holds B. 65 one-dword writes to channel 0, a strict write
        to channel 1, then B released one a cycle.
@@ -1056,6 +1100,9 @@ runs of ``test_reset_mid_traffic`` in both builds.
    * - ``outb_cover_bounce``
      - ``rtl/outb/cal_outb.sv``
      - ``tb_outb``
+   * - ``outb_cover_park``, ``outb_cover_park_grant``
+     - ``rtl/outb/cal_outb.sv``
+     - ``tb_outb``, ``test_cpu_np_stuck`` (small)
    * - ``chan_idle_grant``, ``chan_run_limit``
      - ``rtl/dwr/cal_dwr_chan.sv``
      - ``chan_idle_grant``: ``tb_dwr``, ``test_posted_random`` (small), ``test_msi`` (small) and others; ``chan_run_limit``: ``tb_dwr``, ``test_rx_credit_fill`` (small), ``test_order_unsigned_wrap`` (small) and others

@@ -492,6 +492,7 @@ module tb_top
       "test_quarantine_end": return 1'b1;
       "test_cpl_stuck_dest": return 1'b1;
       "test_contain_tag_reuse": return 1'b1;
+      "test_cpu_np_stuck": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -624,5 +625,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_cpl_stuck_dest)
   `include "test_contain_tag_reuse.svh"
   `CAL_TEST_PROCESS(test_contain_tag_reuse)
+  `include "test_cpu_np_stuck.svh"
+  `CAL_TEST_PROCESS(test_cpu_np_stuck)
 
 endmodule
