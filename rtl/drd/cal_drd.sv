@@ -455,16 +455,23 @@ module cal_drd
     assign carried = carried_bytes(chk_q[q].length, entry.lower_addr[1:0]);
 
     // A record refuses matching completions while it is live, and while it is held
-    // for as long as the completion at this port's head was committed before its
-    // expiry. A new read of the same triple may be open by then.
+    // for as long as the completion checked was committed before its expiry. A
+    // new read of the same triple may be open by then. Completions may leave the
+    // queue out of order, so the check compares the completion's own commit
+    // index with the mark, both taken from the queue's release count.
     logic [NumSlots-1:0] record_hits;
+    logic [RxCplCountWidth-1:0] chk_ahead;
+
+    assign chk_ahead = chk_q[q].seq - cpl_count_i[q].popped;
 
     for (genvar s = 0; s < NumSlots; s++) begin : gen_record
       quarantine_t record;
+      logic [RxCplCountWidth-1:0] mark_ahead;
 
       assign record = quarantine[PortSelWidth'(req_port)][s];
+      assign mark_ahead = record.mark - cpl_count_i[q].popped;
       assign record_hits[s] = req_port_ok && record.valid &&
-          !(record.held && (cpl_count_i[q].popped == record.mark)) &&
+          (!record.held || (chk_ahead < mark_ahead)) &&
           (record.requester_id == chk_q[q].requester_id) && (record.tag == chk_q[q].tag) &&
           (record.target == PortIdxWidth'(q));
     end

@@ -16,22 +16,19 @@ module cal_order_ingress
     // Receive queue heads
     input  logic        [          2:0] head_valid_i,
     input  rx_entry_t   [          2:0] head_i,
-    input  logic                        np_doom_i,        // NP head waits for its UR completion
-    input  logic                        np_skip_i,        // NP head was answered, pop it unserved
+    input  logic                        np_doom_i,     // NP head waits for its UR completion
+    input  logic                        np_skip_i,     // NP head was answered, pop it unserved
     output logic                        np_held_o,
     output logic        [          2:0] pop_o,
     output rx_data_rd_t                 p_rd_o,
     // Only the enable of the host write reads is needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rx_data_rd_t                 dwr_rd_i,         // host write reads, served first
+    input  rx_data_rd_t                 dwr_rd_i,      // host write reads, served first
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [DataWidth-1:0] p_data_i,
-    output logic                        p_release_o,      // oldest popped posted data may be freed
+    output logic                        p_release_o,   // oldest popped posted data may be freed
     output rx_data_rd_t                 cpl_rd_o,
     input  logic        [DataWidth-1:0] cpl_data_i,
-    input  logic                        cpl_nonpeer_i,    // a completion not for a peer waits
-    output logic                        cpl_hold_peer_o,  // skip peer completions
-    output logic                        cpl_head_keep_o,  // the completion head is served
 
     // Host writes and doorbell
     output logic                        host_wr_valid_o,
@@ -303,10 +300,9 @@ module cal_order_ingress
   );
 
   // A peer completion whose queue has no room is handed back while a posted or
-  // non-posted TLP waits for the engine, or a completion that is not for a peer
-  // waits in the queue, because each may pass it. A port that left normal hands
-  // it back at once, so that it is dropped.
-  assign engine_others_wait = p_engine_req || np_engine_req || drop_mode || cpl_nonpeer_i;
+  // non-posted TLP waits for the engine, because either may pass a completion. A
+  // port that left normal hands it back at once, so that it is dropped.
+  assign engine_others_wait = p_engine_req || np_engine_req || drop_mode;
 
   // A peer write has completed for the fences once its last beat is queued
   always_comb begin
@@ -676,12 +672,8 @@ module cal_order_ingress
       .peer_rsp_valid_i  (peer_rsp_valid_i),
       .peer_rsp_i        (peer_rsp_i),
       .pop_o             (cpl_pop),
-      .busy_o            (cpl_busy),
-      .nonpeer_i         (cpl_nonpeer_i),
-      .hold_peer_o       (cpl_hold_peer_o)
+      .busy_o            (cpl_busy)
   );
-
-  assign cpl_head_keep_o = cpl_busy;
 
   assign snap_done[SnapCpl] = cpl_pop;
 

@@ -402,12 +402,13 @@ package cal_pkg;
 
   // One receive queue head, as cal_rx presents it to the issue logic
   typedef struct packed {
-    tlp_hdr_t                  hdr;
-    route_t                    route;
-    logic [RxDataPtrWidth-1:0] data_ptr;      // first beat in the class data RAM
-    logic [StampWidth-1:0]     p_stamp;       // posted commits ahead of this entry
-    logic                      posted_clear;  // every posted entry ahead of it has popped
-    logic                      stale;         // queued while its peer requester was not normal
+    tlp_hdr_t                   hdr;
+    route_t                     route;
+    logic [RxDataPtrWidth-1:0]  data_ptr;      // first beat in the class data RAM
+    logic [StampWidth-1:0]      p_stamp;       // posted commits ahead of this entry
+    logic                       posted_clear;  // every posted entry ahead of it has popped
+    logic                       stale;         // queued while its peer requester was not normal
+    logic [RxCplCountWidth-1:0] cpl_seq;       // completions committed ahead of this one
   } rx_entry_t;
 
   // Completions committed to and popped from a port's completion queue, modulo
@@ -460,13 +461,14 @@ package cal_pkg;
 
   // A completion from port q offered for a peer slot, checked in the slot update stage
   typedef struct packed {
-    logic [PortIdxWidth-1:0]   ingress_port;
-    logic [PortIdxWidth-1:0]   requester_port;
-    pcie_id_t                  requester_id;
-    logic [7:0]                tag;
-    cpl_status_e               status;
-    logic [ByteCountWidth-1:0] byte_count;
-    logic [LengthWidth-1:0]    length;
+    logic [PortIdxWidth-1:0]    ingress_port;
+    logic [PortIdxWidth-1:0]    requester_port;
+    pcie_id_t                   requester_id;
+    logic [7:0]                 tag;
+    cpl_status_e                status;
+    logic [ByteCountWidth-1:0]  byte_count;
+    logic [LengthWidth-1:0]     length;
+    logic [RxCplCountWidth-1:0] seq;             // completions committed ahead of it at q
   } peer_cpl_chk_t;
 
   // A peer read slot of the requester's port, with its allocation count. The

@@ -690,6 +690,7 @@ module tb_drd;
 
   // PEER COMPLETION DRIVERS
   peer_cpl_chk_t chk_q  [NumPorts][$];
+  int unsigned chk_ahead[NumPorts][$];  // commits between the target's pop count and the completion
   peer_cpl_rsp_t rsp_exp[NumPorts][$];
   peer_ref_t last_ref[NumPorts];  // slot of the last accepted completion, per requester
   int unsigned chk_port_pipe[NumPorts][$];
@@ -703,13 +704,18 @@ module tb_drd;
       for (int q = 0; q < NumPorts; q++) begin
         if (peer_chk_valid[q] && peer_chk_ready[q]) begin
           void'(chk_q[q].pop_front());
+          void'(chk_ahead[q].pop_front());
           chk_port_pipe[q].push_back(int'(peer_chk[q].requester_port));
         end
         if (peer_rsp_valid[q] && chk_port_pipe[q].size() != 0) begin
           peer_chk_port[q] = chk_port_pipe[q].pop_front();
         end
         peer_chk_valid[q] <= (chk_q[q].size() > 0);
-        peer_chk[q] <= (chk_q[q].size() > 0) ? chk_q[q][0] : '0;
+        if (chk_q[q].size() > 0) begin
+          drive_chk(q);
+        end else begin
+          peer_chk[q] <= '0;
+        end
         if (peer_rsp_valid[q]) begin
           if (rsp_exp[q].size() == 0) begin
             fail($sformatf("port %0d: peer answer without a completion", q));
@@ -739,6 +745,15 @@ module tb_drd;
     end
   end
 
+  // A completion's commit index is its target's pop count at the check, plus the
+  // commits of the completions that it passed
+  function automatic void drive_chk(int unsigned q);
+    peer_cpl_chk_t chk;
+    chk = chk_q[q][0];
+    chk.seq = cpl_count[q].popped + RxCplCountWidth'(chk_ahead[q][0]);
+    peer_chk[q] <= chk;
+  endfunction
+
   task automatic queue_peer_read(int unsigned port, int unsigned target, int unsigned tag,
                                  logic [AddrWidth-1:0] start, int unsigned size, bit open = 1'b1);
     rd_req_t req;
@@ -750,7 +765,7 @@ module tb_drd;
   endtask
 
   task automatic queue_chk(int unsigned ingress, int unsigned port, int unsigned tag,
-                           int unsigned dwords, bit accept, bit last);
+                           int unsigned dwords, bit accept, bit last, int unsigned ahead = 0);
     peer_cpl_chk_t chk;
     chk = '0;
     chk.ingress_port = 3'(ingress);
@@ -760,6 +775,7 @@ module tb_drd;
     chk.status = CplSc;
     chk.length = 10'(dwords);
     chk_q[ingress].push_back(chk);
+    chk_ahead[ingress].push_back(ahead);
     rsp_exp[ingress].push_back('{accept: accept, last: last, peer: '0});
   endtask
 
@@ -993,6 +1009,7 @@ module tb_drd;
     run_requester_flush_in_transit();
     run_sent_at_target_flush();
     run_held_quarantine();
+    run_held_quarantine_passed();
     run_quarantine_end();
     check_report_headers();
 
@@ -1488,6 +1505,38 @@ module tb_drd;
     cpl_count[Target].popped <= cpl_count[Target].popped + 1'b1;
     wait_idle("completion queued through the end of the quarantine");
     $display("held quarantine: the old completion was refused and the new read's accepted");
+  endtask
+
+  // QUARANTINE HELD WHILE A LATER COMPLETION PASSES
+  // As above, but the old completion waits in the target's queue while the new
+  // read's completion, committed after the end of the quarantine, passes it. The
+  // new one must be accepted although the pop count has not reached the mark,
+  // and the old one refused when it leaves after it.
+  task automatic run_held_quarantine_passed();
+    localparam int unsigned Requester = 5;
+    localparam int unsigned Target = 3;
+    int unsigned period;
+    int unsigned opened;
+    period = TimeoutTicks * TickPeriod;
+    opened = cycle;
+    queue_peer_read(Requester, Target, 252, 48'h0000_0aaa_4000, 64);
+    expect_syn(Requester, 252, CplCa, 64, 7'h00, opened + period - TickPeriod,
+               opened + period + 2 * TickPeriod + 10);
+    err_expected[ErrCplTimeout]++;
+    wait_idle("read closed by its timeout");
+
+    cpl_count[Target].committed <= cpl_count[Target].committed + 1'b1;
+    wait_cycles(period + 2 * TickPeriod);
+    queue_peer_read(Requester, Target, 252, 48'h0000_0aaa_4000, 64);
+    wait_cycles(10);
+    cpl_count[Target].committed <= cpl_count[Target].committed + 1'b1;
+    queue_chk(Target, Requester, 252, 16, 1'b1, 1'b1, 1);
+    wait_cycles(8);
+    queue_chk(Target, Requester, 252, 16, 1'b0, 1'b0);
+    wait_cycles(8);
+    cpl_count[Target].popped <= cpl_count[Target].popped + 2'd2;
+    wait_idle("completion passing one queued through the end of the quarantine");
+    $display("held quarantine: a later completion passed the refused one and was accepted");
   endtask
 
   // QUARANTINE END
