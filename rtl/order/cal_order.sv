@@ -22,8 +22,9 @@ module cal_order
     input logic [NumPorts-1:0][DataWidth-1:0] rx_p_data_i,
     output rx_data_rd_t [NumPorts-1:0] rx_cpl_rd_o,
     input logic [NumPorts-1:0][DataWidth-1:0] rx_cpl_data_i,
-    input logic [NumPorts-1:0] rx_cpl_nonpeer_i,
+    input logic [NumPorts-1:0] rx_cpl_pass_i,
     output logic [NumPorts-1:0] rx_cpl_hold_o,
+    output logic [NumPorts-1:0][PortIdxWidth-1:0] rx_cpl_hold_port_o,
     output logic [NumPorts-1:0] rx_cpl_keep_o,
     output logic [NumPorts-1:0] host_wr_valid_o,
     input logic [NumPorts-1:0] host_wr_ready_i,
@@ -80,6 +81,7 @@ module cal_order
   logic [NumPorts-1:0] ing_push_ready;
   logic [NumPorts-1:0] ing_push_full;
   egr_beat_t [NumPorts-1:0] ing_push;
+  logic [NumPorts-1:0] ing_cpl_park;
   logic [NumPorts-1:0] port_down;
   logic [NumPorts-1:0] ing_busy;
   logic [NumPorts-1:0][NumPorts-1:0] ing_busy_to;
@@ -116,9 +118,11 @@ module cal_order
         .p_data_i        (rx_p_data_i[p]),
         .cpl_rd_o        (rx_cpl_rd_o[p]),
         .cpl_data_i      (rx_cpl_data_i[p]),
-        .cpl_nonpeer_i   (rx_cpl_nonpeer_i[p]),
-        .cpl_hold_peer_o (rx_cpl_hold_o[p]),
-        .cpl_head_keep_o (rx_cpl_keep_o[p]),
+        .cpl_pass_i      (rx_cpl_pass_i[p]),
+        .cpl_hold_o      (rx_cpl_hold_o[p]),
+        .cpl_port_o      (rx_cpl_hold_port_o[p]),
+        .cpl_keep_o      (rx_cpl_keep_o[p]),
+        .cpl_park_o      (ing_cpl_park[p]),
         .host_wr_valid_o (host_wr_valid_o[p]),
         .host_wr_ready_i (host_wr_ready_i[p]),
         .host_wr_o       (host_wr_o[p]),
@@ -172,6 +176,7 @@ module cal_order
       .ing_push_ready_o (ing_push_ready),
       .ing_push_full_o  (ing_push_full),
       .ing_push_i       (ing_push),
+      .ing_cpl_park_i   (ing_cpl_park),
       .peer_rsp_valid_i (peer_rsp_valid_i),
       .peer_rsp_i       (peer_rsp_i),
       .outb_push_valid_i(outb_push_valid_i),

@@ -27,6 +27,7 @@ module cal_order_egress
     input  egr_beat_t     [NumPorts-1:0]                ing_push_i,
     input  logic          [NumPorts-1:0]                peer_rsp_valid_i,
     input  peer_cpl_rsp_t [NumPorts-1:0]                peer_rsp_i,
+    input  logic          [NumPorts-1:0]                ing_cpl_park_i,     // handed back, parked
     input  logic                                        outb_push_valid_i,
     output logic                                        outb_push_ready_o,
     output logic                                        outb_push_full_o,
@@ -133,7 +134,12 @@ module cal_order_egress
   // that is flushed drops the accepted completions it has not started to push,
   // so its references are cleared, and a completion it still pushes afterwards
   // arrives without one. Such an orphan belongs to a read that the flush closed.
+  // A completion that its port parks takes its reference out of the FIFO, and
+  // gets it back at its start beat, which is the port's only completion start
+  // for that requester port while it is parked.
   peer_ref_t [NumPorts-1:0] ref_head;
+  peer_ref_t [NumPorts-1:0] start_ref;
+  logic [NumPorts-1:0] use_parked;
   logic [NumPorts-1:0] ref_empty;
   logic [NumPorts-1:0] ref_full;
   logic [NumPorts-1:0] ref_push;
@@ -143,12 +149,35 @@ module cal_order_egress
   logic [NumSources-1:0] source_orphan;
 
   for (genvar source = 0; source < NumPorts; source++) begin : gen_refs
-    logic [$clog2(RefDepth+1)-1:0] ref_count_unused;
+    logic [$clog2(RefDepth+1)-1:0] ref_count;
+    logic parked_q;
+    logic [PortIdxWidth-1:0] parked_port_q;
+    peer_ref_t parked_ref_q;
 
     assign ref_push[source] = peer_rsp_valid_i[source] && peer_rsp_i[source].accept;
     assign cpl_start[source] = ing_push_valid_i[source] && ing_push_ready_o[source] &&
         ing_push_i[source].sop && (ing_push_i[source].cls == ClassCpl);
-    assign ref_pop[source] = cpl_start[source] && !ref_empty[source];
+    assign use_parked[source] = parked_q && (ing_push_i[source].dest_port == parked_port_q);
+    assign ref_pop[source] = (cpl_start[source] && !use_parked[source] && !ref_empty[source]) ||
+        ing_cpl_park_i[source];
+    assign start_ref[source] = use_parked[source] ? parked_ref_q : ref_head[source];
+
+    // PARKED REFERENCE
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        parked_q <= 1'b0;
+        parked_port_q <= '0;
+        parked_ref_q <= '0;
+      end else if (ctl_i[source].flush) begin
+        parked_q <= 1'b0;
+      end else if (ing_cpl_park_i[source]) begin
+        parked_q <= 1'b1;
+        parked_port_q <= ing_push_i[source].dest_port;
+        parked_ref_q <= ref_head[source];
+      end else if (cpl_start[source] && use_parked[source]) begin
+        parked_q <= 1'b0;
+      end
+    end
 
     cal_fifo #(
         .Width($bits(peer_ref_t)),
@@ -163,14 +192,23 @@ module cal_order_egress
         .pop_i      (ref_pop[source]),
         .pop_data_o (ref_head[source]),
         .empty_o    (ref_empty[source]),
-        .count_o    (ref_count_unused)
+        .count_o    (ref_count)
     );
 
     assign peer_push_o[source].port = ing_push_i[source].dest_port;
-    assign peer_push_o[source].peer = ref_pop[source] ? ref_head[source] : '0;
+    assign peer_push_o[source].peer = (cpl_start[source] && (use_parked[source] ||
+                                                             !ref_empty[source])) ?
+        start_ref[source] : '0;
 
     `CAL_ASSERT(egr_ref_no_overflow, ref_push[source] |-> !ref_full[source] || ctl_i[source].flush)
     `CAL_ASSERT(egr_ref_accepted, ref_push[source] |-> peer_rsp_i[source].peer.valid)
+    // A port parks one completion at a time, whose start beat is on offer and
+    // whose reference is the only one in the FIFO
+    `CAL_ASSERT(egr_park_one,
+                ing_cpl_park_i[source] && !ctl_i[source].flush |-> !parked_q && (ref_count == 1))
+    `CAL_ASSERT(egr_park_offered,
+                ing_cpl_park_i[source] |-> ing_push_valid_i[source] && ing_push_i[source].sop &&
+                (ing_push_i[source].cls == ClassCpl) && !ing_push_ready_o[source])
   end
 
   always_comb begin
@@ -178,10 +216,10 @@ module cal_order_egress
     source_orphan = '0;
     for (int unsigned source = 0; source < NumPorts; source++) begin
       if (ing_push_i[source].cls == ClassCpl) begin
-        source_peer[source] = ref_empty[source] ?
+        source_peer[source] = (ref_empty[source] && !use_parked[source]) ?
         '{valid: 1'b1, slot: '0, gen: '0}
-        : ref_head[source];
-        source_orphan[source] = ref_empty[source];
+        : start_ref[source];
+        source_orphan[source] = ref_empty[source] && !use_parked[source];
       end
     end
   end

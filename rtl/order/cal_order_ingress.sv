@@ -30,6 +30,13 @@ module cal_order_ingress
     output rx_data_rd_t                 cpl_rd_o,
     input  logic        [DataWidth-1:0] cpl_data_i,
 
+    // Completions that may pass a parked one
+    input  logic                    cpl_pass_i,
+    output logic                    cpl_hold_o,
+    output logic [PortIdxWidth-1:0] cpl_port_o,
+    output logic                    cpl_keep_o,
+    output logic                    cpl_park_o,
+
     // Host writes and doorbell
     output logic                        host_wr_valid_o,
     input  logic                        host_wr_ready_i,
@@ -300,9 +307,10 @@ module cal_order_ingress
   );
 
   // A peer completion whose queue has no room is handed back while a posted or
-  // non-posted TLP waits for the engine, because either may pass a completion. A
-  // port that left normal hands it back at once, so that it is dropped.
-  assign engine_others_wait = p_engine_req || np_engine_req || drop_mode;
+  // non-posted TLP waits for the engine, or a completion for another place waits
+  // in the queue, because each may pass it. A port that left normal hands it back
+  // at once, so that it is dropped.
+  assign engine_others_wait = p_engine_req || np_engine_req || drop_mode || cpl_pass_i;
 
   // A peer write has completed for the fences once its last beat is queued
   always_comb begin
@@ -672,8 +680,14 @@ module cal_order_ingress
       .peer_rsp_valid_i  (peer_rsp_valid_i),
       .peer_rsp_i        (peer_rsp_i),
       .pop_o             (cpl_pop),
-      .busy_o            (cpl_busy)
+      .busy_o            (cpl_busy),
+      .passable_i        (cpl_pass_i),
+      .hold_o            (cpl_hold_o),
+      .hold_port_o       (cpl_port_o),
+      .park_o            (cpl_park_o)
   );
+
+  assign cpl_keep_o = cpl_busy;
 
   assign snap_done[SnapCpl] = cpl_pop;
 

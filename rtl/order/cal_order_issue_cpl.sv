@@ -6,33 +6,35 @@ module cal_order_issue_cpl
 #(
     parameter int unsigned PortIndex = 0
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          drop_i,              // the port left normal
-    input  logic          head_valid_i,
-    input  rx_entry_t     head_i,
-    input  logic          snap_met_i,
-    output logic          snap_take_o,
-    output logic          err_req_o,
-    output err_type_e     err_type_o,
-    input  logic          err_grant_i,
-    output logic          engine_req_o,
-    input  logic          engine_grant_i,
-    input  logic          engine_read_done_i,
-    input  logic          engine_owned_i,      // the push engine serves this head
-    input  logic          engine_withdraw_i,   // the engine handed the completion back
-    output logic          peer_chk_valid_o,
-    input  logic          peer_chk_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic drop_i,  // the port left normal
+    input logic head_valid_i,
+    input rx_entry_t head_i,
+    input logic snap_met_i,
+    output logic snap_take_o,
+    output logic err_req_o,
+    output err_type_e err_type_o,
+    input logic err_grant_i,
+    output logic engine_req_o,
+    input logic engine_grant_i,
+    input logic engine_read_done_i,
+    input logic engine_owned_i,  // the push engine serves this head
+    input logic engine_withdraw_i,  // the engine handed the completion back
+    output logic peer_chk_valid_o,
+    input logic peer_chk_ready_i,
     output peer_cpl_chk_t peer_chk_o,
-    input  logic          peer_rsp_valid_i,
+    input logic peer_rsp_valid_i,
     // Slot closure is cal_drd's own; only accept is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  peer_cpl_rsp_t peer_rsp_i,
+    input peer_cpl_rsp_t peer_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          pop_o,
-    output logic          busy_o,
-    input  logic          nonpeer_i,           // a completion that may pass a peer one waits
-    output logic          hold_peer_o          // the queue skips peer completions
+    output logic pop_o,
+    output logic busy_o,
+    input logic passable_i,  // a completion for another place waits
+    output logic hold_o,  // the queue skips completions for hold_port_o
+    output logic [PortIdxWidth-1:0] hold_port_o,
+    output logic park_o  // a checked completion is parked
 );
 
   localparam int unsigned RoBit = 13;
@@ -66,6 +68,7 @@ module cal_order_issue_cpl
   logic cpl_refused;
   logic cpl_resume;
   logic parked_q;
+  logic [PortIdxWidth-1:0] parked_port_q;
   logic [RetryWidth-1:0] retry_q;
 
   assign cpl_head = head_i;
@@ -80,27 +83,35 @@ module cal_order_issue_cpl
   assign cpl_refused = !cpl_routed || cpl_stale;
 
   // PARKED PEER COMPLETION
-  // A peer completion that the push engine handed back keeps its peer check's
-  // accept, and the queue skips peer completions, so CPU and refused ones
-  // pass it. Peer completions leave in order, so the next peer head is the
-  // parked one, and it goes straight back to the engine even when it has
-  // turned stale since, because the egress side holds its slot reference.
-  assign cpl_resume = parked_q && head_valid_i && (cpl_head.route.dest == RoutePeer) && !drop_i;
-  assign hold_peer_o = parked_q && (retry_q != '0) && nonpeer_i && !drop_i;
+  // A peer completion that the push engine hands back keeps its peer check's
+  // accept, and the queue skips the completions for its requester port, so
+  // every other completion passes it. Its requester port's completions keep
+  // their order, so the next head for that port is the parked one, and it goes
+  // straight back to the engine even when it has turned stale since, because
+  // the egress side holds its slot reference. One completion is parked at a
+  // time. A second one handed back meanwhile is offered again from the head.
+  assign cpl_resume = parked_q && head_valid_i && (cpl_head.route.dest == RoutePeer) &&
+      (cpl_head.route.egress_port == parked_port_q) && !drop_i;
+  assign park_o = engine_withdraw_i && !parked_q && !drop_i;
+  assign hold_o = parked_q && (retry_q != '0) && passable_i && !drop_i;
+  assign hold_port_o = (parked_q || drop_i) ? parked_port_q : cpl_head.route.egress_port;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q <= 1'b0;
-      retry_q  <= '0;
+      parked_port_q <= '0;
+      retry_q <= '0;
     end else begin
-      if (retry_q != '0) begin
+      if (engine_withdraw_i) begin
+        retry_q <= RetryWidth'(RetryCycles);
+      end else if (retry_q != '0) begin
         retry_q <= retry_q - 1'b1;
       end
       if (drop_i || ((cpl_state_q == CplIdle) && cpl_resume)) begin
         parked_q <= 1'b0;
-      end else if (engine_withdraw_i) begin
+      end else if (park_o) begin
         parked_q <= 1'b1;
-        retry_q  <= RetryWidth'(RetryCycles);
+        parked_port_q <= cpl_head.route.egress_port;
       end
     end
   end
@@ -178,8 +189,10 @@ module cal_order_issue_cpl
         default: begin
           if (pop_o) begin
             cpl_state_q <= CplIdle;
-          end else if (engine_withdraw_i) begin
+          end else if (park_o) begin
             cpl_state_q <= CplIdle;
+          end else if (engine_withdraw_i) begin
+            cpl_state_q <= CplPush;
           end
         end
       endcase
@@ -200,6 +213,7 @@ module cal_order_issue_cpl
     peer_chk_o.status = dw1.status;
     peer_chk_o.byte_count = dw1.byte_count;
     peer_chk_o.length = cpl_head.hdr[0][LengthWidth-1:0];
+    peer_chk_o.seq = cpl_head.cpl_seq;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -212,6 +226,10 @@ module cal_order_issue_cpl
   `CAL_ASSERT(
       ingress_withdraw_streamed,
       engine_withdraw_i |-> (cpl_state_q == CplStream) && (cpl_head.route.dest == RoutePeer) && !pop_o)
+  `CAL_ASSERT(ingress_park_one, park_o |-> !parked_q)
+  `CAL_ASSERT(
+      ingress_parked_skipped,
+      parked_q && head_valid_i && (cpl_state_q == CplCheck) |-> !((cpl_head.route.dest == RoutePeer) && (cpl_head.route.egress_port == parked_port_q)))
   `CAL_ASSERT(ingress_no_engine_while_parked_peer,
               engine_req_o && (cpl_state_q == CplIdle) |-> (cpl_head.route.dest == RouteCpu))
 `ifndef SYNTHESIS
@@ -219,7 +237,7 @@ module cal_order_issue_cpl
   logic [31:0] parked_dw2_q;
 
   always_ff @(posedge clk_i) begin
-    if (engine_withdraw_i) begin
+    if (park_o) begin
       parked_dw2_q <= cpl_head.hdr[2];
     end
   end

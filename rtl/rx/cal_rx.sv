@@ -54,9 +54,10 @@ module cal_rx
     output logic [MaxPorts-1:0] busy_to_o,  // a queued request to the port is open
     output logic busy_o,  // a queue slot is in use
     output rx_cpl_count_t cpl_count_o,  // completion queue commits and releases
-    input logic cpl_hold_peer_i,  // skip peer completions, one is parked
+    input logic cpl_hold_i,  // skip completions for the parked completion's port
+    input logic [PortIdxWidth-1:0] cpl_hold_port_i,
     input logic cpl_head_keep_i,  // the issue logic serves the completion head
-    output logic cpl_nonpeer_o,  // a routed completion that is not for a peer waits
+    output logic cpl_passable_o,  // a completion for another place than that port waits
     // PRECISION TIME MEASUREMENT
     input logic [63:0] cycles_i,
     input logic [TimeEpochWidth-1:0] epoch_i,
@@ -313,6 +314,9 @@ module cal_rx
   tlp_hdr_t doom_hdr;
   logic doom_ack;
   logic cpl_release;
+  rx_cpl_count_t cpl_count_q;
+  rx_entry_t cpl_head;
+  logic [$clog2(CplHdrs)-1:0] cpl_head_ahead;
 
   // A queued NP or Cpl entry is clear of posted entries once the posted pops
   // reach its stamp. A commit can meet a pop in the same cycle.
@@ -354,11 +358,13 @@ module cal_rx
           .wb_slot_i         (route_wb_i.slot[SlotWidth-1:0]),
           .wb_route_i        (route_wb_i.route),
           .head_valid_o      (head_valid_o[cls]),
-          .head_o            (head_o[cls]),
+          .head_o            (cpl_head),
           .pop_i             (pop_i[cls]),
-          .hold_peer_i       (cpl_hold_peer_i),
+          .hold_i            (cpl_hold_i),
+          .hold_port_i       (cpl_hold_port_i),
           .head_keep_i       (cpl_head_keep_i),
-          .nonpeer_o         (cpl_nonpeer_o),
+          .passable_o        (cpl_passable_o),
+          .head_ahead_o      (cpl_head_ahead),
           .empty_o           (class_empty[cls]),
           .inuse_o           (class_inuse[cls]),
           .release_o         (cpl_release),
@@ -370,6 +376,13 @@ module cal_rx
           .busy_to_o         (class_busy_to[cls]),
           .live_o            (class_live[cls])
       );
+
+      // Releases are in commit order, so the pop count is the commit index of the
+      // release pointer
+      always_comb begin
+        head_o[cls] = cpl_head;
+        head_o[cls].cpl_seq = cpl_count_q.popped + RxCplCountWidth'(cpl_head_ahead);
+      end
 
       assign class_released[cls]   = 1'b1;
       assign class_doom_valid[cls] = 1'b0;
@@ -458,8 +471,6 @@ module cal_rx
   end
 
   // COMPLETION QUEUE COUNTS
-  rx_cpl_count_t cpl_count_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_count_q <= '0;
@@ -807,6 +818,10 @@ module cal_rx
               32'(StampWidth'(posted_count_q - posted_pops_q)) <= PostedHdrs)
   `CAL_ASSERT(rx_cpl_pops_behind_commits,
               32'(RxCplCountWidth'(cpl_count_q.committed - cpl_count_q.popped)) <= CplHdrs)
+  // The completion head lies between the release pointer and the last commit
+  `CAL_ASSERT(
+      rx_cpl_seq_queued,
+      head_valid_o[ClassCpl] |-> (RxCplCountWidth'(head_o[ClassCpl].cpl_seq - cpl_count_q.popped) < RxCplCountWidth'(cpl_count_q.committed - cpl_count_q.popped)))
   // The read unit's quarantine record reads this count RxCommitLatency cycles
   // after a last beat, so the count must move exactly then
   `CAL_ASSERT(rx_cpl_commit_latency, $changed(cpl_count_q.committed)

@@ -1,4 +1,4 @@
-// Completion queue of one port, whose CPU completions may pass a waiting peer completion.
+// Completion queue of one port, whose completions may pass one parked for a port without room.
 `include "cal_assert.svh"
 
 module cal_rx_cplq
@@ -30,14 +30,16 @@ module cal_rx_cplq
     input  route_t                 wb_route_i,
 
     // ISSUE
-    output logic            head_valid_o,
-    output rx_entry_t       head_o,
-    input  logic            pop_i,
-    input  logic            hold_peer_i,   // skip peer entries, a peer completion is parked
-    input  logic            head_keep_i,   // the issue logic serves the head
-    output logic            nonpeer_o,     // a routed completion to the CPU path or refused waits
-    output logic            empty_o,
-    output logic      [1:0] inuse_o,
+    output logic head_valid_o,
+    output rx_entry_t head_o,
+    input logic pop_i,
+    input logic hold_i,  // skip peer entries to the parked port
+    input logic [PortIdxWidth-1:0] hold_port_i,  // requester port of the parked completion
+    input logic head_keep_i,  // the issue logic serves the head
+    output logic passable_o,  // a routed entry for another place waits
+    output logic [SlotWidth-1:0] head_ahead_o,  // slots from the release pointer to the head
+    output logic empty_o,
+    output logic [1:0] inuse_o,
 
     // RELEASE
     output logic        release_o,         // the oldest slot is freed
@@ -181,12 +183,32 @@ module cal_rx_cplq
     end
   end
 
-  assign nonpeer_o = |(waiting & routed_q & ~peer_q);
+  // Entries for the parked completion's requester port, which keep their order behind it
+  logic [Depth-1:0] to_hold;
+
+  always_comb begin
+    for (int slot = 0; slot < Depth; slot++) begin
+      to_hold[slot] = routed_q[slot] && peer_q[slot] && (egress_port_q[slot] == hold_port_i);
+    end
+  end
+
+  // Registered, because only the push engine's hand-back and the hold read it
+  logic passable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      passable_q <= 1'b0;
+    end else begin
+      passable_q <= |(waiting & routed_q & ~to_hold);
+    end
+  end
+
+  assign passable_o = passable_q;
 
   // HEAD PICK
   // The head is the first waiting slot from the release pointer, past the
-  // routed peer entries while they are held. An entry that is not routed stops
-  // the pick, because its requester is not known yet.
+  // routed peer entries for the parked port while they are held. An entry that
+  // is not routed stops the pick, because its requester is not known yet.
   function automatic logic [SlotWidth:0] first_from(logic [Depth-1:0] slots,
                                                     logic [SlotWidth-1:0] base);
     logic [  Depth-1:0] upper;
@@ -213,8 +235,8 @@ module cal_rx_cplq
 
   always_comb begin
     pickable = waiting | (commit_i ? (Depth'(1) << write_slot) : '0);
-    if (hold_peer_i) begin
-      pickable = pickable & ~(routed_q & peer_q);
+    if (hold_i) begin
+      pickable = pickable & ~to_hold;
     end
   end
 
@@ -383,17 +405,18 @@ module cal_rx_cplq
 
   // HEAD
   // A write-back to the head slot is passed straight through to the issue
-  // logic. A peer head waits for the release pointer, so peer completions
-  // leave in order and the pop count says which of them have left.
+  // logic. A head for the parked port is not offered while the hold lasts.
   logic head_wb;
   logic head_routed;
-  logic head_peer;
+  logic head_to_hold;
 
   assign head_wb = wb_valid_i && (wb_slot_i == head_slot_q);
   assign head_routed = routed_q[head_slot_q] || head_wb;
-  assign head_peer = routed_q[head_slot_q] ? peer_q[head_slot_q] : (wb_route_i.dest == RoutePeer);
+  assign head_to_hold = routed_q[head_slot_q] ? to_hold[head_slot_q] :
+      ((wb_route_i.dest == RoutePeer) && (wb_route_i.egress_port == hold_port_i));
   assign head_valid_o = head_some_q && waiting[head_slot_q] && head_routed &&
-      !(head_peer && (hold_peer_i || (head_slot_q != release_slot)));
+      !(head_to_hold && hold_i);
+  assign head_ahead_o = head_slot_q - release_slot;
 
   always_comb begin
     head_o = '0;
@@ -433,10 +456,12 @@ module cal_rx_cplq
     end
   end
 
+  // Only entries for the parked port are passed, and those keep their order
   `CAL_ASSERT(cplq_pop_valid, pop_i |-> head_valid_o)
-  `CAL_ASSERT(cplq_peer_in_order, pop_i && head_peer |-> (head_slot_q == release_slot))
-  `CAL_ASSERT(cplq_pass_only_peer, pop_i |-> ((waiting & older & ~(routed_q & peer_q)) == '0))
-  `CAL_ASSERT(cplq_hold_no_peer, head_valid_o && hold_peer_i |-> !head_peer)
+  `CAL_ASSERT(cplq_pass_only_held, pop_i |-> ((waiting & older & ~to_hold) == '0))
+  `CAL_ASSERT(cplq_held_in_order, pop_i && head_to_hold |-> ((waiting & older) == '0))
+  `CAL_ASSERT(cplq_hold_skips, head_valid_o && hold_i |-> !head_to_hold)
+  `CAL_ASSERT(cplq_hold_port_stable, hold_i && $past(hold_i) |-> $stable(hold_port_i))
   `CAL_ASSERT(cplq_keep_valid, head_keep_i && !pop_i |-> head_valid_o)
   `CAL_ASSERT(cplq_release_committed, release_now |-> committed_q[release_slot])
   `CAL_ASSERT(cplq_no_overrun, alloc_i |-> !live_q[write_slot])

@@ -112,9 +112,11 @@ module tb_order;
   logic ingress_busy;
   logic [NumPorts-1:0] ingress_busy_to;
   // The queue model keeps its completions in order, so none waits to pass
-  logic cpl_nonpeer = 1'b0;
-  logic cpl_hold_peer;
-  logic cpl_head_keep;
+  logic cpl_pass = 1'b0;
+  logic cpl_hold;
+  logic [PortIdxWidth-1:0] cpl_hold_port;
+  logic cpl_keep;
+  logic cpl_park;
   intx_update_t intx;
 
   cal_order_ingress #(
@@ -138,9 +140,11 @@ module tb_order;
       .p_data_i        (p_data),
       .cpl_rd_o        (cpl_rd),
       .cpl_data_i      (cpl_data),
-      .cpl_nonpeer_i   (cpl_nonpeer),
-      .cpl_hold_peer_o (cpl_hold_peer),
-      .cpl_head_keep_o (cpl_head_keep),
+      .cpl_pass_i      (cpl_pass),
+      .cpl_hold_o      (cpl_hold),
+      .cpl_port_o      (cpl_hold_port),
+      .cpl_keep_o      (cpl_keep),
+      .cpl_park_o      (cpl_park),
       .host_wr_valid_o (host_wr_valid),
       .host_wr_ready_i (host_wr_ready),
       .host_wr_o       (host_wr),
@@ -977,6 +981,7 @@ module tb_order;
       .ing_push_ready_o (),
       .ing_push_full_o  (),
       .ing_push_i       ('0),
+      .ing_cpl_park_i   ('0),
       .peer_rsp_valid_i ('0),
       .peer_rsp_i       ('0),
       .outb_push_valid_i(outb_valid),

@@ -86,8 +86,9 @@ module tb_rx;
   logic rx_busy;
   rx_cpl_count_t cpl_count;
   logic [RxCplCountWidth-1:0] cpl_pops_seen = '0;
-  logic cpl_hold_peer = 1'b0;
-  logic cpl_nonpeer;
+  logic cpl_hold = 1'b0;
+  logic [PortIdxWidth-1:0] cpl_hold_port = '0;
+  logic cpl_passable;
   logic cpl_passing = 1'b0;  // pops leave out of order, the count follows the releases
   logic div_valid;
   logic [PageWidth-1:0] div_page;
@@ -144,9 +145,10 @@ module tb_rx;
       .busy_to_o       (busy_to),
       .busy_o          (rx_busy),
       .cpl_count_o     (cpl_count),
-      .cpl_hold_peer_i (cpl_hold_peer),
+      .cpl_hold_i      (cpl_hold),
+      .cpl_hold_port_i (cpl_hold_port),
       .cpl_head_keep_i (issue_busy[ClassCpl]),
-      .cpl_nonpeer_o   (cpl_nonpeer),
+      .cpl_passable_o  (cpl_passable),
       .cycles_i        (time_count),
       .epoch_i         (time_epoch),
       .ptm_enable_i    (ptm_enable),
@@ -1350,12 +1352,16 @@ module tb_rx;
   endtask
 
   // COMPLETIONS PASSING A PARKED PEER COMPLETION
-  // Pops the completion head at the falling edge, after checking its header
-  task automatic pop_cpl_head(tlp_hdr_t want, string what);
+  // Pops the completion head at the falling edge, after checking its header and
+  // its commit index
+  task automatic pop_cpl_head(tlp_hdr_t want, logic [RxCplCountWidth-1:0] seq, string what);
     int index;
     if (!head_valid[ClassCpl] || head[ClassCpl].hdr != want) begin
       fail($sformatf("%s: completion head valid %0d header %h, expected %h", what,
                      head_valid[ClassCpl], head[ClassCpl].hdr, want));
+    end
+    if (head[ClassCpl].cpl_seq != seq) begin
+      fail($sformatf("%s: commit index %0d, expected %0d", what, head[ClassCpl].cpl_seq, seq));
     end
     index = -1;
     foreach (expected[ClassCpl][i]) begin
@@ -1375,50 +1381,60 @@ module tb_rx;
     pops_seen++;
   endtask
 
-  // A peer completion at the head is parked. Completions for the CPU pass it,
-  // in their own order, while the later peer completion waits behind it. The
-  // pops of the passing completions do not move the pop count, and the header
-  // and payload credits of every completion are back once all have left.
+  // A peer completion for port 5 at the head is parked. The completions for
+  // the CPU and for port 6 pass it in their own order, while the later one for
+  // port 5 waits behind it. The pops of the passing completions do not move
+  // the pop count, each head carries its commit index, and the header and
+  // payload credits of every completion are back once all have left.
   task automatic test_cpl_pass();
+    localparam int unsigned HoldPort = 5;
     logic [15:0] cpu_requester;
-    tlp_hdr_t peer_first;
-    tlp_hdr_t peer_second;
-    tlp_hdr_t cpu_cpl[3];
+    tlp_hdr_t parked;
+    tlp_hdr_t held;
+    tlp_hdr_t passing[4];
     logic [RxCplCountWidth-1:0] popped_before;
     cpu_requester = {8'h00, 5'(PortIndex), 3'd0};
     class_hold = 3'b100;
     repeat (4) @(negedge clk);
     cpl_passing = 1'b1;
     popped_before = cpl_count.popped;
-    peer_first = cpl_hdr(dev_rid(PortIndex), dev_rid(5), 8'h60, 16);
-    peer_second = cpl_hdr(dev_rid(PortIndex), dev_rid(6), 8'h61, 4);
-    for (int i = 0; i < 3; i++) begin
-      cpu_cpl[i] = cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h62 + 8'(i), 4);
-    end
+    parked = cpl_hdr(dev_rid(PortIndex), dev_rid(HoldPort), 8'h60, 16);
+    held = cpl_hdr(dev_rid(PortIndex), dev_rid(HoldPort), 8'h61, 4);
+    passing[0] = cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h62, 4);
+    passing[1] = cpl_hdr(dev_rid(PortIndex), dev_rid(6), 8'h63, 8);
+    passing[2] = cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h64, 4);
+    passing[3] = cpl_hdr(dev_rid(PortIndex), dev_rid(6), 8'h65, 4);
+
+    // Commit order: parked, passing 0 and 1, held, passing 2 and 3
     random_payload(payload, 16);
-    send_good(peer_first, payload);
+    send_good(parked, payload);
     random_payload(payload, 4);
-    send_good(cpu_cpl[0], payload);
-    send_good(cpu_cpl[1], payload);
-    send_good(peer_second, payload);
-    send_good(cpu_cpl[2], payload);
+    send_good(passing[0], payload);
+    random_payload(payload, 8);
+    send_good(passing[1], payload);
+    random_payload(payload, 4);
+    send_good(held, payload);
+    send_good(passing[2], payload);
+    send_good(passing[3], payload);
     repeat (30) @(negedge clk);
-    if (!head_valid[ClassCpl] || head[ClassCpl].hdr != peer_first || !cpl_nonpeer) begin
-      fail($sformatf("parked completion: head valid %0d header %h, CPU completions waiting %0d",
-                     head_valid[ClassCpl], head[ClassCpl].hdr, cpl_nonpeer));
+    if (!head_valid[ClassCpl] || head[ClassCpl].hdr != parked || !cpl_passable) begin
+      fail($sformatf("parked completion: head valid %0d header %h, others waiting %0d",
+                     head_valid[ClassCpl], head[ClassCpl].hdr, cpl_passable));
     end
 
     // Passing
-    cpl_hold_peer = 1'b1;
+    cpl_hold_port = PortIdxWidth'(HoldPort);
+    cpl_hold = 1'b1;
     @(negedge clk);
     @(negedge clk);
-    for (int i = 0; i < 3; i++) begin
-      pop_cpl_head(cpu_cpl[i], "completion passing a parked one");
-    end
+    pop_cpl_head(passing[0], popped_before + 1, "CPU completion passing a parked one");
+    pop_cpl_head(passing[1], popped_before + 2, "peer completion passing a parked one");
+    pop_cpl_head(passing[2], popped_before + 4, "CPU completion passing two");
+    pop_cpl_head(passing[3], popped_before + 5, "peer completion passing two");
     repeat (4) @(negedge clk);
-    if (head_valid[ClassCpl] || cpl_nonpeer) begin
-      fail($sformatf("only peer completions wait: head valid %0d header %h, CPU waiting %0d",
-                     head_valid[ClassCpl], head[ClassCpl].hdr, cpl_nonpeer));
+    if (head_valid[ClassCpl] || cpl_passable) begin
+      fail($sformatf("only completions for port %0d wait: head valid %0d header %h, others %0d",
+                     HoldPort, head_valid[ClassCpl], head[ClassCpl].hdr, cpl_passable));
     end
     if (cpl_count.popped != popped_before) begin
       fail($sformatf("pop count moved from %0d to %0d past a parked completion", popped_before,
@@ -1426,17 +1442,21 @@ module tb_rx;
     end
 
     // The parked completion and the one behind it leave in order
-    cpl_hold_peer = 1'b0;
+    cpl_hold = 1'b0;
     @(negedge clk);
     @(negedge clk);
-    pop_cpl_head(peer_first, "parked completion");
-    repeat (4) @(negedge clk);
+    pop_cpl_head(parked, popped_before, "parked completion");
+    repeat (6) @(negedge clk);
     if (cpl_count.popped != popped_before + RxCplCountWidth'(3)) begin
       fail($sformatf("pop count %0d after the parked completion left, expected %0d",
                      cpl_count.popped, popped_before + RxCplCountWidth'(3)));
     end
-    pop_cpl_head(peer_second, "peer completion behind the parked one");
-    repeat (4) @(negedge clk);
+    pop_cpl_head(held, popped_before + 3, "completion behind the parked one");
+    repeat (6) @(negedge clk);
+    if (cpl_count.popped != popped_before + RxCplCountWidth'(6)) begin
+      fail($sformatf("pop count %0d after every completion left, expected %0d",
+                     cpl_count.popped, popped_before + RxCplCountWidth'(6)));
+    end
     cpl_passing = 1'b0;
     class_hold = '0;
     drain("completions passing a parked peer completion");
