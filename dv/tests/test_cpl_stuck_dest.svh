@@ -1,10 +1,12 @@
 // A port's device answers peer reads of a port whose partner grants no completion
-// credits, while it also answers CPU reads, writes to that port and sends host reads
+// credits, while it also answers CPU reads and peer reads of a third port, writes
+// to that port and sends host reads
 localparam int unsigned StuckDestStallLimit = 2000;
 localparam int unsigned StuckDestPeerReads = 6;      // 512 bytes each, three times the egress completion queue
 localparam int unsigned StuckDestRounds = 8;
 localparam int unsigned StuckDestCpuReads = 2;       // a round
 localparam int unsigned StuckDestHostReads = 2;      // a round, each behind a write to the stuck port
+localparam int unsigned StuckDestOtherReads = 1;     // a round, from a third port where there is one
 localparam int unsigned StuckDestGap = 80;           // cycles between rounds
 localparam bit [47:0] StuckDestArea = 48'h0020_0000;
 
@@ -14,6 +16,8 @@ task automatic test_cpl_stuck_dest();
   bit [7:0] cpu_ids[$];
   cal_tlp host_reads[$];
   cal_tlp peer_reads[$];
+  cal_tlp other_reads[$];
+  int unsigned o = 2;
   longint unsigned hold_at;
   longint unsigned disable_at;
   longint unsigned at;
@@ -23,6 +27,7 @@ task automatic test_cpl_stuck_dest();
   longint unsigned worst_cpu = 0;
   longint unsigned worst_issue = 0;
   longint unsigned worst_cpl = 0;
+  longint unsigned worst_other = 0;
 
   cpu_setup();
   dev_start();
@@ -63,6 +68,14 @@ task automatic test_cpl_stuck_dest();
       send(a, make_write(a, 64'(peer_base(s)) + 64'(StuckDestArea) + 64'(256 * index), 64));
       send(a, r);
       host_reads.push_back(r);
+    end
+    // The healthy port's completions for a third port pass the ones for the stuck port
+    for (int k = 0; k < StuckDestOtherReads && NumPorts > 2; k++) begin
+      int unsigned index = StuckDestOtherReads * round + k;
+      cal_tlp r = make_read(o, 64'(peer_base(a)) + 64'(StuckDestArea) + 64'(64 * index), 64,
+                            mix_peer_read_tag(o, port_rid(o), a));
+      send(o, r);
+      other_reads.push_back(r);
     end
     wait_cycles(StuckDestGap);
   end
@@ -138,6 +151,31 @@ task automatic test_cpl_stuck_dest();
       cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: host read tag 0x%02h last R beat at %0d, completion at %0d, limit %0d cycles",
                                          ref_tag(r.hdr), ready, start, FaninBound));
     end
+  end
+  // Peer reads of the third port: the request and the completion each meet the
+  // fan-in bound, so the completion starts within twice the bound of the read
+  foreach (other_reads[i]) begin
+    cal_tlp r = other_reads[i];
+    longint unsigned start = 0;
+    foreach (link_tx_rec[o][k]) begin
+      cal_tlp t = link_tx_rec[o][k];
+      if (start == 0 && t.cycle >= r.cycle && ref_class(t.hdr) == ClassCpl
+          && ref_requester_id(t.hdr) == ref_requester_id(r.hdr) && ref_tag(t.hdr) == ref_tag(r.hdr)) start = t.cycle;
+    end
+    if (start == 0 || r.cycle == 0) begin
+      cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: peer read tag 0x%02h of port %0d sent at %0d, completion at %0d",
+                                         ref_tag(r.hdr), o, r.cycle, start));
+      continue;
+    end
+    if (start - r.cycle > worst_other) worst_other = start - r.cycle;
+    if (r.cycle < disable_at && start - r.cycle > 2 * FaninBound) begin
+      cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: peer read tag 0x%02h of port %0d sent at %0d, completion at %0d, limit %0d cycles",
+                                         ref_tag(r.hdr), o, r.cycle, start, 2 * FaninBound));
+    end
+  end
+  if (NumPorts > 2) begin
+    $display("cpl_stuck_dest: %0d peer reads of port %0d, slowest completion %0d cycles after the read (limit %0d)",
+             other_reads.size(), o, worst_other, 2 * FaninBound);
   end
   $display("cpl_stuck_dest: %0d CPU reads, slowest answer %0d cycles after its handshake (limit %0d)", cpu_ids.size(),
            worst_cpu, 2 * FaninBound);
