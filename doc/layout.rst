@@ -107,6 +107,16 @@ last fix of the release (R5-4 in ``design_review.rst``) came after these
 runs and adds one register and one input to ``cal_order_ingress``, so its
 row and its proof were run once more, on commit ``4f2d5bb``.
 
+The completion queue has since become a module of its own,
+``cal_rx_cplq``, which lets completions pass a parked one (R6-12 in
+``design_review.rst``), and ``cal_rx_hdrq`` lost its ``TrackRequester``
+parameter. The completion queue rows below were run with
+``cal_rx_hdrq`` as the completion queue, under the target
+``make pnr-rx_hdrq_cpl`` of that RTL, which is now ``make pnr-rx_cplq``.
+Neither the new module's layout and proof nor the other units that changed
+with it (``cal_rx``, ``cal_order_ingress``, the egress side and ``cal_drd``)
+have been run again.
+
 On this RTL ``cal_order_ingress`` missed hold by 28 ps at WC and 34 ps at
 BC with the default share of hold buffers. With a cap of 40% the flow
 stopped at the clock tree on reaching its cap, with hold still 119 ps short.

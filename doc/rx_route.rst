@@ -15,9 +15,11 @@ File                                  Contents
 ===================================== ==================================================
 ``rtl/rx/cal_rx_pkg.sv``              parse record, route cache and result entry types
 ``rtl/rx/cal_rx_parse.sv``            header decode and header-only checks
-``rtl/rx/cal_rx_hdrq.sv``             header queue of one class, entries in register
-                                      files, with the peer target compare of the
-                                      non-posted queue
+``rtl/rx/cal_rx_hdrq.sv``             header queue of the posted and non-posted
+                                      classes, entries in register files, with the
+                                      peer target compare of the non-posted queue
+``rtl/rx/cal_rx_cplq.sv``             completion queue, with the pass of a parked
+                                      completion and the stale requester marks
 ``rtl/rx/cal_rx_syn.sv``              UR completion requests and their queue
 ``rtl/rx/cal_rx_credit.sv``           credit counters and the credit return
 ``rtl/rx/cal_rx.sv``                  input register, checks, route order and its header
@@ -319,22 +321,14 @@ queue could otherwise fill behind credits the partner has reused.
 Completions past a port without room
 ------------------------------------
 
-The completion queue (``cal_rx_cplq``) lets a completion to the CPU path
-pass a peer completion whose requester's egress queue has no room. Peer
-completions of one port keep their arrival order among themselves, and
-every completion keeps the posted stamps, so only the ordering that the PCI
-Express rules allow to be relaxed is relaxed: a completion passes another
-completion with a different transaction ID.
-
-We chose this over a queue that reorders every destination, because peer
-completions must stay in order for two other units:
-
-* the egress side gives each peer completion of an ingress port the slot
-  reference at the head of that port's reference FIFO, which is filled in
-  peer check order
-* the read unit's held quarantine records compare the pop count with a
-  commit count, which says which completions have left only while peer
-  completions leave in order
+The completion queue (``cal_rx_cplq``) lets every completion pass a peer
+completion that the push engine handed back because its requester's egress
+queue has no room. Completions for that requester port keep their arrival
+order behind it, and every completion keeps its posted stamp and its fence,
+so only the ordering that the PCI Express rules allow to be relaxed is
+relaxed: a completion passes completions with other transaction IDs, and
+the completions of one split read and of one transaction ID keep their
+order, because they all go to the same requester port.
 
 The queue keeps its circular slots and its circular data RAM. A pop no
 longer frees its slot. It sets the slot's left bit, and a release pointer
@@ -345,23 +339,51 @@ when the waiting one has left. The partner can send at most the rest of
 the queue (32 headers and 128 beats, less the waiting completions) past it.
 
 The head is the first slot from the release pointer that is committed and
-not left, skipping routed peer entries while the issue logic asks for it
-(``hold_peer_i``). A peer head is valid only at the release pointer, so a
-peer completion is checked and popped only once every completion before it
-has been released, and the pop count then moves as it did in order. The
-pick is registered, and the head slot moves only at a pop or while the head
-is not valid, so the fence snapshot and the peer check always see one
-entry. The body and route register files are read at the next head slot,
-with a bypass for a write to that slot in the same cycle.
+not left. While the issue logic holds a port (``hold_i`` and
+``hold_port_i``), routed peer entries for that port are skipped. The pick is
+registered, and the head slot moves only at a pop or while the head is not
+valid, so the fence snapshot and the peer check always see one entry. The
+body and route register files are read at the next head slot, with a bypass
+for a write to that slot in the same cycle. ``passable_o`` tells the issue
+logic, one cycle late, that a routed entry that is not for the held port
+waits.
 
 The issue logic parks a peer completion that the push engine hands back.
-It keeps the peer check's accept, asks the queue to skip peer entries and
-lets CPU and refused completions pass. It offers the parked completion
-again from the release pointer, straight to the push engine, once a retry
-count of 32 cycles has run out or no other completion waits. The engine
-hands a completion back while a posted, non-posted or non-peer completion
-entry waits, so a parked completion alone keeps its offer until its queue
-takes it.
+It keeps the peer check's accept and the requester port, asks the queue to
+skip that port's entries, and lets every other completion pass. Once a
+retry count of 32 cycles has run out or nothing else waits, the hold ends,
+and the next head for that port is the parked completion, which goes
+straight back to the push engine without a second check. The engine hands
+a completion back while a posted or non-posted TLP or a passable
+completion waits, so a parked completion alone keeps its offer until its
+queue takes it. One completion is parked at a time. A second peer
+completion that is handed back while one is parked is offered again from
+the head, as before the park, so a port with two requester ports out of
+room holds its later completions until one of them is contained.
+
+Reordering peer completions touches three other mechanisms, each of which
+we checked:
+
+* The egress side gives each peer completion of an ingress port the slot
+  reference at the head of that port's reference FIFO, filled in peer check
+  order. A parked completion takes its reference out of the FIFO into a
+  register of its port (``ing_cpl_park_i``) and gets it back at its start
+  beat, which the egress side tells by its requester port. Every other
+  completion of the port is checked and started in the same order, so the
+  FIFO order holds for them. At a park the FIFO holds exactly the parked
+  completion's reference, which ``egr_park_one`` asserts.
+* The read unit's held quarantine records compared the pop count with the
+  commit count kept at the quarantine's end, which says whether the head was
+  committed before that end only while completions leave in order. Each
+  head now carries its commit index (``cpl_seq``, the release count plus its
+  distance from the release pointer), the peer check passes it on, and a
+  held record refuses a completion whose index lies before the kept count.
+  The pop count is the release count, so a held record still ends only once
+  every completion committed before its end has left.
+* Stale marks and posted stamps are kept per entry and read at the head,
+  so they hold in any order. The parked completion is not checked again, so
+  a stale mark that it gets while parked is not read, and the egress side
+  drops it if its requester has left normal.
 
 Completions for a port that left normal
 ---------------------------------------
@@ -383,12 +405,13 @@ normal has been compared. A completion is routed within a few cycles of
 its sop.
 
 ``cpl_count_o`` gives the number of completions committed to the completion
-queue and the number popped from it, both modulo 64. The read unit holds a
-quarantine record past its end until the pop count reaches the commit count
-of that moment, so a completion of a read closed by a timeout that waits
-here past the quarantine is still refused at the head. Every drain phase of
-the unit test checks that the two counts agree, and that the pop count
-follows ``pop_i``.
+queue and the number released from it, both modulo 64. The read unit holds
+a quarantine record past its end until the release count reaches the commit
+count of that moment, and refuses a completion of its triple whose commit
+index is below that count, so a completion of a read closed by a timeout
+that waits here past the quarantine is still refused when it is checked.
+Every drain phase of the unit test checks that the two counts agree, and
+outside the passing phase that the count follows ``pop_i``.
 
 Route decode
 ------------
