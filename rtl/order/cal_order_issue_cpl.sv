@@ -90,11 +90,14 @@ module cal_order_issue_cpl
   // straight back to the engine even when it has turned stale since, because
   // the egress side holds its slot reference. One completion is parked at a
   // time. A second one handed back meanwhile is offered again from the head.
+  // The held port is registered in every idle cycle, so that the queue's pick
+  // never waits for the head's route. It stays while a completion is parked and
+  // while the port drops its queue, so that the queue's order checks hold.
   assign cpl_resume = parked_q && head_valid_i && (cpl_head.route.dest == RoutePeer) &&
       (cpl_head.route.egress_port == parked_port_q) && !drop_i;
   assign park_o = engine_withdraw_i && !parked_q && !drop_i;
   assign hold_o = parked_q && (retry_q != '0) && passable_i && !drop_i;
-  assign hold_port_o = (parked_q || drop_i) ? parked_port_q : cpl_head.route.egress_port;
+  assign hold_port_o = parked_port_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,6 +114,8 @@ module cal_order_issue_cpl
         parked_q <= 1'b0;
       end else if (park_o) begin
         parked_q <= 1'b1;
+      end
+      if (!parked_q && !drop_i && (cpl_state_q == CplIdle) && head_valid_i) begin
         parked_port_q <= cpl_head.route.egress_port;
       end
     end
@@ -227,6 +232,7 @@ module cal_order_issue_cpl
       ingress_withdraw_streamed,
       engine_withdraw_i |-> (cpl_state_q == CplStream) && (cpl_head.route.dest == RoutePeer) && !pop_o)
   `CAL_ASSERT(ingress_park_one, park_o |-> !parked_q)
+  `CAL_ASSERT(ingress_park_port, park_o |-> (parked_port_q == cpl_head.route.egress_port))
   `CAL_ASSERT(
       ingress_parked_skipped,
       parked_q && head_valid_i && (cpl_state_q == CplCheck) |-> !((cpl_head.route.dest == RoutePeer) && (cpl_head.route.egress_port == parked_port_q)))
