@@ -67,7 +67,8 @@ module cal_order_issue_cpl
   logic cpl_stale;
   logic cpl_refused;
   logic cpl_resume;
-  logic parked_q;
+  logic parked_q;  // its slot reference waits in the egress side's park register
+  logic resumed_q;  // the parked completion is served from the head again
   logic [PortIdxWidth-1:0] parked_port_q;
   logic [RetryWidth-1:0] retry_q;
 
@@ -90,18 +91,21 @@ module cal_order_issue_cpl
   // straight back to the engine even when it has turned stale since, because
   // the egress side holds its slot reference. One completion is parked at a
   // time. A second one handed back meanwhile is offered again from the head.
+  // The parked completion stays parked until its start beat is taken, so a
+  // hand-back after its resume parks it again without a new reference.
   // The held port is registered in every idle cycle, so that the queue's pick
   // never waits for the head's route. It stays while a completion is parked and
   // while the port drops its queue, so that the queue's order checks hold.
-  assign cpl_resume = parked_q && head_valid_i && (cpl_head.route.dest == RoutePeer) &&
+  assign cpl_resume = parked_q && !resumed_q && head_valid_i && (cpl_head.route.dest == RoutePeer) &&
       (cpl_head.route.egress_port == parked_port_q) && !drop_i;
   assign park_o = engine_withdraw_i && !parked_q && !drop_i;
-  assign hold_o = parked_q && (retry_q != '0) && passable_i && !drop_i;
+  assign hold_o = parked_q && !resumed_q && (retry_q != '0) && passable_i && !drop_i;
   assign hold_port_o = parked_port_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q <= 1'b0;
+      resumed_q <= 1'b0;
       parked_port_q <= '0;
       retry_q <= '0;
     end else begin
@@ -110,10 +114,15 @@ module cal_order_issue_cpl
       end else if (retry_q != '0) begin
         retry_q <= retry_q - 1'b1;
       end
-      if (drop_i || ((cpl_state_q == CplIdle) && cpl_resume)) begin
-        parked_q <= 1'b0;
+      if (drop_i || (resumed_q && pop_o)) begin
+        parked_q  <= 1'b0;
+        resumed_q <= 1'b0;
       end else if (park_o) begin
         parked_q <= 1'b1;
+      end else if ((cpl_state_q == CplIdle) && cpl_resume) begin
+        resumed_q <= 1'b1;
+      end else if (resumed_q && engine_withdraw_i) begin
+        resumed_q <= 1'b0;
       end
       if (!parked_q && !drop_i && (cpl_state_q == CplIdle) && head_valid_i) begin
         parked_port_q <= cpl_head.route.egress_port;
@@ -194,7 +203,7 @@ module cal_order_issue_cpl
         default: begin
           if (pop_o) begin
             cpl_state_q <= CplIdle;
-          end else if (park_o) begin
+          end else if (park_o || (resumed_q && engine_withdraw_i && !drop_i)) begin
             cpl_state_q <= CplIdle;
           end else if (engine_withdraw_i) begin
             cpl_state_q <= CplPush;
@@ -232,6 +241,7 @@ module cal_order_issue_cpl
       ingress_withdraw_streamed,
       engine_withdraw_i |-> (cpl_state_q == CplStream) && (cpl_head.route.dest == RoutePeer) && !pop_o)
   `CAL_ASSERT(ingress_park_one, park_o |-> !parked_q)
+  `CAL_ASSERT(ingress_resumed_busy, resumed_q |-> (cpl_state_q != CplIdle))
   `CAL_ASSERT(ingress_park_port, park_o |-> (parked_port_q == cpl_head.route.egress_port))
   `CAL_ASSERT(
       ingress_parked_skipped,
