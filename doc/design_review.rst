@@ -631,15 +631,40 @@ that covers it.
        handler offers it again later, so A's writes, requests and host
        reads pass it. The cost is two state bits and a tag bit per output
        beat, and a peer completion takes the engine again only after its
-       start beat has been taken. A's later completions still wait
-       behind it in the receive completion queue, and the read channel
-       hold is not fixed (known issues).
+       start beat has been taken.
+
+       A's later completions then still waited behind it in the receive
+       completion queue. That queue now frees its slots in arrival order
+       through a release pointer, and a pop only marks its slot. The
+       completion handler parks a peer completion that the engine hands
+       back, keeps its check, and holds only A's completions for the same
+       requester port behind it, so completions to the CPU and to other
+       peers pass it while the completions of one read and of one
+       transaction ID keep their order. It offers the parked completion
+       again once 32 cycles have passed or nothing else waits. The egress
+       side keeps the parked completion's slot reference in a register of
+       A, so that the other completions take theirs from the FIFO in
+       order. Each completion carries its commit index into the peer
+       check, and a held quarantine record (R6-3, R6-6) refuses a
+       completion whose index is below its kept count, because the head
+       is no longer the oldest completion. Credits return in arrival
+       order, so at most the rest of A's queue (32 completions, 4 KB)
+       passes, and one completion is parked at a time. The read channel
+       hold was fixed by the staged read-out (R6-14).
      - ``tb_order`` unit test (a peer write, a peer read and a host read
        behind a completion to a full port leave within 200 cycles, failing
-       on the old RTL); top-level ``test_cpl_stuck_dest`` (host reads,
-       known for the CPU reads); assertions ``push_handshake``,
-       ``push_withdraw_start``, ``ingress_withdraw_streamed`` and
-       ``egr_ing_handshake``
+       on the old RTL); ``tb_rx`` phase of completions for the CPU and for
+       another port passing a parked one, with their commit indexes and
+       the release count; ``tb_drd`` phase of a held quarantine record
+       with a later completion passing the refused one; top-level
+       ``test_cpl_stuck_dest`` (CPU reads, host reads, and in the large
+       build peer reads of a third port); assertions ``push_handshake``,
+       ``push_withdraw_start``, ``ingress_withdraw_streamed``,
+       ``egr_ing_handshake``, ``cplq_pass_only_held``,
+       ``cplq_held_in_order``, ``cplq_hold_skips``, ``ingress_park_one``,
+       ``ingress_park_port``, ``ingress_parked_skipped``,
+       ``ingress_resume_parked``, ``egr_park_one``, ``egr_park_offered``
+       and ``rx_cpl_seq_queued``
    * - R6-13
      - Found by ``test_stuck_credits`` (large build, second simulator).
        In the round that withholds every class, a port's device gets

@@ -698,9 +698,18 @@ Below, p is any other port, and a TLP of p is one that p received.
    * - Completion (CplH or CplD)
      - * q's completions: host read data for q's device, peer completions
          for q's reads and completions that the block synthesizes for q.
-       * Later completions of a port p with the same transaction ID as a
-         completion of p to q's requester that waits for room in q's
-         completion queue.
+       * Later completions of a port p for q's requesters, after a
+         completion of p to one of q's requesters that waits for room in
+         q's completion queue. These include every later completion with
+         its transaction ID and every later completion of the same read.
+       * Every later completion of p, once the completions that p received
+         after that one fill p's receive completion queue (32 completions
+         or 4 KB of payload in all), because p returns completion credits
+         in arrival order.
+       * Every later completion of p, while p holds one such completion
+         for q and another completion of p waits for room at a second port
+         that is stuck at the same time, until that second port is not
+         normal.
        * Host read completions of every port from a memory channel on
          which a read-out for q has started, and every host read issued to
          that channel once its completion RAM is full.

@@ -108,18 +108,19 @@ popped or dropped by a flush. A completion that waited in a receive queue
 while its requester port was not normal reaches the issue logic marked as
 stale (``rx_entry_t.stale``) and is dropped as unexpected without a check.
 
-``cal_rx`` counts the completions its port commits to and pops from its
+``cal_rx`` counts the completions its port commits to and releases from its
 completion queue and gives both counts to ``cal_drd`` on ``cpl_count``
-(``rx_cpl_count_t``, modulo twice the queue depth). A completion is in the
+(``rx_cpl_count_t``, modulo twice the queue depth). Slots are released in
+commit order, also when completions pass a parked one. A completion is in the
 commit count two cycles after its last beat at ``link_rx_i``, so a
 quarantine record reads its target's counts two cycles after the tick that
 ends its period. If the queue is not empty then, the record keeps the
-commit count and is held until the pop count reaches it. The slot update
-stage refuses a completion that matches a live record, or a held record
-while the target's pop count is short of the kept count. The completion
-being checked is still at the head of its queue, so every completion whose
-last beat came by the ending tick is refused, also when a new read with the
-same triple is open.
+commit count and is held until the release count reaches it. Each peer
+check carries the completion's commit index (``peer_cpl_chk_t.seq``). The
+slot update stage refuses a completion that matches a live record, or a
+held record whose kept count is above the completion's commit index, so
+every completion whose last beat came by the ending tick is refused, in any
+order, also when a new read with the same triple is open.
 Completions for the root port's own requester ID go to ``cal_outb`` on
 ``cpu_cpl`` as a stream of ``egr_beat_t`` beats.
 
@@ -280,9 +281,9 @@ and each of these holds ends at the same cycle.
      - A posted write of p to q holds every later TLP of p: posted writes,
        MSIs and INTx through the fences, host reads, and completions (one
        with RO only until the write is issued). A completion of p to q's
-       requester holds only later completions of p with the same
-       transaction ID. A peer read of p to q holds only later non-posted
-       requests of p to q.
+       requester is handed back and parked, so it holds nothing here (see
+       the receive completion queue). A peer read of p to q holds only
+       later non-posted requests of p to q.
      - until contained
    * - Receive queues and credit return of p (``cal_rx``, ``cal_order``
        issue logic)
@@ -290,6 +291,18 @@ and each of these holds ends at the same cycle.
      - Entries behind a held TLP keep their credits, so p's own partner
        runs out of credits of that class.
      - as the push engine
+   * - Receive completion queue of p (``cal_rx_cplq``,
+       ``cal_order_issue_cpl``)
+     - every completion that p received
+     - A completion of p to q's requester that the push engine hands back
+       is parked, and every later completion of p passes it, except p's
+       completions for q, which keep their order behind it. Slots and
+       credits are released in arrival order, so once the completions
+       that passed fill the queue (32 completions or 4 KB), p's partner
+       has no completion credits left. One completion is parked at a
+       time, so a second one that waits for room at another stuck port
+       holds p's later completions.
+     - until contained
    * - CPU push register (``cal_outb``)
      - every CPU TLP
      - A CPU request to q holds only requests to q and later requests

@@ -359,7 +359,10 @@ completion waits, so a parked completion alone keeps its offer until its
 queue takes it. One completion is parked at a time. A second peer
 completion that is handed back while one is parked is offered again from
 the head, as before the park, so a port with two requester ports out of
-room holds its later completions until one of them is contained.
+room holds its later completions until the second of them is contained. A
+parked completion stays parked until its start beat is taken, so a
+hand-back after it was offered again parks it once more without a new
+slot reference.
 
 Reordering peer completions touches three other mechanisms, each of which
 we checked:

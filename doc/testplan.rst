@@ -724,7 +724,10 @@ Tests
        completion queue fills and the rest wait at port 1. Then, in eight
        rounds 80 cycles apart, the CPU sends two MMIO reads to port 1's
        device and port 1's device sends two 64-byte host reads, each
-       behind a posted write to port 0.
+       behind a posted write to port 0. In the large build port 2's
+       device also sends one 64-byte peer read to port 1 in every round,
+       and its completion must start at port 2 within twice the fan-in
+       bound of the read.
      - Before port 0 is contained by the egress stall, each host read's
        last R beat comes within 360 cycles of the read's arrival (the
        memory answers in 16 cycles) and its completion starts within 360
@@ -1358,7 +1361,12 @@ Not written yet
   Completer Abort for the first read and exactly one completion, with the
   new data, for the second, and the old completion must be logged as
   unexpected on the peer's port. Until it is written, the fix is checked by
-  the ``tb_drd`` held quarantine phase and the ``tb_rx`` completion counts.
+  the ``tb_drd`` held quarantine phases and the ``tb_rx`` completion counts.
+* R6-3 with R6-12, the same case where the old completion waits at the
+  peer's receive queue behind a completion parked for a port without
+  completion credits, and the new read's completion passes it. The
+  ``tb_drd`` phase with a passing completion and the ``tb_rx`` passing
+  phase check the two halves apart.
 
 Known weaknesses of the environment
 -----------------------------------
