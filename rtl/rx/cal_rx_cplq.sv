@@ -228,13 +228,17 @@ module cal_rx_cplq
     return found;
   endfunction
 
+  logic [  Depth-1:0] candidates;
   logic [  Depth-1:0] pickable;
   logic [SlotWidth:0] pick_stay;  // with the head
   logic [SlotWidth:0] pick_pop;  // without the head
   logic [SlotWidth:0] head_d;
+  logic               head_passed_d;
+  logic               head_passed_q;  // picked past entries for the held port
 
   always_comb begin
-    pickable = waiting | (commit_i ? (Depth'(1) << write_slot) : '0);
+    candidates = waiting | (commit_i ? (Depth'(1) << write_slot) : '0);
+    pickable   = candidates;
     if (hold_i) begin
       pickable = pickable & ~to_hold;
     end
@@ -245,23 +249,33 @@ module cal_rx_cplq
 
   // The head slot moves only at a pop or while the head is not valid, so that
   // the fence snapshot and the peer check of the issue logic see one entry
+  // A head picked past entries for the held port may turn out, at its
+  // write-back, to be for that port too. It is then not offered, even after the
+  // hold ends, and the pick starts again from the release pointer, so that the
+  // port's completions keep their order. Any waiting entry for the held port
+  // counts as passed, which costs a re-pick at most.
   always_comb begin
     if (pop_i) begin
       head_d = pick_pop;
+      head_passed_d = hold_i && |(candidates & to_hold & ~(Depth'(1) << head_slot_q));
     end else if (head_valid_o || head_keep_i) begin
       head_d = {head_some_q, head_slot_q};
+      head_passed_d = head_passed_q;
     end else begin
       head_d = pick_stay;
+      head_passed_d = hold_i && |(candidates & to_hold);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_some_q <= 1'b0;
-      head_slot_q <= '0;
+      head_some_q   <= 1'b0;
+      head_slot_q   <= '0;
+      head_passed_q <= 1'b0;
     end else begin
-      head_some_q <= head_d[SlotWidth];
-      head_slot_q <= head_d[SlotWidth-1:0];
+      head_some_q   <= head_d[SlotWidth];
+      head_slot_q   <= head_d[SlotWidth-1:0];
+      head_passed_q <= head_passed_d;
     end
   end
 
@@ -405,7 +419,8 @@ module cal_rx_cplq
 
   // HEAD
   // A write-back to the head slot is passed straight through to the issue
-  // logic. A head for the parked port is not offered while the hold lasts.
+  // logic. A head for the held port is not offered while the hold lasts, nor
+  // when it was picked past others for that port.
   logic head_wb;
   logic head_routed;
   logic head_to_hold;
@@ -415,7 +430,7 @@ module cal_rx_cplq
   assign head_to_hold = routed_q[head_slot_q] ? to_hold[head_slot_q] :
       ((wb_route_i.dest == RoutePeer) && (wb_route_i.egress_port == hold_port_i));
   assign head_valid_o = head_some_q && waiting[head_slot_q] && head_routed &&
-      !(head_to_hold && hold_i);
+      !(head_to_hold && (hold_i || head_passed_q));
   assign head_ahead_o = head_slot_q - release_slot;
 
   always_comb begin
