@@ -702,10 +702,10 @@ Below, p is any other port, and a TLP of p is one that p received.
          completion of p to one of q's requesters that waits for room in
          q's completion queue. These include every later completion with
          its transaction ID and every later completion of the same read.
-       * Every later completion of p, once the completions that p received
-         after that one fill p's receive completion queue (32 completions
-         or 4 KB of payload in all), because p returns completion credits
-         in arrival order.
+       * Every later completion of p while p's receive completion queue is
+         full (32 completions or 4 KB of payload), counting the completions
+         for q that wait and those that passed them, because p returns
+         completion credits in arrival order.
        * Every later completion of p, while p holds one such completion
          for q and another completion of p waits for room at a second port
          that is stuck at the same time, until that second port is not

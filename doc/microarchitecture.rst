@@ -297,9 +297,9 @@ and each of these holds ends at the same cycle.
      - A completion of p to q's requester that the push engine hands back
        is parked, and every later completion of p passes it, except p's
        completions for q, which keep their order behind it. Slots and
-       credits are released in arrival order, so once the completions
-       that passed fill the queue (32 completions or 4 KB), p's partner
-       has no completion credits left. One completion is parked at a
+       credits are released in arrival order, so once the completions for
+       q and those that passed fill the queue (32 completions or 4 KB),
+       p's partner has no completion credits left. One completion is parked at a
        time, so a second one that waits for room at another stuck port
        holds p's later completions.
      - until contained

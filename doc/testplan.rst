@@ -727,7 +727,12 @@ Tests
        behind a posted write to port 0. In the large build port 2's
        device also sends one 64-byte peer read to port 1 in every round,
        and its completion must start at port 2 within twice the fan-in
-       bound of the read.
+       bound of the read. ``test_cpl_stuck_pass`` runs the same with three
+       peer reads of port 0, so the completions for port 0 that wait at
+       port 1 (8 of 64 bytes) leave room in port 1's receive completion
+       queue for every completion of the rounds (16 CPU reads and, in the
+       large build, 8 peer reads). In ``test_cpl_stuck_dest`` the 32
+       completions for port 0 that wait fill that queue.
      - Before port 0 is contained by the egress stall, each host read's
        last R beat comes within 360 cycles of the read's arrival (the
        memory answers in 16 cycles) and its completion starts within 360

@@ -491,6 +491,7 @@ module tb_top
       "test_stuck_credits": return 1'b1;
       "test_quarantine_end": return 1'b1;
       "test_cpl_stuck_dest": return 1'b1;
+      "test_cpl_stuck_pass": return 1'b1;
       "test_contain_tag_reuse": return 1'b1;
       "test_cpu_np_stuck": return 1'b1;
       default: return 1'b0;
@@ -623,6 +624,7 @@ module tb_top
 
   `include "test_cpl_stuck_dest.svh"
   `CAL_TEST_PROCESS(test_cpl_stuck_dest)
+  `CAL_TEST_PROCESS(test_cpl_stuck_pass)
   `include "test_contain_tag_reuse.svh"
   `CAL_TEST_PROCESS(test_contain_tag_reuse)
   `include "test_cpu_np_stuck.svh"

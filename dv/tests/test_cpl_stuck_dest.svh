@@ -3,6 +3,7 @@
 // to that port and sends host reads
 localparam int unsigned StuckDestStallLimit = 2000;
 localparam int unsigned StuckDestPeerReads = 6;      // 512 bytes each, three times the egress completion queue
+localparam int unsigned StuckPassPeerReads = 3;      // leaves 24 completions of room at the healthy port
 localparam int unsigned StuckDestRounds = 8;
 localparam int unsigned StuckDestCpuReads = 2;       // a round
 localparam int unsigned StuckDestHostReads = 2;      // a round, each behind a write to the stuck port
@@ -10,7 +11,18 @@ localparam int unsigned StuckDestOtherReads = 1;     // a round, from a third po
 localparam int unsigned StuckDestGap = 80;           // cycles between rounds
 localparam bit [47:0] StuckDestArea = 48'h0020_0000;
 
+// test_cpl_stuck_dest: the completions for the stuck port that wait fill the
+// healthy port's receive completion queue. test_cpl_stuck_pass: they leave
+// room for every completion that the rounds send.
 task automatic test_cpl_stuck_dest();
+  cpl_stuck_run("cpl_stuck_dest", StuckDestPeerReads);
+endtask
+
+task automatic test_cpl_stuck_pass();
+  cpl_stuck_run("cpl_stuck_pass", StuckPassPeerReads);
+endtask
+
+task automatic cpl_stuck_run(string name, int unsigned peer_read_count);
   int unsigned s = 0;
   int unsigned a = 1;
   bit [7:0] cpu_ids[$];
@@ -43,7 +55,7 @@ task automatic test_cpl_stuck_dest();
   link_fc_hold_class[s] = 3'b100;
   wait_cycles(4);
   hold_at = cal_scoreboard_pkg::now;
-  for (int i = 0; i < StuckDestPeerReads; i++) begin
+  for (int i = 0; i < peer_read_count; i++) begin
     cal_tlp r = make_read(s, 64'(peer_base(a)) + 64'(StuckDestArea) + 64'(512 * i), 512,
                           mix_peer_read_tag(s, port_rid(s), a));
     peer_reads.push_back(r);
@@ -59,7 +71,7 @@ task automatic test_cpl_stuck_dest();
       longint unsigned acc;
       bit to;
       u_cpu.cpu_ar(id, 48'(peer_base(a)) + MixedMmioRead + 48'(128 * id), 1, 3'd5, acc, to);
-      if (to) cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: CPU read ID %0d not accepted", id));
+      if (to) cal_scoreboard_pkg::fail($sformatf("%s: CPU read ID %0d not accepted", name, id));
       cpu_ids.push_back(id);
     end
     for (int k = 0; k < StuckDestHostReads; k++) begin
@@ -83,7 +95,7 @@ task automatic test_cpl_stuck_dest();
   // Containment by the egress stall
   wait_link_disable(s, StuckDestStallLimit + 4000, seen);
   if (!seen) begin
-    cal_scoreboard_pkg::fail("cpl_stuck_dest: the stuck port was not contained by the egress stall");
+    cal_scoreboard_pkg::fail({name, ": the stuck port was not contained by the egress stall"});
     return;
   end
   disable_at = link_disable_rise[s];
@@ -91,13 +103,13 @@ task automatic test_cpl_stuck_dest();
   expect_error_nohdr(s, ErrEgressStall);
   drop_unsent(s);
   link_fc_hold_class[s] = '0;
-  $display("cpl_stuck_dest: link disable %0d cycles after the hold", disable_at - hold_at);
+  $display("%s: link disable %0d cycles after the hold", name, disable_at - hold_at);
 
   // CPU reads of the healthy port: the request starts within the fan-in bound of
   // its handshake and the completion returns within the same bound, so the last R
   // beat comes within twice the bound
   wait_cpu_r(cpu_ids, 20000, done);
-  if (!done) cal_scoreboard_pkg::fail("cpl_stuck_dest: a CPU read of the healthy port was never answered");
+  if (!done) cal_scoreboard_pkg::fail({name, ": a CPU read of the healthy port was never answered"});
   foreach (cpu_ids[i]) begin
     longint unsigned acc = 0;
     longint unsigned last = 0;
@@ -109,11 +121,11 @@ task automatic test_cpl_stuck_dest();
         lasts++;
       end
     end
-    if (lasts != 1) cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: CPU read ID %0d answered %0d times", cpu_ids[i], lasts));
+    if (lasts != 1) cal_scoreboard_pkg::fail($sformatf("%s: CPU read ID %0d answered %0d times", name, cpu_ids[i], lasts));
     if (acc == 0 || last < acc) continue;
     if (last - acc > worst_cpu) worst_cpu = last - acc;
     if (acc < disable_at && last - acc > 2 * FaninBound) begin
-      cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: CPU read ID %0d accepted at %0d answered at %0d, limit %0d cycles",
+      cal_scoreboard_pkg::fail($sformatf("%s: CPU read ID %0d accepted at %0d answered at %0d, limit %0d cycles", name,
                                          cpu_ids[i], acc, last, 2 * FaninBound));
     end
   end
@@ -137,18 +149,18 @@ task automatic test_cpl_stuck_dest();
           && ref_tag(t.hdr) == ref_tag(r.hdr)) start = t.cycle;
     end
     if (ready == 0 || start == 0 || r.cycle == 0) begin
-      cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: host read tag 0x%02h sent at %0d, last R beat at %0d, completion at %0d",
+      cal_scoreboard_pkg::fail($sformatf("%s: host read tag 0x%02h sent at %0d, last R beat at %0d, completion at %0d", name,
                                          ref_tag(r.hdr), r.cycle, ready, start));
       continue;
     end
     if (ready - r.cycle > worst_issue) worst_issue = ready - r.cycle;
     if (start - ready > worst_cpl) worst_cpl = start - ready;
     if (r.cycle < disable_at && (ready < r.cycle || ready - r.cycle > FaninBound)) begin
-      cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: host read tag 0x%02h sent at %0d, last R beat at %0d, limit %0d cycles",
+      cal_scoreboard_pkg::fail($sformatf("%s: host read tag 0x%02h sent at %0d, last R beat at %0d, limit %0d cycles", name,
                                          ref_tag(r.hdr), r.cycle, ready, FaninBound));
     end
     if (start < ready || start - ready > FaninBound) begin
-      cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: host read tag 0x%02h last R beat at %0d, completion at %0d, limit %0d cycles",
+      cal_scoreboard_pkg::fail($sformatf("%s: host read tag 0x%02h last R beat at %0d, completion at %0d, limit %0d cycles", name,
                                          ref_tag(r.hdr), ready, start, FaninBound));
     end
   end
@@ -163,31 +175,31 @@ task automatic test_cpl_stuck_dest();
           && ref_requester_id(t.hdr) == ref_requester_id(r.hdr) && ref_tag(t.hdr) == ref_tag(r.hdr)) start = t.cycle;
     end
     if (start == 0 || r.cycle == 0) begin
-      cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: peer read tag 0x%02h of port %0d sent at %0d, completion at %0d",
+      cal_scoreboard_pkg::fail($sformatf("%s: peer read tag 0x%02h of port %0d sent at %0d, completion at %0d", name,
                                          ref_tag(r.hdr), o, r.cycle, start));
       continue;
     end
     if (start - r.cycle > worst_other) worst_other = start - r.cycle;
     if (r.cycle < disable_at && start - r.cycle > 2 * FaninBound) begin
-      cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: peer read tag 0x%02h of port %0d sent at %0d, completion at %0d, limit %0d cycles",
+      cal_scoreboard_pkg::fail($sformatf("%s: peer read tag 0x%02h of port %0d sent at %0d, completion at %0d, limit %0d cycles", name,
                                          ref_tag(r.hdr), o, r.cycle, start, 2 * FaninBound));
     end
   end
   if (NumPorts > 2) begin
-    $display("cpl_stuck_dest: %0d peer reads of port %0d, slowest completion %0d cycles after the read (limit %0d)",
+    $display("%s: %0d peer reads of port %0d, slowest completion %0d cycles after the read (limit %0d)", name,
              other_reads.size(), o, worst_other, 2 * FaninBound);
   end
-  $display("cpl_stuck_dest: %0d CPU reads, slowest answer %0d cycles after its handshake (limit %0d)", cpu_ids.size(),
+  $display("%s: %0d CPU reads, slowest answer %0d cycles after its handshake (limit %0d)", name, cpu_ids.size(),
            worst_cpu, 2 * FaninBound);
-  $display("cpl_stuck_dest: %0d host reads, slowest last R beat %0d cycles after the read, slowest completion %0d cycles after it (limit %0d)",
+  $display("%s: %0d host reads, slowest last R beat %0d cycles after the read, slowest completion %0d cycles after it (limit %0d)", name,
            host_reads.size(), worst_issue, worst_cpl, FaninBound);
 
   // Drained and released, then every credit is back
   wait_port_state(s, PortDrained, 2 * DrainedBound, at, state);
-  if (at == 0) cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: not drained, PORT_STATE 0x%08h", state));
-  release_and_check(s, "cpl_stuck_dest");
+  if (at == 0) cal_scoreboard_pkg::fail($sformatf("%s: not drained, PORT_STATE 0x%08h", name, state));
+  release_and_check(s, name);
   wait_port_state(s, PortNormal, 8000, at, state);
-  if (at == 0) cal_scoreboard_pkg::fail($sformatf("cpl_stuck_dest: not normal again, PORT_STATE 0x%08h", state));
+  if (at == 0) cal_scoreboard_pkg::fail($sformatf("%s: not normal again, PORT_STATE 0x%08h", name, state));
   cal_scoreboard_pkg::release_port(s);
   wait_idle(20000);
   check_credits_returned();
