@@ -657,8 +657,10 @@ that covers it.
        another port passing a parked one, with their commit indexes and
        the release count; ``tb_drd`` phase of a held quarantine record
        with a later completion passing the refused one; top-level
-       ``test_cpl_stuck_dest`` (CPU reads, host reads, and in the large
-       build peer reads of a third port); assertions ``push_handshake``,
+       ``test_cpl_stuck_pass`` (CPU reads, host reads, and in the large
+       build peer reads of a third port, not run on the RTL before the
+       pass) and ``test_cpl_stuck_dest`` (known, because the completions
+       for the stuck port fill the queue); assertions ``push_handshake``,
        ``push_withdraw_start``, ``ingress_withdraw_streamed``,
        ``egr_ing_handshake``, ``cplq_pass_only_held``,
        ``cplq_held_in_order``, ``cplq_hold_skips``, ``ingress_park_one``,

@@ -740,11 +740,11 @@ Tests
        cycles of its handshake (its request starts within the fan-in
        bound and the completion returns within the same bound). Each CPU
        read is answered once, port 0 drains and is released, and every
-       credit comes back. Known in both builds (``dv/tests/list.txt``):
-       the CPU reads wait behind port 1's completions for port 0 in the
-       receive completion queue until the containment (R6-12). On the RTL
-       before the R6-12 hand-back the host reads also waited, 1,644
-       cycles in the small build.
+       credit comes back. ``test_cpl_stuck_dest`` is known in both builds
+       (``dv/tests/list.txt``): port 1's completions for port 0 fill its
+       receive completion queue, so the CPU reads wait for the containment
+       (R6-12). On the RTL before the R6-12 hand-back the host reads also
+       waited, 1,644 cycles in the small build.
      - R6-12
    * - ``test_cpu_np_stuck``
      - ``EGRESS_STALL_LIMIT`` of 3,000. The last port's partner grants no
