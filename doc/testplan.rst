@@ -708,14 +708,10 @@ Tests
        had returned a host read of the stuck port. The worst start after
        ready at healthy ports before the containment is printed per round
        and kind (``stuck figures``). Credits and error logs after every
-       round. Known in both builds (``dv/tests/list.txt``): CPU requests
-       to healthy ports wait for the stuck port's containment (R6-10), the
-       model takes completions of a new peer read for ones of a closed
-       read with the same requester ID and tag (R6-13), host reads of
-       healthy ports behind their port's peer read to a port without
-       non-posted credits wait for its containment, and host read
-       completions of healthy ports from a channel that returned a read of
-       the stuck port wait for its containment (R6-12).
+       round. Known in both builds apart from small seed 3
+       (``dv/tests/list.txt``): host reads of healthy ports behind their
+       port's peer read to a port without non-posted credits wait for its
+       containment (R6-12).
      -
    * - ``test_cpl_stuck_dest``
      - Both builds. Port 0's partner withholds completion credits, and
