@@ -728,13 +728,11 @@ Tests
        others. The worst start after ready at healthy
        ports before the containment is printed per round and kind
        (``stuck figures``). Credits and error logs after every round.
-       Known in both builds (``dv/tests/list.txt``): while non-posted
-       credits are withheld, host reads of healthy ports behind their
-       port's peer read to the stuck port take their last R beat only
-       after its containment, and while non-posted or completion credits
-       are withheld, CPU reads of healthy ports are answered only after
-       it although their completions reached the port long before
-       (R6-12).
+       Known in both builds (``dv/tests/list.txt``, small seeds 1 and 3
+       in Verilator only): while non-posted credits are withheld, host
+       reads and CPU reads of healthy ports behind their port's peer read
+       to the stuck port wait for its containment (R6-12). In the second
+       simulator the small build's completion rounds pass.
      - R6-12
    * - ``test_cpl_stuck_dest``
      - Both builds. Port 0's partner withholds completion credits, and
