@@ -728,13 +728,11 @@ Tests
        others. The worst start after ready at healthy
        ports before the containment is printed per round and kind
        (``stuck figures``). Credits and error logs after every round.
-       Known in both builds (``dv/tests/list.txt``): while non-posted
-       credits are withheld, host reads of healthy ports behind their
-       port's peer read to the stuck port take their last R beat only
-       after its containment, and while non-posted or completion credits
-       are withheld, CPU reads of healthy ports are answered only after
-       it although their completions reached the port long before
-       (R6-12).
+       Known in both builds (``dv/tests/list.txt``, small seeds 1 and 3
+       in Verilator only): while non-posted credits are withheld, host
+       reads and CPU reads of healthy ports behind their port's peer read
+       to the stuck port wait for its containment (R6-12). In the second
+       simulator the small build's completion rounds pass.
      - R6-12
    * - ``test_cpl_stuck_dest``
      - Both builds. Port 0's partner withholds completion credits, and
@@ -743,7 +741,15 @@ Tests
        completion queue fills and the rest wait at port 1. Then, in eight
        rounds 80 cycles apart, the CPU sends two MMIO reads to port 1's
        device and port 1's device sends two 64-byte host reads, each
-       behind a posted write to port 0.
+       behind a posted write to port 0. In the large build port 2's
+       device also sends one 64-byte peer read to port 1 in every round,
+       and its completion must start at port 2 within twice the fan-in
+       bound of the read. ``test_cpl_stuck_pass`` runs the same with three
+       peer reads of port 0, so the completions for port 0 that wait at
+       port 1 (8 of 64 bytes) leave room in port 1's receive completion
+       queue for every completion of the rounds (16 CPU reads and, in the
+       large build, 8 peer reads). In ``test_cpl_stuck_dest`` the 32
+       completions for port 0 that wait fill that queue.
      - Before port 0 is contained by the egress stall, each host read's
        last R beat comes within 360 cycles of the read's arrival (the
        memory answers in 16 cycles) and its completion starts within 360
@@ -751,11 +757,11 @@ Tests
        cycles of its handshake (its request starts within the fan-in
        bound and the completion returns within the same bound). Each CPU
        read is answered once, port 0 drains and is released, and every
-       credit comes back. Known in both builds (``dv/tests/list.txt``):
-       the CPU reads wait behind port 1's completions for port 0 in the
-       receive completion queue until the containment (R6-12). On the RTL
-       before the R6-12 hand-back the host reads also waited, 1,644
-       cycles in the small build.
+       credit comes back. ``test_cpl_stuck_dest`` is known in both builds
+       (``dv/tests/list.txt``): port 1's completions for port 0 fill its
+       receive completion queue, so the CPU reads wait for the containment
+       (R6-12). On the RTL before the R6-12 hand-back the host reads also
+       waited, 1,644 cycles in the small build.
      - R6-12
    * - ``test_cpu_np_stuck``
      - ``EGRESS_STALL_LIMIT`` of 3,000. The last port's partner grants no
@@ -1397,7 +1403,12 @@ Not written yet
   Completer Abort for the first read and exactly one completion, with the
   new data, for the second, and the old completion must be logged as
   unexpected on the peer's port. Until it is written, the fix is checked by
-  the ``tb_drd`` held quarantine phase and the ``tb_rx`` completion counts.
+  the ``tb_drd`` held quarantine phases and the ``tb_rx`` completion counts.
+* R6-3 with R6-12, the same case where the old completion waits at the
+  peer's receive queue behind a completion parked for a port without
+  completion credits, and the new read's completion passes it. The
+  ``tb_drd`` phase with a passing completion and the ``tb_rx`` passing
+  phase check the two halves apart.
 
 Known weaknesses of the environment
 -----------------------------------

@@ -6,34 +6,40 @@ module cal_order_issue_cpl
 #(
     parameter int unsigned PortIndex = 0
 ) (
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          drop_i,              // the port left normal
-    input  logic          head_valid_i,
-    input  rx_entry_t     head_i,
-    input  logic          snap_met_i,
-    output logic          snap_take_o,
-    output logic          err_req_o,
-    output err_type_e     err_type_o,
-    input  logic          err_grant_i,
-    output logic          engine_req_o,
-    input  logic          engine_grant_i,
-    input  logic          engine_read_done_i,
-    input  logic          engine_owned_i,      // the push engine serves this head
-    input  logic          engine_withdraw_i,   // the engine handed the completion back
-    output logic          peer_chk_valid_o,
-    input  logic          peer_chk_ready_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic drop_i,  // the port left normal
+    input logic head_valid_i,
+    input rx_entry_t head_i,
+    input logic snap_met_i,
+    output logic snap_take_o,
+    output logic err_req_o,
+    output err_type_e err_type_o,
+    input logic err_grant_i,
+    output logic engine_req_o,
+    input logic engine_grant_i,
+    input logic engine_read_done_i,
+    input logic engine_owned_i,  // the push engine serves this head
+    input logic engine_withdraw_i,  // the engine handed the completion back
+    output logic peer_chk_valid_o,
+    input logic peer_chk_ready_i,
     output peer_cpl_chk_t peer_chk_o,
-    input  logic          peer_rsp_valid_i,
+    input logic peer_rsp_valid_i,
     // Slot closure is cal_drd's own; only accept is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  peer_cpl_rsp_t peer_rsp_i,
+    input peer_cpl_rsp_t peer_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic          pop_o,
-    output logic          busy_o
+    output logic pop_o,
+    output logic busy_o,
+    input logic passable_i,  // a completion for another place waits
+    output logic hold_o,  // the queue skips completions for hold_port_o
+    output logic [PortIdxWidth-1:0] hold_port_o,
+    output logic park_o  // a checked completion is parked
 );
 
   localparam int unsigned RoBit = 13;
+  localparam int unsigned RetryCycles = 32;
+  localparam int unsigned RetryWidth = $clog2(RetryCycles + 1);
 
   typedef enum logic [2:0] {
     CplIdle   = 3'd0,
@@ -60,6 +66,11 @@ module cal_order_issue_cpl
   logic cpl_routed;
   logic cpl_stale;
   logic cpl_refused;
+  logic cpl_resume;
+  logic parked_q;  // its slot reference waits in the egress side's park register
+  logic resumed_q;  // the parked completion is served from the head again
+  logic [PortIdxWidth-1:0] parked_port_q;
+  logic [RetryWidth-1:0] retry_q;
 
   assign cpl_head = head_i;
   assign cpl_stamp_ok = cpl_head.posted_clear;
@@ -72,10 +83,57 @@ module cal_order_issue_cpl
   assign cpl_stale = (cpl_head.route.dest == RoutePeer) && cpl_head.stale;
   assign cpl_refused = !cpl_routed || cpl_stale;
 
+  // PARKED PEER COMPLETION
+  // A peer completion that the push engine hands back keeps its peer check's
+  // accept, and the queue skips the completions for its requester port, so
+  // every other completion passes it. Its requester port's completions keep
+  // their order, so the next head for that port is the parked one, and it goes
+  // straight back to the engine even when it has turned stale since, because
+  // the egress side holds its slot reference. One completion is parked at a
+  // time. A second one handed back meanwhile is offered again from the head.
+  // The parked completion stays parked until its start beat is taken, so a
+  // hand-back after its resume parks it again without a new reference.
+  // The held port is registered in every idle cycle, so that the queue's pick
+  // never waits for the head's route. It stays while a completion is parked and
+  // while the port drops its queue, so that the queue's order checks hold.
+  assign cpl_resume = parked_q && !resumed_q && head_valid_i && (cpl_head.route.dest == RoutePeer) &&
+      (cpl_head.route.egress_port == parked_port_q) && !drop_i;
+  assign park_o = engine_withdraw_i && !parked_q && !drop_i;
+  assign hold_o = parked_q && !resumed_q && (retry_q != '0) && passable_i && !drop_i;
+  assign hold_port_o = parked_port_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      parked_q <= 1'b0;
+      resumed_q <= 1'b0;
+      parked_port_q <= '0;
+      retry_q <= '0;
+    end else begin
+      if (engine_withdraw_i) begin
+        retry_q <= RetryWidth'(RetryCycles);
+      end else if (retry_q != '0) begin
+        retry_q <= retry_q - 1'b1;
+      end
+      if (drop_i || (resumed_q && pop_o)) begin
+        parked_q  <= 1'b0;
+        resumed_q <= 1'b0;
+      end else if (park_o) begin
+        parked_q <= 1'b1;
+      end else if ((cpl_state_q == CplIdle) && cpl_resume) begin
+        resumed_q <= 1'b1;
+      end else if (resumed_q && engine_withdraw_i) begin
+        resumed_q <= 1'b0;
+      end
+      if (!parked_q && !drop_i && (cpl_state_q == CplIdle) && head_valid_i) begin
+        parked_port_q <= cpl_head.route.egress_port;
+      end
+    end
+  end
+
   assign snap_take_o = head_valid_i && (cpl_state_q == CplIdle) && cpl_stamp_ok
-                            && !cpl_ro && !cpl_refused && !drop_i;
+                            && !cpl_ro && !cpl_refused && !drop_i && !cpl_resume;
   assign err_req_o = head_valid_i && !drop_i
-      && (((cpl_state_q == CplIdle) && cpl_refused) || (cpl_state_q == CplReject));
+      && (((cpl_state_q == CplIdle) && cpl_refused && !cpl_resume) || (cpl_state_q == CplReject));
   assign err_type_o = (cpl_refused && !cpl_stale) ? route_err(cpl_head.route) : ErrUnexpCpl;
   assign engine_req_o = !drop_i && (((cpl_state_q == CplIdle) && cpl_routed
       && (cpl_head.route.dest == RouteCpu) && cpl_fence_ok && head_valid_i)
@@ -85,7 +143,7 @@ module cal_order_issue_cpl
   always_comb begin
     pop_o = 1'b0;
     case (cpl_state_q)
-      CplIdle:   pop_o = head_valid_i && (drop_i || (cpl_refused && err_grant_i));
+      CplIdle:   pop_o = head_valid_i && (drop_i || (cpl_refused && !cpl_resume && err_grant_i));
       CplCheck:  pop_o = drop_i;
       CplWait:   pop_o = peer_rsp_valid_i && peer_rsp_i.accept && drop_i;
       CplReject: pop_o = drop_i || err_grant_i;
@@ -107,6 +165,8 @@ module cal_order_issue_cpl
         CplIdle: begin
           if (engine_grant_i) begin
             cpl_state_q <= pop_o ? CplIdle : CplStream;
+          end else if (cpl_resume) begin
+            cpl_state_q <= CplPush;
           end else if (head_valid_i && !drop_i && cpl_fence_ok && !cpl_stale
                        && (cpl_head.route.dest == RoutePeer)) begin
             cpl_state_q <= CplCheck;
@@ -143,6 +203,8 @@ module cal_order_issue_cpl
         default: begin
           if (pop_o) begin
             cpl_state_q <= CplIdle;
+          end else if (park_o || (resumed_q && engine_withdraw_i && !drop_i)) begin
+            cpl_state_q <= CplIdle;
           end else if (engine_withdraw_i) begin
             cpl_state_q <= CplPush;
           end
@@ -165,10 +227,12 @@ module cal_order_issue_cpl
     peer_chk_o.status = dw1.status;
     peer_chk_o.byte_count = dw1.byte_count;
     peer_chk_o.length = cpl_head.hdr[0][LengthWidth-1:0];
+    peer_chk_o.seq = cpl_head.cpl_seq;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign busy_o = (cpl_state_q != CplIdle);
+
 
   // ASSERTIONS
   `CAL_ASSERT(ingress_cpl_clear_held, head_valid_i && cpl_stamp_ok && !pop_o |=> cpl_stamp_ok)
@@ -176,6 +240,27 @@ module cal_order_issue_cpl
   `CAL_ASSERT(
       ingress_withdraw_streamed,
       engine_withdraw_i |-> (cpl_state_q == CplStream) && (cpl_head.route.dest == RoutePeer) && !pop_o)
+  `CAL_ASSERT(ingress_park_one, park_o |-> !parked_q)
+  `CAL_ASSERT(ingress_resumed_busy, resumed_q |-> (cpl_state_q != CplIdle))
+  `CAL_ASSERT(ingress_park_port, park_o |-> (parked_port_q == cpl_head.route.egress_port))
+  `CAL_ASSERT(
+      ingress_parked_skipped,
+      parked_q && head_valid_i && (cpl_state_q == CplCheck) |-> !((cpl_head.route.dest == RoutePeer) && (cpl_head.route.egress_port == parked_port_q)))
+  `CAL_ASSERT(ingress_no_engine_while_parked_peer,
+              engine_req_o && (cpl_state_q == CplIdle) |-> (cpl_head.route.dest == RouteCpu))
+`ifndef SYNTHESIS
+  // The peer head after a hand-back is the parked completion itself
+  logic [31:0] parked_dw2_q;
+
+  always_ff @(posedge clk_i) begin
+    if (park_o) begin
+      parked_dw2_q <= cpl_head.hdr[2];
+    end
+  end
+
+  `CAL_ASSERT(ingress_resume_parked,
+              (cpl_state_q == CplIdle) && cpl_resume |-> (cpl_head.hdr[2] == parked_dw2_q))
+`endif
   `CAL_ASSERT(ingress_stale_not_checked,
               (cpl_state_q == CplIdle) && head_valid_i && cpl_stale |=> (cpl_state_q != CplCheck))
 

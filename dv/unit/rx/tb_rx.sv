@@ -86,6 +86,10 @@ module tb_rx;
   logic rx_busy;
   rx_cpl_count_t cpl_count;
   logic [RxCplCountWidth-1:0] cpl_pops_seen = '0;
+  logic cpl_hold = 1'b0;
+  logic [PortIdxWidth-1:0] cpl_hold_port = '0;
+  logic cpl_passable;
+  logic cpl_passing = 1'b0;  // pops leave out of order, the count follows the releases
   logic div_valid;
   logic [PageWidth-1:0] div_page;
   logic div_chan_valid;
@@ -141,6 +145,10 @@ module tb_rx;
       .busy_to_o       (busy_to),
       .busy_o          (rx_busy),
       .cpl_count_o     (cpl_count),
+      .cpl_hold_i      (cpl_hold),
+      .cpl_hold_port_i (cpl_hold_port),
+      .cpl_head_keep_i (issue_busy[ClassCpl]),
+      .cpl_passable_o  (cpl_passable),
       .cycles_i        (time_count),
       .epoch_i         (time_epoch),
       .ptm_enable_i    (ptm_enable),
@@ -153,10 +161,10 @@ module tb_rx;
     if (!rst_n) begin
       cpl_pops_seen <= '0;
     end else begin
-      if (cpl_count.popped != cpl_pops_seen) begin
+      if (!cpl_passing && (cpl_count.popped != cpl_pops_seen)) begin
         fail($sformatf("completion pop count %0d, %0d pops seen", cpl_count.popped, cpl_pops_seen));
       end
-      cpl_pops_seen <= cpl_pops_seen + RxCplCountWidth'(pop[ClassCpl]);
+      cpl_pops_seen <= cpl_passing ? cpl_count.popped : cpl_pops_seen + RxCplCountWidth'(pop[ClassCpl]);
     end
   end
 
@@ -1343,6 +1351,117 @@ module tb_rx;
     drain("posted writes passing a held read and completion");
   endtask
 
+  // COMPLETIONS PASSING A PARKED PEER COMPLETION
+  // Pops the completion head at the falling edge, after checking its header and
+  // its commit index
+  task automatic pop_cpl_head(tlp_hdr_t want, logic [RxCplCountWidth-1:0] seq, string what);
+    int index;
+    if (!head_valid[ClassCpl] || head[ClassCpl].hdr != want) begin
+      fail($sformatf("%s: completion head valid %0d header %h, expected %h", what,
+                     head_valid[ClassCpl], head[ClassCpl].hdr, want));
+    end
+    if (head[ClassCpl].cpl_seq != seq) begin
+      fail($sformatf("%s: commit index %0d, expected %0d", what, head[ClassCpl].cpl_seq, seq));
+    end
+    index = -1;
+    foreach (expected[ClassCpl][i]) begin
+      if (index < 0 && expected[ClassCpl][i].hdr == want) begin
+        index = i;
+      end
+    end
+    if (index < 0) begin
+      fail($sformatf("%s: completion %h not expected", what, want));
+    end else begin
+      check_route(expected[ClassCpl][index], head[ClassCpl].route);
+      expected[ClassCpl].delete(index);
+    end
+    pop[ClassCpl] = 1'b1;
+    @(negedge clk);
+    pop[ClassCpl] = 1'b0;
+    pops_seen++;
+  endtask
+
+  // A peer completion for port 5 at the head is parked. The completions for
+  // the CPU and for port 6 pass it in their own order, while the later one for
+  // port 5 waits behind it. The pops of the passing completions do not move
+  // the pop count, each head carries its commit index, and the header and
+  // payload credits of every completion are back once all have left.
+  task automatic test_cpl_pass();
+    localparam int unsigned HoldPort = 5;
+    logic [15:0] cpu_requester;
+    tlp_hdr_t parked;
+    tlp_hdr_t held;
+    tlp_hdr_t passing[4];
+    logic [RxCplCountWidth-1:0] popped_before;
+    cpu_requester = {8'h00, 5'(PortIndex), 3'd0};
+    class_hold = 3'b100;
+    repeat (4) @(negedge clk);
+    cpl_passing = 1'b1;
+    popped_before = cpl_count.popped;
+    parked = cpl_hdr(dev_rid(PortIndex), dev_rid(HoldPort), 8'h60, 16);
+    held = cpl_hdr(dev_rid(PortIndex), dev_rid(HoldPort), 8'h61, 4);
+    passing[0] = cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h62, 4);
+    passing[1] = cpl_hdr(dev_rid(PortIndex), dev_rid(6), 8'h63, 8);
+    passing[2] = cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h64, 4);
+    passing[3] = cpl_hdr(dev_rid(PortIndex), dev_rid(6), 8'h65, 4);
+
+    // Commit order: parked, passing 0 and 1, held, passing 2 and 3
+    random_payload(payload, 16);
+    send_good(parked, payload);
+    random_payload(payload, 4);
+    send_good(passing[0], payload);
+    random_payload(payload, 8);
+    send_good(passing[1], payload);
+    random_payload(payload, 4);
+    send_good(held, payload);
+    send_good(passing[2], payload);
+    send_good(passing[3], payload);
+    repeat (30) @(negedge clk);
+    if (!head_valid[ClassCpl] || head[ClassCpl].hdr != parked || !cpl_passable) begin
+      fail($sformatf("parked completion: head valid %0d header %h, others waiting %0d",
+                     head_valid[ClassCpl], head[ClassCpl].hdr, cpl_passable));
+    end
+
+    // Passing
+    cpl_hold_port = PortIdxWidth'(HoldPort);
+    cpl_hold = 1'b1;
+    @(negedge clk);
+    @(negedge clk);
+    pop_cpl_head(passing[0], popped_before + 1, "CPU completion passing a parked one");
+    pop_cpl_head(passing[1], popped_before + 2, "peer completion passing a parked one");
+    pop_cpl_head(passing[2], popped_before + 4, "CPU completion passing two");
+    pop_cpl_head(passing[3], popped_before + 5, "peer completion passing two");
+    repeat (4) @(negedge clk);
+    if (head_valid[ClassCpl] || cpl_passable) begin
+      fail($sformatf("only completions for port %0d wait: head valid %0d header %h, others %0d",
+                     HoldPort, head_valid[ClassCpl], head[ClassCpl].hdr, cpl_passable));
+    end
+    if (cpl_count.popped != popped_before) begin
+      fail($sformatf("pop count moved from %0d to %0d past a parked completion", popped_before,
+                     cpl_count.popped));
+    end
+
+    // The parked completion and the one behind it leave in order
+    cpl_hold = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    pop_cpl_head(parked, popped_before, "parked completion");
+    repeat (6) @(negedge clk);
+    if (cpl_count.popped != popped_before + RxCplCountWidth'(3)) begin
+      fail($sformatf("pop count %0d after the parked completion left, expected %0d",
+                     cpl_count.popped, popped_before + RxCplCountWidth'(3)));
+    end
+    pop_cpl_head(held, popped_before + 3, "completion behind the parked one");
+    repeat (6) @(negedge clk);
+    if (cpl_count.popped != popped_before + RxCplCountWidth'(6)) begin
+      fail($sformatf("pop count %0d after every completion left, expected %0d",
+                     cpl_count.popped, popped_before + RxCplCountWidth'(6)));
+    end
+    cpl_passing = 1'b0;
+    class_hold = '0;
+    drain("completions passing a parked peer completion");
+  endtask
+
   // Peer completions queued while their requester port is not normal are
   // marked stale, also when the port is normal again before they leave. A
   // completion queued after that, and one for a CPU tag, are not marked.
@@ -1917,6 +2036,7 @@ module tb_rx;
     test_window_stand_in();
     test_read_boundary();
     test_requester_down();
+    test_cpl_pass();
     test_flush();
     test_cam_answer_behind_head();
     test_ur_completion_fields();
