@@ -652,8 +652,7 @@ that covers it.
        order, so at most the rest of A's queue (32 completions, 4 KB)
        passes, and one completion is parked at a time. The read channel
        hold was fixed by the staged read-out (R6-14). A peer read of A to
-       a port without non-posted room still holds A's later host reads
-       (known issue).
+       a port without non-posted room is parked (R6-17).
      - ``tb_order`` unit test (a peer write, a peer read and a host read
        behind a completion to a full port leave within 200 cycles, failing
        on the old RTL); ``tb_rx`` phase of completions for the CPU and for

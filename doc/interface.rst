@@ -730,14 +730,6 @@ Below, p is any other port, and a TLP of p is one that p received.
          for q and another completion of p waits for room at a second port
          that is stuck at the same time, until that second port is not
          normal.
-       * Host read completions of every port from a memory channel on
-         which a read-out for q has started, and every host read issued to
-         that channel once its completion RAM is full.
-       * Completions that the block synthesizes for peer reads of every
-         port (UR at a target's containment, Completer Abort at a timeout
-         or for a quarantined triple), while the block's queue of 32
-         synthesized completions for q is full and the read slots hold one
-         for q.
      - Posted and non-posted TLPs of every port, q included. Other
        completions received by p. CPU requests to every port.
 

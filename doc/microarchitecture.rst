@@ -352,11 +352,12 @@ and each of these holds ends at the same cycle.
    * - Memory channel c: AR issue, completion RAM and read-out
        (``cal_drd_chan``, ``cal_drd_reader``)
      - host reads of every port on c
-     - A read-out for q whose start beat does not fit q's completion queue
-       stops c's output queue, so every later read-out on c waits. The
-       completion RAM is released in AR order, so once it is full no read
-       is issued on c. This hold is not removed (see below).
-     - until contained
+     - Nothing of another port. A read-out starts only when its port's
+       staging buffer has room for all of it, so a read-out for q is passed
+       over and c's output queue never waits for q. Completion RAM blocks
+       are returned in any order, and q holds at most ``Blocks - ports +
+       1`` blocks of c (R6-14).
+     - none
    * - Channel to port crossbar (``cal_drd_xbar``)
      - read-outs of every channel
      - Nothing beyond the channel's own hold. A port is bound to one
@@ -364,11 +365,10 @@ and each of these holds ends at the same cycle.
      - none
    * - Synthesized completion register of ``cal_drd``
      - peer read closures of every port
-     - A closure for q waits while q's synthesized completion queue in
-       ``cal_err`` is full, and the closures of every other port (UR at a
-       target's containment, CA at a timeout, a quarantined triple) wait
-       behind it. This hold is not removed (see below).
-     - until contained
+     - Nothing of another port. A closure stays in its slot until
+       ``cal_err`` takes it, and an offer refused for 4 cycles makes way
+       for the closures of other ports (R6-15).
+     - none
    * - Synthesized completion queues (``cal_err_syn``, 32 per requester
        port)
      - the receive unit and issue logic of that port, and ``cal_drd``
@@ -422,20 +422,12 @@ and each of these holds ends at the same cycle.
      - until contained
 
 The egress stall bound rests on the class timers of ``cal_tx_stall``.
-Three cases give no bound, and every hold above then lasts while q's
-credits stay short: the egress stall trigger of q is disabled or the limit
-is zero, q's partner grants credits for a TLP of the class at least once
-every ``EGRESS_STALL_LIMIT`` cycles, or the limit is written below the
-count a waiting class has already reached. In the last case the timer
-compares for equality and never meets the new value, so the class is not
-reported until it sends a TLP.
-
-Two holds of the table are not removed by the R6-10 and R6-12 fixes and
-break the 360-cycle bound of ``interface.rst`` for ports that send nothing
-to q. Both are found by reading ``cal_drd``. A host read completion waits
-at its memory channel behind a read-out for q, and a peer read closure of
-any port waits behind one for q in the synthesized completion register.
-Each is bounded by q's containment.
+Two cases give no bound, and every hold above then lasts while q's credits
+stay short: the egress stall trigger of q is disabled or the limit is zero,
+or q's partner grants credits for a TLP of the class at least once every
+``EGRESS_STALL_LIMIT`` cycles. A limit written below the count that a
+waiting class has reached fires at once (R6-16), and a non-zero limit
+written under a wait fires within that limit (R6-18).
 
 Register buses
 --------------
