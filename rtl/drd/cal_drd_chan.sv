@@ -114,27 +114,61 @@ module cal_drd_chan
     end
   end
 
-  // Blocks returned this cycle, and the count of each port
+  // RELEASE STAGE
+  // The three release sources are registered before they free their block and
+  // lower the port's count. A block stays allocated one cycle past its release,
+  // which only delays its reuse, and keeps the landing and read-out pick off
+  // the path into the per-port counts.
+  localparam int unsigned ReleaseSources = 3;
+
+  logic [ReleaseSources-1:0] release_valid;
+  logic [ReleaseSources-1:0][BlockIdxWidth-1:0] release_block;
+  logic [ReleaseSources-1:0] release_valid_q;
+  logic [ReleaseSources-1:0][BlockIdxWidth-1:0] release_block_q;
+
+  assign release_valid = {read_release, drop_release, land_release};
+  assign release_block = {read_release_block, drop_release_block, land_release_block};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= '0;
+      release_block_q <= '0;
+    end else begin
+      release_valid_q <= release_valid;
+      for (int unsigned s = 0; s < ReleaseSources; s++) begin
+        if (release_valid[s]) begin
+          release_block_q[s] <= release_block[s];
+        end
+      end
+    end
+  end
+
+  // Blocks freed this cycle, and the count of each port
   logic [Blocks-1:0] released;
+  logic [ReleaseSources-1:0][PortSelWidth-1:0] release_port;
   logic [NumPorts-1:0][1:0] port_released;
 
   always_comb begin
     released = '0;
-    if (land_release) begin
-      released[BlockSelWidth'(land_release_block)] = 1'b1;
-    end
-    if (drop_release) begin
-      released[BlockSelWidth'(drop_release_block)] = 1'b1;
-    end
-    if (read_release) begin
-      released[BlockSelWidth'(read_release_block)] = 1'b1;
-    end
-    port_released = '0;
-    for (int unsigned b = 0; b < Blocks; b++) begin
-      if (released[b]) begin
-        port_released[block_port_q[b]] = port_released[block_port_q[b]] + 1'b1;
+    for (int unsigned s = 0; s < ReleaseSources; s++) begin
+      if (release_valid_q[s]) begin
+        released[BlockSelWidth'(release_block_q[s])] = 1'b1;
       end
     end
+  end
+
+  for (genvar s = 0; s < ReleaseSources; s++) begin : gen_release_port
+    assign release_port[s] = block_port_q[BlockSelWidth'(release_block_q[s])];
+  end
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port_released
+    logic [ReleaseSources-1:0] hit;
+
+    for (genvar s = 0; s < ReleaseSources; s++) begin : gen_hit
+      assign hit[s] = release_valid_q[s] && (release_port[s] == PortSelWidth'(p));
+    end
+
+    assign port_released[p] = 2'(hit[0]) + 2'(hit[1]) + 2'(hit[2]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -463,8 +497,19 @@ module cal_drd_chan
   `CAL_ASSERT(
       release_blocks_distinct,
       !(land_release && drop_release && land_release_block == drop_release_block) && !(land_release && read_release && land_release_block == read_release_block) && !(drop_release && read_release && drop_release_block == read_release_block))
+  for (genvar s = 0; s < ReleaseSources; s++) begin : gen_release_checks
+    // A staged block is still held, and it is not returned again before it
+    // is freed
+    `CAL_ASSERT(release_staged_held,
+                release_valid_q[s] |-> !free_q[BlockSelWidth'(release_block_q[s])])
+    for (genvar t = 0; t < ReleaseSources; t++) begin : gen_pair
+      `CAL_ASSERT(release_not_repeated,
+                  release_valid_q[s] && release_valid[t] |-> release_block[t] != release_block_q[s])
+    end
+  end
   for (genvar p = 0; p < NumPorts; p++) begin : gen_held_checks
     `CAL_ASSERT(held_within_limit, 32'(held_q[p]) <= PortBlocks)
+    `CAL_ASSERT(release_within_held, HeldWidth'(port_released[p]) <= held_q[p])
   end
 
 endmodule
