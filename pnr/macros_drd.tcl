@@ -2,7 +2,8 @@
 # columns, all turned the same way. Each pin edge faces a channel of its own,
 # as in pnr/macro_columns.tcl. Placed by the macro placer, one macro of
 # channel 1 faced the next across a 6 um gap and the router left violations
-# along its pins.
+# along its pins. The staging buffer tiles of both ports take a row of their
+# own between the two channels, placed the same way.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -14,27 +15,66 @@ set core_width [expr {[$core xMax] - [$core xMin] - 2 * $margin}]
 set core_height [expr {[$core yMax] - [$core yMin]}]
 set pitch [expr {$core_width / $columns}]
 
-set macros {}
+# TILES
+set ram_tiles {}
+set stage_tiles {}
+set stage_columns 0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {![$master isBlock]} {
     continue
   }
   set name [$inst getName]
-  if {![regexp {gen_chan\\?\[(\d+)\\?\].*gen_column\\?\[(\d+)\\?\]} $name -> chan column]} {
-    error "macro $name is not a completion RAM tile"
+  if {[regexp {gen_chan\\?\[(\d+)\\?\].*gen_column\\?\[(\d+)\\?\]} $name -> chan column]} {
+    lappend ram_tiles [list $inst $chan $column]
+  } elseif {[regexp {gen_stage\\?\[(\d+)\\?\].*gen_row\\?\[(\d+)\\?\]\.gen_column\\?\[(\d+)\\?\]} \
+      $name -> port row column]} {
+    if {$row != 0} {
+      error "staging buffer tile $name is past the one row that this placement has"
+    }
+    lappend stage_tiles [list $inst $port $column]
+    set stage_columns [expr {max($stage_columns, $column + 1)}]
+  } else {
+    error "macro $name is neither a completion RAM nor a staging buffer tile"
   }
-  set width [$master getWidth]
-  set height [$master getHeight]
-  set x [expr {[$core xMin] + $margin + ($column + 1) * $pitch - $width}]
-  set y [expr {[$core yMin] + (2 * $chan + 1) * $core_height / 4 - $height / 2}]
+}
+
+proc place_tile {inst x y} {
+  upvar grid grid dbu dbu macros macros
   set x [expr {($x / $grid) * $grid}]
   set y [expr {($y / $grid) * $grid}]
   $inst setOrient R0
   $inst setLocation $x $y
   $inst setPlacementStatus FIRM
   lappend macros $inst
-  puts [format "macro %s at %.3f %.3f" $name [expr {double($x) / $dbu}] [expr {double($y) / $dbu}]]
+  puts [format "macro %s at %.3f %.3f" [$inst getName] [expr {double($x) / $dbu}] \
+    [expr {double($y) / $dbu}]]
+}
+
+# COMPLETION RAM ROWS
+# Channel 0 is centred at a quarter of the core height, channel 1 at three
+# quarters
+set macros {}
+foreach tile $ram_tiles {
+  lassign $tile inst chan column
+  set master [$inst getMaster]
+  set x [expr {[$core xMin] + $margin + ($column + 1) * $pitch - [$master getWidth]}]
+  set y [expr {[$core yMin] + (2 * $chan + 1) * $core_height / 4 - [$master getHeight] / 2}]
+  place_tile $inst $x $y
+}
+
+# STAGING BUFFER ROW
+# One slot a tile across the core width, port 0 first, centred at half the
+# core height
+set stage_count [expr {[llength $stage_tiles] ? [llength $stage_tiles] : 1}]
+set stage_pitch [expr {$core_width / $stage_count}]
+foreach tile $stage_tiles {
+  lassign $tile inst port column
+  set master [$inst getMaster]
+  set slot [expr {$port * $stage_columns + $column}]
+  set x [expr {[$core xMin] + $margin + ($slot + 1) * $stage_pitch - [$master getWidth]}]
+  set y [expr {[$core yMin] + $core_height / 2 - [$master getHeight] / 2}]
+  place_tile $inst $x $y
 }
 
 # PIN EDGES

@@ -177,11 +177,13 @@ PNR_PARAMETERS_drd_slots := NumPorts=2 NumChannels=3 NumSlots=16
 PNR_UTILIZATION_drd_slots := 10
 
 PNR_TOP_drd_chan := cal_drd_chan
-PNR_PARAMETERS_drd_chan := Chan=0 NumPorts=2 NumSlots=16 RingBeats=256
+# The small build's ring, ring_beats(BuildSmall)
+PNR_PARAMETERS_drd_chan := Chan=0 NumPorts=2 NumSlots=16 RingBeats=384
 PNR_MACROS_drd_chan := fakeregfile_128x64
 # 6,223 port bits, most of them the slot table read by the channel. With the
 # 2 um halo the macros were placed 2.4 um apart with their pins facing, and
-# 749 violations were left at those pins.
+# 749 violations were left at those pins. Those runs had a ring of 256
+# beats (eight macros), not the build's 384 (twelve).
 PNR_UTILIZATION_drd_chan := 10
 PNR_MACRO_HALO_drd_chan := 6 6
 
@@ -218,7 +220,8 @@ PNR_TOP_drd := cal_drd
 # Two channels, four slots a port, and the ring that the package's sizing
 # gives for them, rounded up to whole macro rows
 PNR_PARAMETERS_drd := Build=1 NumChannels=2 NumSlots=4 RingBeats=128
-PNR_MACROS_drd := fakeregfile_128x64
+# Completion RAM tiles, then the staging buffer tiles of the two ports
+PNR_MACROS_drd := fakeregfile_128x64 fakeregfile_32x46
 # At 30% utilization the macros were placed against the die edge and
 # against each other, and the router left 600 violations at their pins after
 # six passes. These are the settings of drd_chan, whose eight macros routed
@@ -232,7 +235,8 @@ PNR_MACRO_HALO_drd := 6 6
 # that faces the next across a 6 um gap (doc/layout.rst). The macros are
 # now placed by hand (pnr/macros_drd.tcl), each with a channel of its own on
 # its pin side, inside the fence, which stays as it was. With that placement
-# the router left no violation.
+# the router left no violation. The twelve staging buffer tiles take a row of
+# their own between the two channels' rows, placed the same way.
 PNR_MACRO_FENCE_drd := 10 10 259 259
 # From any power-up state with the x of the RTL taken as values the proof
 # found no relation between the registers and gave no answer. With the x left
