@@ -92,6 +92,14 @@ block returns to the map when its read has been streamed out (the last RAM
 read), dropped at the landed queue head, or closed by an R error, in any
 order. One port's unread data therefore holds only its own blocks.
 
+The three returns of a cycle (stream out, drop, R error) are registered
+before they free their blocks and lower the count of blocks that each port
+holds. A returned block is therefore still held for one more cycle, which
+only delays its reuse, and the landing slot read and the read-out pick do
+not lie on the path into the counts. The port of each registered return is
+read from the port that the block was given to at AR issue, so the counts
+take three compares a port and no pass over every block.
+
 A port holds at most ``Blocks - ports + 1`` blocks of a channel, so every
 other port keeps at least one. In both builds that limit is above the
 slots of a port and never reached.
@@ -444,15 +452,23 @@ two throughput runs, and the test fails otherwise.
    * - Measurement
      - Result
    * - One port, 60 reads of 512 B over all six channels, latency 40 cycles
-     - 30.7 bytes per cycle pushed
+     - 30.8 bytes per cycle pushed
    * - Eight ports, 96 reads of 512 B each, latency 100 cycles, R beats
        interleaved across every ready ID
-     - 22.5 to 24.3 bytes per cycle per port
+     - 21.7 to 23.9 bytes per cycle per port
    * - The same with each burst returned whole (reordered across IDs)
-     - 22.0 to 23.3 bytes per cycle per port
+     - 21.7 to 23.6 bytes per cycle per port
    * - Port 1 takes nothing while 32 of its 512 B reads wait on channel 0,
        port 0 reads 48 times from 324 to 512 B on channel 0
-     - port 0 done in 816 cycles (limit 4,000)
+     - port 0 done in 833 cycles (limit 4,000)
+
+The release stage (above) moved these figures by about as much as a change
+of seed does. Summed over the eight ports and seeds 1 to 3, the two eight-port
+runs took 0.5% (interleaved) and 0.1% (whole bursts) more cycles than
+without it, where the sums of the three seeds without it lie up to 2.2%
+apart. In seed 1 the slowest port fell from 22.5 to 21.7 (interleaved) and
+from 22.0 to 21.7 bytes per cycle (whole bursts). In seed 3 it rose from 21.8
+to 22.4 and from 21.1 to 21.9.
 
 The specification sets no read throughput target. Eight ports share six
 channels here, so the memory side allows at most 24 bytes per cycle per port,
