@@ -1571,14 +1571,65 @@ layout, its unit synthesis and its proof.
      - 67 s
      - 0.5 GB
 
+Read unit with its staging macros, commit ``f5334c3``
+-----------------------------------------------------
+
+Commit ``f5334c3`` lists the staging buffer macros of ``cal_drd`` in
+``PNR_MACROS_drd`` and places them in ``pnr/macros_drd.tcl``, so ``make
+pnr-drd`` runs from the repository again. The completion RAM tiles keep
+their places. The twelve ``fakeregfile_32x46`` of the two staging buffers
+take one row across the middle of the core, between the rows of the two
+channels, each at the right end of a slot of a twelfth of the core width
+with its pin edge facing the channel to its left and M5 blocked over it.
+The commit also registers the block returns of ``cal_drd_chan`` for one
+cycle (``doc/drd.rst``). The drd_chan layout now has the build's ring of 384
+beats (``RingBeats=384``, twelve macros) instead of 256, and it was not laid
+out at that size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Target
+   * - ``cal_drd``, whole, at reduced sizes, commit ``f5334c3``
+     - 37,089
+     - 62,515
+     - +385.8
+     - +46.5
+     - +1,109.8
+     - +4.5
+     - 0
+     - 0
+     - proved equal (exit 0)
+     - ``make pnr-check-drd PNR_CORES=2 SYNTH_THREADS=2``
+
+Slacks are in ps. The proof is that of ``make pnr-eq-drd``, from any
+power-up state with the x of the RTL left open. Against the row of commit
+``bb269b2``, which used the same macro settings from outside the
+repository, the WC setup slack fell by 123.9 ps and the routed cells rose by
+1,693. We did not read the worst paths of this run (``make
+pnr-paths-drd`` was not run), so we do not know which path lost the slack.
+The reduced unit has 7 blocks a channel, so its layout still does not show
+the block counts at the build's 22 or 45 blocks.
+
 Known issues
 ------------
 
-* On commit ``bb269b2`` ``make pnr-drd`` and ``make pnr-check-drd`` stop
-  at their first stage, because the staging macros of ``cal_drd`` are
-  neither listed in ``PNR_MACROS_drd`` nor placed by
-  ``pnr/macros_drd.tcl``. The figures of that commit come from a run with
-  settings outside the repository (``Early pass on commit bb269b2``).
+* The figures of ``cal_drd`` on commit ``bb269b2`` come from a run with
+  settings outside the repository, because on that commit ``make pnr-drd``
+  stops at its first stage (``Early pass on commit bb269b2``). Commit
+  ``f5334c3`` repairs the target.
+* ``make pnr-drd_chan`` has not been run since its ring became the build's
+  384 beats.
 * ``cal_drd`` and ``cal_outb`` are laid out whole only at reduced sizes:
   ``cal_drd`` with two of its three channels and 4 of its 16 slots a port,
   ``cal_outb`` with 8 of its 16 tags a port and 4-bit AXI IDs instead of
