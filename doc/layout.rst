@@ -1616,8 +1616,10 @@ Slacks are in ps. The proof is that of ``make pnr-eq-drd``, from any
 power-up state with the x of the RTL left open. Against the row of commit
 ``bb269b2``, which used the same macro settings from outside the
 repository, the WC setup slack fell by 123.9 ps and the routed cells rose by
-1,693. We did not read the worst paths of this run (``make
-pnr-paths-drd`` was not run), so we do not know which path lost the slack.
+1,693. The worst WC setup path, read with ``make pnr-paths-drd``, runs
+from ``cfg_i`` into the slot table (``u_slots.slot_q``), where on commit
+``bb269b2`` it started at ``peer_sent_i``. It does not pass the block
+returns, and we did not trace why it lost the slack.
 The reduced unit has 7 blocks a channel, so its layout still does not show
 the block counts at the build's 22 or 45 blocks.
 
