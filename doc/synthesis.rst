@@ -577,6 +577,84 @@ one.
      - flops
      - at the limit, which the wrapper keeps in flops
 
+Read channel release stage, commit ``f5334c3``
+----------------------------------------------
+
+Commit ``f5334c3`` registers the three block returns of each read channel
+for one cycle before they free the block and lower the port's count
+(``doc/drd.rst``), which takes the landed queue head, the read-out pick and
+the landing slot read off the path into ``held_q``. No other RTL changed
+against commit ``bb269b2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+     - Worst setup slack
+     - Failing endpoints
+     - Target
+   * - Small, commit ``f5334c3``
+     - 486,107
+     - 113,917
+     - 98,392
+     - 116, 25,790 um\ :sup:`2`
+     - +233.5 ps
+     - 0
+     - ``make synth BUILDS=small SYNTH_THREADS=2``
+
+The synthesis estimate of the layout gives +419 ps. The worst path runs
+from ``link_fc_limit_i`` into the command registers of port 1's transmit
+unit (``gen_port[1].u_tx.cmd_beats_q``), and the next ten run from the same
+input into the egress class queues. No endpoint of the read unit is among
+the 200 worst, of which the last has +354.4 ps. The egress paths that
+missed by up to 75.8 ps on commit ``bb269b2`` now meet by 273.6 ps or
+more, although this commit does not touch them. We did not trace why. The
+large build was not run.
+
+The read unit was also synthesized alone, before the change and after it.
+The runs before take the RTL of commit ``bb269b2``. At the large build's
+sizes they were made with a file list outside the repository that gives
+that commit's ``cal_drd_chan``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and sizes
+     - Before
+     - After
+     - Target
+   * - ``cal_drd``, small build
+     - +312.5 ps, into ``held_q``
+     - +261.8 ps, into the slot table
+     - ``make pnr-synth-drd PNR_PARAMETERS_drd=Build=1``
+   * - ``cal_drd``, large build
+     - -7,773.1 ps, into ``held_q``, 5,000 or more failing endpoints
+     - +204.9 ps, into the slot table
+     - ``make pnr-synth-drd PNR_PARAMETERS_drd=Build=0``
+   * - ``cal_drd_chan``, large build's sizes (8 ports, 32 slots, 768 beats)
+     - +265.9 ps, into ``held_q``
+     - +376.3 ps, into the reader's read-out registers
+     - ``make pnr-synth-drd_chan PNR_PARAMETERS_drd_chan="Chan=0 NumPorts=8
+       NumSlots=32 RingBeats=768"``
+
+At the large build's sizes the whole unit missed the clock by 7.8 ns
+before the change, with 784,013 cells, and met it after, with 813,132.
+Where one path misses by that much, synthesis no longer aims at the clock
+elsewhere, so the other failing paths of the run before (down to -3,473 ps,
+into the slot table) do not measure their own logic.
+
+Alone at the small build's sizes the unit met the clock before the change
+as well. Its slack fell by 50.7 ps, and its worst path now runs from the
+landed queue read pointer of channel 2 through the read-out pick into the
+slot table. We did not trace why it fell. A unit that meets the clock with
+room is not built for its least delay, so these figures are not the margin
+of the logic. In none of the runs after the change is ``held_q``
+among the 200 worst endpoints.
+
 No array in ``rtl/dwr``, ``rtl/regs`` or the ingress side of ``rtl/order``
 exceeds the limit. The Type 1 header view in ``cal_regs`` (8 x 512 bits) is
 combinational.
@@ -587,8 +665,10 @@ Known issues
 * The small build of commit ``bb269b2`` misses the clock by 356 ps, with 44
   failing endpoints in the block counts of ``cal_drd_chan`` and the
   eligibility flags of the egress class queues (``Early pass on commit
-  bb269b2``). The large build was not run on that commit, and it has 45
-  blocks in each read channel where the small build has 22.
+  bb269b2``). Commit ``f5334c3`` meets it by 233.5 ps (``Read channel
+  release stage``). The large build was run on neither commit. Only the
+  read unit was synthesized at its sizes, and it missed by 7.8 ns before
+  that commit and met by 204.9 ps after it.
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
