@@ -1581,8 +1581,8 @@ their places. The twelve ``fakeregfile_32x46`` of the two staging buffers
 take one row across the middle of the core, between the rows of the two
 channels, each at the right end of a slot of a twelfth of the core width
 with its pin edge facing the channel to its left and M5 blocked over it.
-The commit also registers the block returns of ``cal_drd_chan`` for one
-cycle (``doc/drd.rst``). The drd_chan layout now has the build's ring of 384
+The layout also has the registered block returns of ``cal_drd_chan`` of
+commit ``55db700`` (``doc/drd.rst``). The drd_chan layout now has the build's ring of 384
 beats (``RingBeats=384``, twelve macros) instead of 256, and it was not laid
 out at that size.
 

@@ -580,11 +580,12 @@ one.
 Read channel release stage, commit ``f5334c3``
 ----------------------------------------------
 
-Commit ``f5334c3`` registers the three block returns of each read channel
+Commit ``55db700`` registers the three block returns of each read channel
 for one cycle before they free the block and lower the port's count
 (``doc/drd.rst``), which takes the landed queue head, the read-out pick and
 the landing slot read off the path into ``held_q``. No other RTL changed
-against commit ``bb269b2``.
+against commit ``bb269b2``. The runs below are on commit ``f5334c3``, which
+adds only layout settings to it.
 
 .. list-table::
    :header-rows: 1
