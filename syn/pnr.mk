@@ -186,6 +186,10 @@ PNR_MACROS_drd_chan := fakeregfile_128x64
 # beats (eight macros), not the build's 384 (twelve).
 PNR_UTILIZATION_drd_chan := 10
 PNR_MACRO_HALO_drd_chan := 6 6
+# With the build's twelve macros placed by the macro placer the router left
+# 1,012 violations after six rounds. The tiles are placed in columns as in
+# rx_posted_data instead.
+export PNR_MACRO_COLUMNS_drd_chan := 10 6
 
 # The queue of host reads of one port waiting for a channel (pending_t)
 PNR_TOP_drd_pending := cal_fifo
