@@ -1582,9 +1582,15 @@ take one row across the middle of the core, between the rows of the two
 channels, each at the right end of a slot of a twelfth of the core width
 with its pin edge facing the channel to its left and M5 blocked over it.
 The layout also has the registered block returns of ``cal_drd_chan`` of
-commit ``55db700`` (``doc/drd.rst``). The drd_chan layout now has the build's ring of 384
-beats (``RingBeats=384``, twelve macros) instead of 256, and it was not laid
-out at that size.
+commit ``55db700`` (``doc/drd.rst``).
+
+The channel layout (``make pnr-drd_chan``) now takes the build's ring of
+384 beats, twelve ``fakeregfile_128x64`` in three rows of four, where it
+took 256. Placed by the macro placer with the unit's 6 um halo, the twelve
+macros left 1,012 router violations after six rounds, and the flow stopped
+at its final report. The tiles are now placed in columns by
+``pnr/macro_columns.tcl``, 10 um off the core edge and 6 um between rows, as
+for the posted payload RAM. That layout is the second row below.
 
 .. list-table::
    :header-rows: 1
@@ -1611,15 +1617,31 @@ out at that size.
      - 0
      - proved equal (exit 0)
      - ``make pnr-check-drd PNR_CORES=2 SYNTH_THREADS=2``
+   * - ``cal_drd_chan``, channel 0 at the small build's sizes, tiles in
+       columns, commit ``095fab2``
+     - 12,223
+     - 26,745
+     - +97.7
+     - +30.2
+     - +1,149.4
+     - +17.7
+     - 0
+     - 0
+     - proved equal (exit 0)
+     - ``make pnr-check-drd_chan PNR_CORES=2 SYNTH_THREADS=2``
 
-Slacks are in ps. The proof is that of ``make pnr-eq-drd``, from any
+Slacks are in ps. Each proof is that of ``make pnr-eq-<unit>``, from any
 power-up state with the x of the RTL left open. Against the row of commit
 ``bb269b2``, which used the same macro settings from outside the
 repository, the WC setup slack fell by 123.9 ps and the routed cells rose by
 1,693. The worst WC setup path, read with ``make pnr-paths-drd``, runs
 from ``cfg_i`` into the slot table (``u_slots.slot_q``), where on commit
 ``bb269b2`` it started at ``peer_sent_i``. It does not pass the block
-returns, and we did not trace why it lost the slack.
+returns, and we did not trace why it lost the slack. In the channel layout
+the worst WC setup path runs from the read pointer of port 1's landed queue
+through the read-out pick and the slot read into the reader's read-out
+registers (``u_reader.cur_meta_q``). It too does not pass the block
+returns.
 The reduced unit has 7 blocks a channel, so its layout still does not show
 the block counts at the build's 22 or 45 blocks.
 
@@ -1630,8 +1652,10 @@ Known issues
   settings outside the repository, because on that commit ``make pnr-drd``
   stops at its first stage (``Early pass on commit bb269b2``). Commit
   ``f5334c3`` repairs the target.
-* ``make pnr-drd_chan`` has not been run since its ring became the build's
-  384 beats.
+* In the layout of one read channel at the small build's sizes the WC
+  setup slack is +97.7 ps, on the path from the landed queue head through
+  the read-out pick and the slot read into the reader. The channels of the
+  large build, with eight ports and 32 slots, were not laid out.
 * ``cal_drd`` and ``cal_outb`` are laid out whole only at reduced sizes:
   ``cal_drd`` with two of its three channels and 4 of its 16 slots a port,
   ``cal_outb`` with 8 of its 16 tags a port and 4-bit AXI IDs instead of
