@@ -478,8 +478,8 @@ Lint with Verilator ``-Wall`` and slang is clean for both builds, on the unit
 alone and inside ``cal_top`` with the other units at their committed
 interface versions, apart from Verilator's SYNCASYNCNET warning on
 ``rst_ni``, which every module using the shared assertion macros gets.
-The small build is linted but not simulated. Synthesis and timing of the
-unit have not been run.
+The small build is linted but not simulated here. Synthesis and layout of
+the unit are in ``doc/synthesis.rst`` and ``doc/layout.rst``.
 
 Known weaknesses
 ----------------
@@ -490,7 +490,8 @@ Known weaknesses
   head that finds no block, or its port at the limit, blocks the port's
   later reads to other channels.
 * A read of a few bytes takes a whole block of 17 beats, so at most 45
-  reads (22 in the small build) are in flight on one channel.
+  reads (22 in the small build) are in flight on one channel. A returned
+  block is held one cycle more before it can be given to another read.
 * A peer read waits while every free slot of its port holds a live or held
   record, which can last one timeout period after a flush closed every open
   peer read of the port, and longer while the targets' completion queues
