@@ -339,9 +339,10 @@ module cal_order_egress_port
   end
 
   // CLASS QUEUES
-  // The queues compare stamps with the count that includes this cycle's posted
-  // pop. With the registered count a request or completion became eligible a
-  // cycle late, and a younger posted write could start ahead of it with credits.
+  // A request or completion must be eligible in the cycle after the posted pop
+  // that frees it, or a younger posted write could start ahead of it with
+  // credits. The queues reach this from the registered count (their heads
+  // compare it too), which keeps the pop out of the per-entry compares.
   logic [NumClasses-1:0] queue_push;
 
   assign seq_floor = seq_q - EgrSeqWidth'(1 << (EgrSeqWidth - 2));
@@ -363,7 +364,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .seq_floor_i  (seq_floor),
       .pop_i        (pop_i[ClassPosted]),
       .head_valid_o (head_valid_o[ClassPosted]),
@@ -383,7 +384,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .seq_floor_i  (seq_floor),
       .pop_i        (pop_i[ClassNonPosted]),
       .head_valid_o (head_valid_o[ClassNonPosted]),
@@ -403,7 +404,7 @@ module cal_order_egress_port
       .push_beats_i (enq_beats),
       .push_stamp_i (posted_enq_q),
       .push_exempt_i(enq_exempt),
-      .posted_sent_i(posted_sent_d),
+      .posted_sent_i(posted_sent_q),
       .seq_floor_i  (seq_floor),
       .pop_i        (pop_i[ClassCpl]),
       .head_valid_o (head_valid_o[ClassCpl]),

@@ -18,7 +18,7 @@ module cal_order_egress_queue
     input  logic       [            7:0] push_beats_i,
     input  logic       [ StampWidth-1:0] push_stamp_i,
     input  logic                         push_exempt_i,  // posted, or a completion with RO
-    input  logic       [ StampWidth-1:0] posted_sent_i,  // posted pops up to this cycle
+    input  logic       [ StampWidth-1:0] posted_sent_i,  // posted pops before this cycle
     input  logic       [EgrSeqWidth-1:0] seq_floor_i,    // sequence 1024 TLPs before the next
     input  logic                         pop_i,
     output logic                         head_valid_o,
@@ -75,6 +75,9 @@ module cal_order_egress_queue
   // ELIGIBILITY
   // The posted pop count moves by at most one a cycle, so it passes through every
   // stamp value and an equality compare suffices. The bit stays set afterwards.
+  // The flags compare the registered count, which keeps this cycle's pop out of
+  // every entry, so a flag is set one cycle after the pop that frees its entry.
+  // The head compares its own stamp with the same count to cover that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eligible_q <= '0;
@@ -116,6 +119,8 @@ module cal_order_egress_queue
   // instead of a read of the whole queue.
   egr_entry_t head_q;
   logic [7:0] head_beats_q;
+  logic [StampWidth-1:0] head_stamp_q;
+  logic head_eligible;
   logic load_head;
   logic [PtrWidth-1:0] head_next_ptr;
 
@@ -127,16 +132,20 @@ module cal_order_egress_queue
       if (push_i && (head_next_ptr == write_ptr_q)) begin
         head_q <= push_entry_i;
         head_beats_q <= push_beats_i;
+        head_stamp_q <= push_stamp_i;
       end else begin
         head_q <= entry_q[head_next_ptr];
         head_beats_q <= beats_q[head_next_ptr];
+        head_stamp_q <= stamp_q[head_next_ptr];
       end
     end
   end
 
+  assign head_eligible = eligible_q[read_ptr_q] || (head_stamp_q == posted_sent_i);
+
   always_comb begin
     head_o = head_q;
-    head_o.eligible = eligible_q[read_ptr_q];
+    head_o.eligible = head_eligible;
     if (aged_q[read_ptr_q]) begin
       head_o.seq = seq_floor_i;
     end
@@ -152,5 +161,10 @@ module cal_order_egress_queue
   `CAL_ASSERT(
       egr_queue_head_copy,
       head_valid_o |-> (head_q == entry_q[read_ptr_q]) && (head_beats_q == beats_q[read_ptr_q]))
+  `CAL_ASSERT(egr_queue_head_stamp, head_valid_o |-> head_stamp_q == stamp_q[read_ptr_q])
+  // A head that matches the count without a pop holds the match in its flag
+  `CAL_ASSERT(
+      egr_queue_eligible_stage,
+      head_valid_o && !pop_i && !flush_i && (head_stamp_q == posted_sent_i) |=> eligible_q[read_ptr_q])
 
 endmodule
