@@ -116,27 +116,31 @@ module cal_order_egress_queue
   // HEAD
   // The head entry is kept in its own register, loaded from the entry behind it
   // or from the push, so that the transmit unit's choice starts from flops
-  // instead of a read of the whole queue.
+  // instead of a read of the whole queue. The entry to load is picked from the
+  // pointers alone, and the pop, which arrives late from the transmit unit's
+  // credit check, only enables the load.
   egr_entry_t head_q;
   logic [7:0] head_beats_q;
   logic [StampWidth-1:0] head_stamp_q;
   logic head_eligible;
   logic load_head;
-  logic [PtrWidth-1:0] head_next_ptr;
+  logic load_push;
+  logic [PtrWidth-1:0] load_ptr;
 
-  assign head_next_ptr = pop_i ? next_ptr(read_ptr_q) : read_ptr_q;
+  assign load_ptr  = (count_q == '0) ? read_ptr_q : next_ptr(read_ptr_q);
+  assign load_push = push_i && (load_ptr == write_ptr_q);
   assign load_head = !flush_i && (pop_i || (count_q == '0));
 
   always_ff @(posedge clk_i) begin
     if (load_head) begin
-      if (push_i && (head_next_ptr == write_ptr_q)) begin
+      if (load_push) begin
         head_q <= push_entry_i;
         head_beats_q <= push_beats_i;
         head_stamp_q <= push_stamp_i;
       end else begin
-        head_q <= entry_q[head_next_ptr];
-        head_beats_q <= beats_q[head_next_ptr];
-        head_stamp_q <= stamp_q[head_next_ptr];
+        head_q <= entry_q[load_ptr];
+        head_beats_q <= beats_q[load_ptr];
+        head_stamp_q <= stamp_q[load_ptr];
       end
     end
   end
