@@ -1136,6 +1136,9 @@ module tb_tx;
       if (sent[1] != sent_before) begin
         fail("port 1 sent a TLP while its posted write had no credits");
       end
+      // Credits change between edges, so the design and its assertions see
+      // the same pop
+      @(negedge clk);
       release_hold(1, ClassPosted);
       hdr_limit[1][ClassPosted] += 4;
       wait_drained(2000);
