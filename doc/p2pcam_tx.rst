@@ -182,14 +182,24 @@ Each port counts posted entries enqueued (``posted_enq``) and posted entries
 popped by ``cal_tx`` (``posted_sent``), both modulo 256. A non-posted entry or
 a completion is stamped with ``posted_enq`` when it is enqueued, which for a
 ``cal_drd`` completion is the push of its descriptor. Its ``eligible`` bit is
-set once ``posted_sent`` equals the stamp and then stays set. The queues
-compare the registered count, so eligibility follows the posted pop by one
-cycle, which keeps the pop decision of ``cal_tx`` out of the compare. The pop
+set once ``posted_sent`` equals the stamp and then stays set. The pop
 count moves by at most one a cycle and never runs ahead of the enqueue
-count, so the equality compare cannot miss. Buffer space of a popped entry
-is also returned one cycle after the pop. A completion with RO set and every posted entry
-are eligible from the start. Arrival order across the three classes is given
-by ``seq``, a 12-bit count of enqueued TLPs.
+count, so the equality compare cannot miss.
+
+The entries compare the registered count, so an entry's bit is set one
+cycle after the posted pop that frees it, and the pop decision of ``cal_tx``
+(which follows its credit check) stays out of the compares. The head
+register holds the stamp of its entry and compares it with the same count,
+and the head is shown eligible when either its bit or this compare is set.
+A request or completion is therefore eligible in the cycle after the pop
+that frees it, never earlier, and a younger posted write cannot start ahead
+of it in that cycle. The entry that loads the head is picked from the queue
+pointers alone, and the pop only enables the load.
+
+A completion with RO set and every posted entry are eligible from the start.
+Buffer space of a popped entry is returned one cycle after the pop. Arrival
+order across the three classes is given by ``seq``, a 12-bit count of
+enqueued TLPs.
 
 Flush and containment
 ~~~~~~~~~~~~~~~~~~~~~

@@ -298,6 +298,70 @@ other work. The large build was not run on this commit, because that load
 stayed at 7 to 10 for 25 minutes after these runs and a large build
 needs 6.7 GB and about two cores for eight minutes or more.
 
+Egress eligibility on commit ``7d05c57``
+-----------------------------------------
+
+Commit ``7d05c57`` takes the posted pop out of the stamp compare of every
+egress queue entry. The entries compare the registered posted count, the
+head compares its own stamp with that count for the cycle after a pop, and
+the entry that loads the head is picked from the queue pointers, so the pop
+only enables the load (``Order stamps`` in ``doc/p2pcam_tx.rst``). A request
+or completion becomes eligible in the same cycle as before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+     - Worst setup slack
+     - Failing endpoints
+     - Target
+   * - Small, commit ``7d05c57``
+     - 486,439
+     - 113,879
+     - 98,547
+     - 116, 25,790 um\ :sup:`2`
+     - -161 ps
+     - 10
+     - ``make synth BUILDS=small``
+
+The 10 failing endpoints are all block counts of ``cal_drd_chan`` (``held_q``),
+down to -161.2 ps in channel 2 from its ``r_id_q``, which this commit does not
+touch. On commit ``bb269b2`` the same logic gave -356.0 ps, so these figures
+move by about 200 ps between runs of unchanged RTL. No endpoint of the egress
+side fails. Its worst path runs from the sequence count of port 0
+(``seq_q``) through the age compare, choice and pop of ``cal_tx`` into the
+count of the completion queue (+160.3 ps). From ``link_fc_limit_i`` the worst
+path reaches the completion queue head of port 0 (``u_cpl.head_q``) at
++185.0 ps, and no eligibility flag is among the 200 worst endpoints
+(+200.9 ps and below). The synthesis estimate of the layout
+gives +58 ps. The run took 98 s of CPU time and 1.4 GB on two threads, and
+it was started with the machine loaded to 8.7 by other work.
+
+An intermediate step, which changed the compares but still picked the head
+entry through the pop, moved the failures onto the completion queue heads of
+port 0 (-233.8 ps, 65 endpoints). There a net after the pop that selects the
+head entry drove 39 and then 66 loads through two unbuffered inverters,
+which took 573 ps.
+
+We did not find the change that cost this path 240 ps against commit
+``cb16612``. Between that commit and ``bb269b2`` the RTL of ``cal_tx``, the
+egress port and the egress queue is unchanged, apart from the fit report
+of the egress port (``src_full_o``), which reads the registered occupancy
+and ends in registers of the ingress push engine. We did not compare the two
+netlists.
+
+The unit run ``make pnr-synth-order_egress`` does not contain this path,
+because ``cal_tx`` is outside the unit and the pop arrives at an input with
+a fifth of the period as its delay. It met the clock by +280.3 ps on commit
+``bb269b2`` and by +236.1 ps on commit ``7d05c57``, both on paths from the
+source pushes into the data buffer counts, and in neither run does a path
+from the pop appear among the 200 worst endpoints. The large build was not
+run on commit ``7d05c57``.
+
 Cells by unit
 -------------
 
