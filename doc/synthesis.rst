@@ -652,7 +652,9 @@ Known issues
   failing endpoints in the block counts of ``cal_drd_chan`` and the
   eligibility flags of the egress class queues (``Early pass on commit
   bb269b2``). The large build was not run on that commit, and it has 45
-  blocks in each read channel where the small build has 22.
+  blocks in each read channel where the small build has 22. On commit
+  ``7d05c57`` only the block counts fail (-161 ps, 10 endpoints), and the
+  large build was not run on it either.
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
