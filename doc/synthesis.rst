@@ -358,7 +358,8 @@ The unit run ``make pnr-synth-order_egress`` does not contain this path,
 because ``cal_tx`` is outside the unit and the pop arrives at an input with
 a fifth of the period as its delay. It met the clock by +280.3 ps on commit
 ``bb269b2`` and by +236.1 ps on commit ``7d05c57``, both on paths from the
-source pushes into the data buffer counts, and in neither run does a path
+source pushes into the write side of port 0 (``data_free_q`` and then
+``wr_offset_q``), and in neither run does a path
 from the pop appear among the 200 worst endpoints. The large build was not
 run on commit ``7d05c57``.
 
