@@ -327,6 +327,15 @@ or completion becomes eligible in the same cycle as before.
      - -161 ps
      - 10
      - ``make synth BUILDS=small``
+   * - Large, commit ``7d05c57``
+     - 2,368,097
+     - 474,853
+     - 449,612
+     - 458 (320 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``, 112
+       ``fakeregfile_32x46``), 103,253 um\ :sup:`2`
+     - -7,673 ps
+     - 5,000 or more
+     - ``make synth BUILDS=large``
 
 The 10 failing endpoints are all block counts of ``cal_drd_chan`` (``held_q``),
 down to -161.2 ps in channel 2 from its ``r_id_q``, which this commit does not
@@ -360,8 +369,20 @@ a fifth of the period as its delay. It met the clock by +280.3 ps on commit
 ``bb269b2`` and by +236.1 ps on commit ``7d05c57``, both on paths from the
 source pushes into the write side of port 0 (``data_free_q`` and then
 ``wr_offset_q``), and in neither run does a path
-from the pop appear among the 200 worst endpoints. The large build was not
-run on commit ``7d05c57``.
+from the pop appear among the 200 worst endpoints.
+
+The large build of commit ``7d05c57`` misses the clock by 7.7 ns in the
+block counts of every read channel (``held_q`` in ``cal_drd_chan``, 288
+endpoints down to -7,672.8 ps, from the read pointers of the landed-read
+FIFOs). Synthesis reported that the clock was out of reach and relaxed its
+aim for every path, so the other failures (receive to route paths down to
+-3,478.3 ps, ordering issue to ``cal_outb`` and the receive units) say
+little about their own logic. The report stops at 5,000 failing endpoints,
+and none of them is in ``cal_order_egress`` or ``cal_tx``. The egress paths
+of the large build are therefore not known to meet the clock from this run,
+because endpoints past the first 5,000 are not listed. The run took 15
+minutes (750 s of CPU time, 6.6 GB at its peak) on two threads, started with
+the machine loaded to 7.8.
 
 Cells by unit
 -------------
@@ -654,8 +675,9 @@ Known issues
   eligibility flags of the egress class queues (``Early pass on commit
   bb269b2``). The large build was not run on that commit, and it has 45
   blocks in each read channel where the small build has 22. On commit
-  ``7d05c57`` only the block counts fail (-161 ps, 10 endpoints), and the
-  large build was not run on it either.
+  ``7d05c57`` only the block counts fail in the small build (-161 ps, 10
+  endpoints). The large build of that commit misses by 7.7 ns in the same
+  counts, and synthesis relaxed its aim for every other path there.
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
