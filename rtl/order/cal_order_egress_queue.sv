@@ -18,7 +18,7 @@ module cal_order_egress_queue
     input  logic       [            7:0] push_beats_i,
     input  logic       [ StampWidth-1:0] push_stamp_i,
     input  logic                         push_exempt_i,  // posted, or a completion with RO
-    input  logic       [ StampWidth-1:0] posted_sent_i,  // posted pops up to this cycle
+    input  logic       [ StampWidth-1:0] posted_sent_i,  // posted pops before this cycle
     input  logic       [EgrSeqWidth-1:0] seq_floor_i,    // sequence 1024 TLPs before the next
     input  logic                         pop_i,
     output logic                         head_valid_o,
@@ -75,6 +75,9 @@ module cal_order_egress_queue
   // ELIGIBILITY
   // The posted pop count moves by at most one a cycle, so it passes through every
   // stamp value and an equality compare suffices. The bit stays set afterwards.
+  // The flags compare the registered count, which keeps this cycle's pop out of
+  // every entry, so a flag is set one cycle after the pop that frees its entry.
+  // The head compares its own stamp with the same count to cover that cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       eligible_q <= '0;
@@ -113,30 +116,40 @@ module cal_order_egress_queue
   // HEAD
   // The head entry is kept in its own register, loaded from the entry behind it
   // or from the push, so that the transmit unit's choice starts from flops
-  // instead of a read of the whole queue.
+  // instead of a read of the whole queue. The entry to load is picked from the
+  // pointers alone, and the pop, which arrives late from the transmit unit's
+  // credit check, only enables the load.
   egr_entry_t head_q;
   logic [7:0] head_beats_q;
+  logic [StampWidth-1:0] head_stamp_q;
+  logic head_eligible;
   logic load_head;
-  logic [PtrWidth-1:0] head_next_ptr;
+  logic load_push;
+  logic [PtrWidth-1:0] load_ptr;
 
-  assign head_next_ptr = pop_i ? next_ptr(read_ptr_q) : read_ptr_q;
+  assign load_ptr  = (count_q == '0) ? read_ptr_q : next_ptr(read_ptr_q);
+  assign load_push = push_i && (load_ptr == write_ptr_q);
   assign load_head = !flush_i && (pop_i || (count_q == '0));
 
   always_ff @(posedge clk_i) begin
     if (load_head) begin
-      if (push_i && (head_next_ptr == write_ptr_q)) begin
+      if (load_push) begin
         head_q <= push_entry_i;
         head_beats_q <= push_beats_i;
+        head_stamp_q <= push_stamp_i;
       end else begin
-        head_q <= entry_q[head_next_ptr];
-        head_beats_q <= beats_q[head_next_ptr];
+        head_q <= entry_q[load_ptr];
+        head_beats_q <= beats_q[load_ptr];
+        head_stamp_q <= stamp_q[load_ptr];
       end
     end
   end
 
+  assign head_eligible = eligible_q[read_ptr_q] || (head_stamp_q == posted_sent_i);
+
   always_comb begin
     head_o = head_q;
-    head_o.eligible = eligible_q[read_ptr_q];
+    head_o.eligible = head_eligible;
     if (aged_q[read_ptr_q]) begin
       head_o.seq = seq_floor_i;
     end
@@ -152,5 +165,10 @@ module cal_order_egress_queue
   `CAL_ASSERT(
       egr_queue_head_copy,
       head_valid_o |-> (head_q == entry_q[read_ptr_q]) && (head_beats_q == beats_q[read_ptr_q]))
+  `CAL_ASSERT(egr_queue_head_stamp, head_valid_o |-> head_stamp_q == stamp_q[read_ptr_q])
+  // A head that matches the count without a pop holds the match in its flag
+  `CAL_ASSERT(
+      egr_queue_eligible_stage,
+      head_valid_o && !pop_i && !flush_i && (head_stamp_q == posted_sent_i) |=> eligible_q[read_ptr_q])
 
 endmodule
