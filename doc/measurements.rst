@@ -82,8 +82,9 @@ left out.
 CI run time
 -----------
 
-CI is arranged as below at the time of writing, and the runs that follow
-differ from it where they say so. The job counts follow ``nproc``. ``make
+The runs below were made before the arrangement that ``ci.rst`` describes
+(one image a build, the design at ``-O1``, the regress target). CI was then
+arranged as follows, and a run that differs from it says so. The job counts follow ``nproc``. ``make
 ci`` runs the checks (lint, elaboration and the proofs), the Verilator
 tests, the second simulator and the mutants side by side, and all four draw
 their jobs from one pool of ``nproc`` cores (lock files in ``build/cores``),
