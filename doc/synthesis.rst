@@ -224,6 +224,76 @@ the large build lost about 390,000 cells and 106,000 registers, most of them
 from the receive queues and from the division circuits that the old round
 robins of the CPU path indexed with ``%``.
 
+Release candidate on commit ``8f1fbaf``
+---------------------------------------
+
+Commit ``8f1fbaf`` is the release candidate. Against commit ``cb16612`` it
+adds the staged read-out and registered block releases of ``cal_drd``, the
+parked CPU requests of ``cal_outb``, the peer completion and peer read
+hand-back with the read park in the ingress side of ``cal_order``, the
+egress eligibility stage, the stall timer of ``cal_tx`` and the completion
+queue of ``cal_rx`` that lets completions pass a parked one
+(``cal_rx_cplq``). Both builds ran on two threads each, beside each other
+and beside unit layouts, on a machine loaded to 6 to 9 by other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+     - Worst setup slack
+     - Failing endpoints
+     - Wall time
+     - Target
+   * - Small
+     - 511,222
+     - 119,394
+     - 102,207
+     - 116 (72 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 28
+       ``fakeregfile_32x46``), 25,790 um\ :sup:`2`
+     - +240.7 ps
+     - 0
+     - 67 s
+     - ``make synth BUILDS=small SYNTH_THREADS=2``
+   * - Large
+     - 2,538,461
+     - 496,848
+     - 472,841
+     - 458 (320 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``, 112
+       ``fakeregfile_32x46``), 103,253 um\ :sup:`2`
+     - +129.4 ps
+     - 0
+     - 474 s
+     - ``make synth BUILDS=large SYNTH_THREADS=2``
+
+Both builds meet the clock with no failing endpoint. The synthesis estimate
+of the layout gives +483 ps (small) and +372 ps (large).
+
+* In the small build the worst path runs from ``link_fc_limit_i`` into the
+  completion queue head of egress port 1 (``u_cpl.head_q``) in 44 cells.
+  Of the 200 worst endpoints (+240.7 to +347.7 ps), 186 are egress class
+  queue registers, 5 are receive data credit counters and 4 are the pick
+  register of the read park (``u_park.pick_q``, from +286.5 ps), on paths
+  from the parked port of the ingress completion issue
+  (``u_cpl.parked_port_q``) and from a receive header queue.
+* In the large build the worst path runs from the sequence count of egress
+  port 2 (``seq_q``) into its non-posted queue head, in 40 cells. The
+  sequence count bit drives 45 loads and then an inverter drives 90, which
+  together take 742 ps, because synthesis did not buffer that net. Of the
+  200 worst endpoints (+129.4 to +186.3 ps), 190 are egress class queue
+  registers. The new receive completion queue appears from +167.3 ps, on
+  paths from its head slot (``u_cplq.head_slot_q``) of port 6 into the read
+  park, the release FIFO of the ingress side and the receive data credit
+  counters.
+
+No endpoint of ``cal_drd`` is among the 200 worst of either build, so the
+block counts that failed on commits ``bb269b2`` and ``7d05c57`` now meet
+the clock with room. Against commit ``cb16612`` the small build has 28,308
+more cells and the large build 117,737.
+
 Early pass on commit ``bb269b2``
 --------------------------------
 
@@ -749,17 +819,11 @@ combinational.
 Known issues
 ------------
 
-* The small build of commit ``bb269b2`` misses the clock by 356 ps, with 44
-  failing endpoints in the block counts of ``cal_drd_chan`` and the
-  eligibility flags of the egress class queues (``Early pass on commit
-  bb269b2``). On commit ``7d05c57``, which changed only the egress
-  eligibility stage, only the block counts fail in the small build (-161 ps,
-  10 endpoints), and the large build misses by 7.7 ns in the same counts.
-  Commit ``f5334c3`` registers the block releases, and the small build meets
-  the clock there by 233.5 ps (``Read channel release stage``). Only the read
-  unit was synthesized at the large build's sizes on that commit, and it met
-  by 204.9 ps. Neither fix was synthesized with the other before the release
-  pass.
+* The small build of commit ``bb269b2`` missed the clock by 356 ps and
+  the large build of commit ``7d05c57`` by 7.7 ns, in the block counts of
+  ``cal_drd_chan``. On the release candidate (commit ``8f1fbaf``), which
+  registers the block releases, both builds meet the clock (``Release
+  candidate on commit 8f1fbaf``).
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
