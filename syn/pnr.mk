@@ -146,8 +146,12 @@ PNR_PARAMETERS_tx := Build=1 PortIndex=0
 # 2,932 port pins (2,787 before the PTM report) need a longer die edge than
 # 35% utilization gives
 PNR_UTILIZATION_tx := 30
-# Hold repair reached its default cap of buffers with 994 ends still short
-PNR_HOLD_BUFFER_PERCENT_tx := 40
+# Hold repair reached its default cap of buffers with 994 ends still short.
+# On the RTL with the reworked stall timer the flow stopped at the clock
+# tree on reaching a cap of 40%, after 5,394 buffers. Of 2,250 ends short by
+# up to 122 ps, the worst were the PTM report registers, which load the time
+# inputs directly.
+PNR_HOLD_BUFFER_PERCENT_tx := 80
 
 PNR_TOP_time := cal_time
 PNR_PARAMETERS_time := Build=1
