@@ -87,6 +87,10 @@ Units
 Figures from ``make pnr-<unit>``. Cells are the logic cells and macros of
 the routed netlist, without fill, tap and decap cells. Slacks are in ps.
 
+The release candidate's figures of every unit of ``make pnr`` are in
+``Release candidate on commit 8f1fbaf`` below. The rows here keep the
+commits they name.
+
 The rows of ``cal_cdiv_chan`` (both builds), ``cal_cdiv_ns``,
 ``cal_p2pcam``, ``cal_regs`` and ``cal_dwr`` were run again on commit
 ``abe2289``, together with their proofs below. Their figures came out the
@@ -1654,6 +1658,280 @@ registers (``u_reader.cur_meta_q``). It too does not pass the block
 returns.
 The reduced unit has 7 blocks a channel, so its layout still does not show
 the block counts at the build's 22 or 45 blocks.
+
+Release candidate on commit ``8f1fbaf``
+---------------------------------------
+
+Commit ``8f1fbaf`` is the release candidate. Against commit ``cb16612``,
+the last pass over every unit of ``make pnr``, it changes ``cal_drd`` (the
+staged read-out and the registered block releases), ``cal_outb`` (the parked
+CPU requests), both sides of ``cal_order`` (the peer completion and peer
+read hand-back, the read park and the egress eligibility stage), ``cal_tx``
+(the stall timer) and ``cal_rx`` (the completion queue ``cal_rx_cplq``). We
+laid out and proved every unit of ``make pnr`` again, each with ``make
+pnr-check-<unit>``, and then ran ``make pnr-report`` over all of them, which
+passed.
+
+The layout of ``cal_tx`` first stopped at the clock tree, on reaching its
+cap of hold buffers (40% of the cells) with 2,250 ends short by up to
+122 ps. Its row is from a second run with a cap of 80% (commit
+``665108c``, which changes only that setting), in which hold repair
+inserted 5,475 buffers at the clock tree. Every other row is from commit
+``8f1fbaf``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Wall time
+     - Target
+   * - ``cal_outb``, whole, at reduced sizes
+     - 72,510
+     - 121,495
+     - +82.5
+     - +41.2
+     - +963.7
+     - +11.3
+     - 0
+     - 0
+     - exit 0, 40 s
+     - 256 s
+     - ``make pnr-check-outb``
+   * - ``cal_order_egress``, whole, at reduced sizes
+     - 24,284
+     - 53,419
+     - +193.0
+     - +67.5
+     - +1,032.4
+     - +17.5
+     - 0
+     - 0
+     - exit 0, 14 s
+     - 179 s
+     - ``make pnr-check-order_egress``
+   * - ``cal_drd``, whole, at reduced sizes
+     - 37,181
+     - 62,585
+     - +456.9
+     - +48.9
+     - +1,089.5
+     - +6.0
+     - 0
+     - 0
+     - exit 0, 17 s
+     - 169 s
+     - ``make pnr-check-drd``
+   * - ``cal_rx``, whole, at reduced sizes
+     - 29,620
+     - 51,901
+     - +546.6
+     - +51.5
+     - +1,187.5
+     - +12.6
+     - 0
+     - 0
+     - exit 0, 10 s
+     - 105 s
+     - ``make pnr-check-rx``
+   * - ``cal_order_ingress``
+     - 19,688
+     - 30,566
+     - +182.7
+     - +24.0
+     - +939.5
+     - +15.4
+     - 0
+     - 0
+     - exit 0, 10 s
+     - 90 s
+     - ``make pnr-check-order_ingress``
+   * - ``cal_tx``
+     - 10,763
+     - 18,947
+     - +206.8
+     - +65.7
+     - +953.7
+     - +19.8
+     - 0
+     - 0
+     - exit 0, 5 s
+     - 60 s
+     - ``make pnr-check-tx``
+   * - ``cal_err``
+     - 20,497
+     - 34,824
+     - +987.1
+     - +53.0
+     - +1,327.8
+     - +13.1
+     - 0
+     - 0
+     - exit 0, 9 s
+     - 85 s
+     - ``make pnr-check-err``
+   * - ``cal_dwr``
+     - 20,866
+     - 32,374
+     - +343.6
+     - +55.1
+     - +1,070.7
+     - +14.2
+     - 0
+     - 0
+     - exit 0, 4 s
+     - 77 s
+     - ``make pnr-check-dwr``
+   * - ``cal_p2pcam``
+     - 15,743
+     - 18,642
+     - +1,023.8
+     - +49.8
+     - +1,495.1
+     - +11.8
+     - 0
+     - 0
+     - exit 0, 8 s
+     - 81 s
+     - ``make pnr-check-p2pcam``
+   * - ``cal_ptm``
+     - 8,461
+     - 13,243
+     - +617.8
+     - +54.3
+     - +1,278.4
+     - +14.4
+     - 0
+     - 0
+     - exit 0, 4 s
+     - 60 s
+     - ``make pnr-check-ptm``
+   * - ``cal_route``
+     - 3,839
+     - 5,403
+     - +575.8
+     - +52.0
+     - +1,110.1
+     - +14.2
+     - 0
+     - 0
+     - exit 0, 3 s
+     - 50 s
+     - ``make pnr-check-route``
+   * - ``cal_time``
+     - 5,322
+     - 8,329
+     - +1,149.7
+     - +59.6
+     - +1,529.8
+     - +13.9
+     - 0
+     - 0
+     - exit 0, 5 s
+     - 54 s
+     - ``make pnr-check-time``
+   * - ``cal_ram_1r1w``, posted payload of ``cal_rx``
+     - 277
+     - 3,923
+     - +1,598.4
+     - +108.9
+     - +1,862.9
+     - +17.4
+     - 0
+     - 0
+     - exit 0, 1 s
+     - 55 s
+     - ``make pnr-check-rx_posted_data``
+   * - ``cal_regs``
+     - 5,178
+     - 6,863
+     - +1,471.6
+     - +73.6
+     - +1,564.3
+     - +23.2
+     - 0
+     - 0
+     - exit 0, 3 s
+     - 59 s
+     - ``make pnr-check-regs``
+   * - ``cal_cdiv_ns``
+     - 3,029
+     - 3,385
+     - +470.4
+     - +38.2
+     - +1,370.9
+     - +14.2
+     - 0
+     - 0
+     - exit 0, 3 s
+     - 46 s
+     - ``make pnr-check-cdiv_ns``
+   * - ``cal_cdiv_chan``
+     - 646
+     - 821
+     - +1,522.9
+     - +33.0
+     - +1,875.0
+     - +10.8
+     - 0
+     - 0
+     - exit 0, 1 s
+     - 36 s
+     - ``make pnr-check-cdiv_chan``
+   * - ``cal_cdiv_chan``, large build
+     - 623
+     - 785
+     - +1,508.0
+     - +50.0
+     - +1,868.8
+     - +14.9
+     - 0
+     - 0
+     - exit 0, 1 s
+     - 39 s
+     - ``make pnr-check-cdiv_chan6``
+
+Slacks are in ps. Every unit routed with no unrouted net and no router
+violation and met setup and hold at both corners. Each proof is that of
+``make pnr-eq-<unit>`` with the unit's options in ``syn/pnr.mk``. The wall
+time covers the unit synthesis, the layout and the proof. The units ran on
+two cores each (``PNR_CORES=2 SYNTH_THREADS=2`` and two proof threads), but
+for ``cal_order_ingress``, ``cal_p2pcam``, ``cal_ptm``, ``cal_route``,
+``cal_time``, ``cal_regs``, the dividers and the posted payload RAM, which
+ran on one. Up to three ran side by side, beside the synthesis of both
+builds, on a machine loaded to 6 to 9 by other work.
+
+The units whose files did not change since commit ``cb16612`` (the
+dividers, ``cal_p2pcam``, ``cal_regs``, ``cal_dwr``, ``cal_err``,
+``cal_time``, ``cal_ptm``, ``cal_route`` and the posted payload RAM) came
+out with exactly the figures of their rows in the Units table, and
+``cal_outb``, whose RTL is unchanged since commit ``bb269b2``, with exactly
+those of that commit. The others moved as follows.
+
+* ``cal_order_ingress`` grew from 18,048 to 30,566 routed cells (10,245 to
+  19,688 synthesized) with the read park, and its WC setup slack fell from
+  +318.4 ps to +182.7 ps. The worst path runs from ``head_i`` through the
+  completion issue (``cal_order_issue_cpl``) to ``pop_o`` in 43 cells, 11
+  of them hold buffers that take 352 ps.
+* ``cal_tx`` fell from +418.0 ps to +206.8 ps at WC setup, with 747 more
+  routed cells. The worst path runs from ``head_i`` to ``data_rd_o``
+  through the command address (``cmd_addr`` in ``rtl/tx/cal_tx.sv``) in 38
+  cells, 10 of them hold buffers that take 340 ps.
+* ``cal_rx`` gained 162 ps (+546.6 ps) and 1,759 routed cells, the egress
+  side of ``cal_order`` gained 84 ps against commit ``bb269b2`` (+193.0 ps),
+  and ``cal_drd`` gained 71 ps against commit ``f5334c3`` (+456.9 ps).
+
+Both worst paths above go from an input port to an output port, so they
+carry both port budgets, and we read them with ``make pnr-paths-<unit>``.
+The other worst paths were not read.
 
 Known issues
 ------------
