@@ -1260,8 +1260,10 @@ ASAP7 cell models, timing checks off, in the second simulator:
   error, interrupts) is unknown in any cycle from the fifth cycle of reset to
   64 cycles after its release.
 
-Both passed on the netlist of commit ``cb16612`` (482,914 cells), and
-before on that of commit ``b108827`` (463,883 cells). On commit
+Both passed on the netlist of the release candidate, commit ``8f1fbaf``
+(511,222 cells), where ``make gatesim`` took 4.5 s for the two tests with
+their builds. They passed before on the netlists of commits ``cb16612``
+(482,914 cells) and ``b108827`` (463,883 cells). On commit
 ``cb16612`` the smoke test took 12 s and the reset test 10 s, each with
 its build. The netlist build leaves out the four top-level tests that read signals inside
 the design (``test_contain_route_read``, ``test_contain_cpl_cut``,
