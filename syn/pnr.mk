@@ -201,8 +201,12 @@ PNR_PARAMETERS_drd_pending := Width=56 Depth=16
 
 PNR_TOP_drd_xbar := cal_drd_xbar
 PNR_PARAMETERS_drd_xbar := NumPorts=2 NumChannels=3
-# 2,080 port bits around about 1,000 cells
+# 2,080 port bits around about 1,000 cells, before the staging buffers
 PNR_UTILIZATION_drd_xbar := 3
+# The staging buffer of each port, six tiles a port, with the halo that kept
+# facing macro pins apart in the other units
+PNR_MACROS_drd_xbar := fakeregfile_32x46
+PNR_MACRO_HALO_drd_xbar := 6 6
 
 PNR_TOP_outb_port := cal_outb_port
 PNR_PARAMETERS_outb_port := PortIndex=0 NumSlots=16 NumTxns=20 TxnBase=0 CpuIdWidth=8
