@@ -207,6 +207,11 @@ PNR_UTILIZATION_drd_xbar := 3
 # facing macro pins apart in the other units
 PNR_MACROS_drd_xbar := fakeregfile_32x46
 PNR_MACRO_HALO_drd_xbar := 6 6
+# With the default cap hold repair stopped at its buffer count at the clock
+# tree and again after global routing, with hold 117 ps short at WC, the
+# worst ends at the staging registers and the write data pins of the tiles
+PNR_HOLD_BUFFER_PERCENT_drd_xbar := 80
+PNR_POST_CTS_HOLD_PERCENT_drd_xbar := 100
 
 PNR_TOP_outb_port := cal_outb_port
 PNR_PARAMETERS_outb_port := PortIndex=0 NumSlots=16 NumTxns=20 TxnBase=0 CpuIdWidth=8
