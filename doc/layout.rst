@@ -1935,6 +1935,274 @@ Both worst paths above go from an input port to an output port, so they
 carry both port budgets, and we read them with ``make pnr-paths-<unit>``.
 The other worst paths were not read.
 
+We also ran every module layout outside ``make pnr`` (``Units laid out
+by parts``) on the release candidate, because several of those modules
+changed and the completion queue ``cal_rx_cplq`` had not been laid out.
+They are not the release check of their units. ``make pnr-drd_xbar``
+stopped at its first stage, because the crossbar now holds the staging
+buffer of each port in six ``fakeregfile_32x46`` that its macro list did
+not name. With the tiles listed and a 6 um halo (commit ``0182278``) it
+routed clean but missed hold by 117.4 ps at WC and 109.5 ps at BC, after
+hold repair had stopped at its default cap of buffers at the clock tree and
+again after global routing. Its row is from commit ``544e149``, which
+allows hold buffers up to 80% of the cells and adds the second repair after
+the clock tree. That repair inserted 15,524 hold buffers at the clock tree.
+Every other row is from commit ``8f1fbaf``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Wall time
+     - Target
+   * - ``cal_rx_cplq``, completion queue of ``cal_rx``
+     - 12,543
+     - 16,631
+     - +747.9
+     - +63.5
+     - +1,281.9
+     - +19.9
+     - 0
+     - 0
+     - exit 0
+     - 57 s
+     - ``make pnr-check-rx_cplq``
+   * - ``cal_rx_hdrq``, posted queue
+     - 19,495
+     - 29,226
+     - +1,046.9
+     - +68.9
+     - +1,372.6
+     - +15.3
+     - 0
+     - 0
+     - exit 0
+     - 86 s
+     - ``make pnr-check-rx_hdrq_posted``
+   * - ``cal_rx_hdrq``, non-posted queue
+     - 19,141
+     - 28,302
+     - +889.7
+     - +68.8
+     - +1,281.5
+     - +21.1
+     - 0
+     - 0
+     - exit 0
+     - 63 s
+     - ``make pnr-check-rx_hdrq_np``
+   * - ``cal_rx_syn``
+     - 5,990
+     - 6,859
+     - +910.3
+     - +57.7
+     - +1,287.8
+     - +15.5
+     - 0
+     - 0
+     - exit 0
+     - 40 s
+     - ``make pnr-check-rx_syn``
+   * - ``cal_rx_credit``
+     - 530
+     - 799
+     - +1,135.4
+     - +35.4
+     - +1,687.6
+     - +12.4
+     - 0
+     - 0
+     - exit 0
+     - 31 s
+     - ``make pnr-check-rx_credit``
+   * - ``cal_rx_parse``
+     - 211
+     - 335
+     - +845.1
+     - +23.9
+     - +1,259.3
+     - +21.8
+     - 0
+     - 0
+     - exit 0
+     - 30 s
+     - ``make pnr-check-rx_parse``
+   * - ``cal_ram_1r1w_stream``, route order headers
+     - 557
+     - 2,729
+     - +1,511.0
+     - +47.9
+     - +1,881.5
+     - +11.7
+     - 0
+     - 0
+     - exit 0
+     - 37 s
+     - ``make pnr-check-rx_order_hdr``
+   * - ``cal_ram_1r1w``, completion payload
+     - 5
+     - 2,890
+     - +1,838.9
+     - +94.8
+     - +1,905.5
+     - +20.0
+     - 0
+     - 0
+     - exit 0
+     - 45 s
+     - ``make pnr-check-rx_cpl_data``
+   * - ``cal_order_egress_port``
+     - 29,703
+     - 46,861
+     - +74.9
+     - +52.5
+     - +1,130.0
+     - +13.3
+     - 0
+     - 0
+     - exit 0
+     - 141 s
+     - ``make pnr-check-egress_port``
+   * - ``cal_order_egress_queue``, ``Depth=16``
+     - 10,810
+     - 13,136
+     - +1,275.2
+     - +61.8
+     - +1,472.0
+     - +21.1
+     - 0
+     - 0
+     - exit 0
+     - 54 s
+     - ``make pnr-check-egress_queue16``
+   * - ``cal_order_egress_queue``, ``Depth=8``
+     - 5,789
+     - 7,446
+     - +1,312.0
+     - +67.9
+     - +1,485.3
+     - +19.5
+     - 0
+     - 0
+     - exit 0
+     - 42 s
+     - ``make pnr-check-egress_queue8``
+   * - ``cal_fifo``, peer completion references
+     - 317
+     - 414
+     - +1,748.4
+     - +38.9
+     - +1,983.6
+     - +17.1
+     - 0
+     - 0
+     - exit 0
+     - 29 s
+     - ``make pnr-check-egress_refs``
+   * - ``cal_drd_chan``
+     - 12,223
+     - 26,745
+     - +97.7
+     - +30.2
+     - +1,149.4
+     - +17.7
+     - 0
+     - 0
+     - exit 0
+     - 133 s
+     - ``make pnr-check-drd_chan``
+   * - ``cal_drd_slots``
+     - 30,445
+     - 58,530
+     - +590.0
+     - +71.7
+     - +1,485.9
+     - +23.8
+     - 0
+     - 0
+     - exit 0
+     - 117 s
+     - ``make pnr-check-drd_slots``
+   * - ``cal_drd_xbar``, with hold buffers up to 80% and a second repair after the clock tree (commit ``544e149``)
+     - 8,590
+     - 28,296
+     - +976.6
+     - +68.7
+     - +1,334.6
+     - +21.2
+     - 0
+     - 0
+     - exit 0
+     - 73 s
+     - ``make pnr-check-drd_xbar``
+   * - ``cal_fifo``, read queue of ``cal_drd``
+     - 3,201
+     - 3,715
+     - +1,624.3
+     - +55.0
+     - +1,917.0
+     - +18.9
+     - 0
+     - 0
+     - exit 0
+     - 39 s
+     - ``make pnr-check-drd_pending``
+   * - ``cal_outb_port``
+     - 24,864
+     - 40,872
+     - +540.7
+     - +53.4
+     - +1,297.5
+     - +13.4
+     - 0
+     - 0
+     - exit 0
+     - 98 s
+     - ``make pnr-check-outb_port``
+   * - ``cal_outb_rd``
+     - 23,244
+     - 31,895
+     - +500.9
+     - +46.8
+     - +1,115.6
+     - +10.7
+     - 0
+     - 0
+     - exit 0
+     - 95 s
+     - ``make pnr-check-outb_rd``
+   * - ``cal_outb_wr``
+     - 39,726
+     - 48,402
+     - +402.2
+     - +62.4
+     - +1,058.1
+     - +18.2
+     - 0
+     - 0
+     - exit 0
+     - 128 s
+     - ``make pnr-check-outb_wr``
+
+Every module routed with no unrouted net and no router violation, met
+setup and hold at both corners and was proved equal. ``cal_rx_syn``, both
+payload RAMs, the route order headers, the peer completion references, the
+read queue of ``cal_drd`` and ``cal_drd_chan`` came out with the figures
+of their earlier rows. The WC setup slack of ``cal_order_egress_port`` fell
+from +305.4 ps to +74.9 ps. Its worst path, read with ``make
+pnr-paths-egress_port``, runs from ``src_beat_i`` into the data buffer free
+count (``data_free_q``) in 64 cells, 25 of them hold buffers that take
+842 ps.
+
 Known issues
 ------------
 
