@@ -1679,7 +1679,8 @@ cap of hold buffers (40% of the cells) with 2,250 ends short by up to
 122 ps. Its row is from a second run with a cap of 80% (commit
 ``665108c``, which changes only that setting), in which hold repair
 inserted 5,475 buffers at the clock tree. Every other row is from commit
-``8f1fbaf``.
+``8f1fbaf``, or from a later commit that changes only the settings of
+``cal_tx``.
 
 .. list-table::
    :header-rows: 1
@@ -1947,7 +1948,7 @@ hold repair had stopped at its default cap of buffers at the clock tree and
 again after global routing. Its row is from commit ``544e149``, which
 allows hold buffers up to 80% of the cells and adds the second repair after
 the clock tree. That repair inserted 15,524 hold buffers at the clock tree.
-Every other row is from commit ``8f1fbaf``.
+Every other row has the RTL and settings of commit ``8f1fbaf``.
 
 .. list-table::
    :header-rows: 1
