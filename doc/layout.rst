@@ -1947,7 +1947,9 @@ routed clean but missed hold by 117.4 ps at WC and 109.5 ps at BC, after
 hold repair had stopped at its default cap of buffers at the clock tree and
 again after global routing. Its row is from commit ``544e149``, which
 allows hold buffers up to 80% of the cells and adds the second repair after
-the clock tree. That repair inserted 15,524 hold buffers at the clock tree.
+the clock tree. Hold repair then inserted 15,524 buffers at the clock tree,
+the second repair found no end left short, and 671 more went in after
+global routing.
 Every other row has the RTL and settings of commit ``8f1fbaf``.
 
 .. list-table::
