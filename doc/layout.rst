@@ -1912,12 +1912,12 @@ for ``cal_order_ingress``, ``cal_p2pcam``, ``cal_ptm``, ``cal_route``,
 ran on one. Up to three ran side by side, beside the synthesis of both
 builds, on a machine loaded to 6 to 9 by other work.
 
-The units whose files did not change since commit ``cb16612`` (the
+The units whose own RTL did not change since commit ``cb16612`` (the
 dividers, ``cal_p2pcam``, ``cal_regs``, ``cal_dwr``, ``cal_err``,
 ``cal_time``, ``cal_ptm``, ``cal_route`` and the posted payload RAM) came
 out with exactly the figures of their rows in the Units table, and
 ``cal_outb``, whose RTL is unchanged since commit ``bb269b2``, with exactly
-those of that commit. The others moved as follows.
+those of that commit. The shared package ``cal_pkg`` did change. The others moved as follows.
 
 * ``cal_order_ingress`` grew from 18,048 to 30,566 routed cells (10,245 to
   19,688 synthesized) with the read park, and its WC setup slack fell from
