@@ -2241,6 +2241,12 @@ Known issues
   the port budgets above, and no layout of ``cal_top`` exists.
 * The DRC figure is the router's own check. No sign-off DRC or LVS deck is
   run on ASAP7.
+* On the release candidate hold buffers on input paths take a large part
+  of the worst setup paths: 842 ps of the path of
+  ``cal_order_egress_port`` (+74.9 ps) and 340 to 352 ps of those of
+  ``cal_tx`` and ``cal_order_ingress``. They follow from the minimum input
+  delay of 20 ps against the clock tree of each unit, which stands for
+  paths between units that no layout times.
 
 .. [#absent] This commit is not in this repository's history, so its tree
    cannot be checked out here. The text that names it came in with commit
