@@ -87,6 +87,10 @@ Units
 Figures from ``make pnr-<unit>``. Cells are the logic cells and macros of
 the routed netlist, without fill, tap and decap cells. Slacks are in ps.
 
+The release candidate's figures of every unit of ``make pnr`` are in
+``Release candidate on commit 8f1fbaf`` below. The rows here keep the
+commits they name.
+
 The rows of ``cal_cdiv_chan`` (both builds), ``cal_cdiv_ns``,
 ``cal_p2pcam``, ``cal_regs`` and ``cal_dwr`` were run again on commit
 ``abe2289``, together with their proofs below. Their figures came out the
@@ -1256,8 +1260,10 @@ ASAP7 cell models, timing checks off, in the second simulator:
   error, interrupts) is unknown in any cycle from the fifth cycle of reset to
   64 cycles after its release.
 
-Both passed on the netlist of commit ``cb16612`` (482,914 cells), and
-before on that of commit ``b108827`` (463,883 cells). On commit
+Both passed on the netlist of the release candidate, commit ``8f1fbaf``
+(511,222 cells), where ``make gatesim`` took 4.5 s for the two tests with
+their builds. They passed before on the netlists of commits ``cb16612``
+(482,914 cells) and ``b108827`` (463,883 cells). On commit
 ``cb16612`` the smoke test took 12 s and the reset test 10 s, each with
 its build. The netlist build leaves out the four top-level tests that read signals inside
 the design (``test_contain_route_read``, ``test_contain_cpl_cut``,
@@ -1655,6 +1661,551 @@ returns.
 The reduced unit has 7 blocks a channel, so its layout still does not show
 the block counts at the build's 22 or 45 blocks.
 
+Release candidate on commit ``8f1fbaf``
+---------------------------------------
+
+Commit ``8f1fbaf`` is the release candidate. Against commit ``cb16612``,
+the last pass over every unit of ``make pnr``, it changes ``cal_drd`` (the
+staged read-out and the registered block releases), ``cal_outb`` (the parked
+CPU requests), both sides of ``cal_order`` (the peer completion and peer
+read hand-back, the read park and the egress eligibility stage), ``cal_tx``
+(the stall timer) and ``cal_rx`` (the completion queue ``cal_rx_cplq``). We
+laid out and proved every unit of ``make pnr`` again, each with ``make
+pnr-check-<unit>``, and then ran ``make pnr-report`` over all of them, which
+passed.
+
+The layout of ``cal_tx`` first stopped at the clock tree, on reaching its
+cap of hold buffers (40% of the cells) with 2,250 ends short by up to
+122 ps. Its row is from a second run with a cap of 80% (commit
+``665108c``, which changes only that setting), in which hold repair
+inserted 5,475 buffers at the clock tree. Every other row is from commit
+``8f1fbaf``, or from a later commit that changes only the settings of
+``cal_tx``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Wall time
+     - Target
+   * - ``cal_outb``, whole, at reduced sizes
+     - 72,510
+     - 121,495
+     - +82.5
+     - +41.2
+     - +963.7
+     - +11.3
+     - 0
+     - 0
+     - exit 0, 40 s
+     - 256 s
+     - ``make pnr-check-outb``
+   * - ``cal_order_egress``, whole, at reduced sizes
+     - 24,284
+     - 53,419
+     - +193.0
+     - +67.5
+     - +1,032.4
+     - +17.5
+     - 0
+     - 0
+     - exit 0, 14 s
+     - 179 s
+     - ``make pnr-check-order_egress``
+   * - ``cal_drd``, whole, at reduced sizes
+     - 37,181
+     - 62,585
+     - +456.9
+     - +48.9
+     - +1,089.5
+     - +6.0
+     - 0
+     - 0
+     - exit 0, 17 s
+     - 169 s
+     - ``make pnr-check-drd``
+   * - ``cal_rx``, whole, at reduced sizes
+     - 29,620
+     - 51,901
+     - +546.6
+     - +51.5
+     - +1,187.5
+     - +12.6
+     - 0
+     - 0
+     - exit 0, 10 s
+     - 105 s
+     - ``make pnr-check-rx``
+   * - ``cal_order_ingress``
+     - 19,688
+     - 30,566
+     - +182.7
+     - +24.0
+     - +939.5
+     - +15.4
+     - 0
+     - 0
+     - exit 0, 10 s
+     - 90 s
+     - ``make pnr-check-order_ingress``
+   * - ``cal_tx``
+     - 10,763
+     - 18,947
+     - +206.8
+     - +65.7
+     - +953.7
+     - +19.8
+     - 0
+     - 0
+     - exit 0, 5 s
+     - 60 s
+     - ``make pnr-check-tx``
+   * - ``cal_err``
+     - 20,497
+     - 34,824
+     - +987.1
+     - +53.0
+     - +1,327.8
+     - +13.1
+     - 0
+     - 0
+     - exit 0, 9 s
+     - 85 s
+     - ``make pnr-check-err``
+   * - ``cal_dwr``
+     - 20,866
+     - 32,374
+     - +343.6
+     - +55.1
+     - +1,070.7
+     - +14.2
+     - 0
+     - 0
+     - exit 0, 4 s
+     - 77 s
+     - ``make pnr-check-dwr``
+   * - ``cal_p2pcam``
+     - 15,743
+     - 18,642
+     - +1,023.8
+     - +49.8
+     - +1,495.1
+     - +11.8
+     - 0
+     - 0
+     - exit 0, 8 s
+     - 81 s
+     - ``make pnr-check-p2pcam``
+   * - ``cal_ptm``
+     - 8,461
+     - 13,243
+     - +617.8
+     - +54.3
+     - +1,278.4
+     - +14.4
+     - 0
+     - 0
+     - exit 0, 4 s
+     - 60 s
+     - ``make pnr-check-ptm``
+   * - ``cal_route``
+     - 3,839
+     - 5,403
+     - +575.8
+     - +52.0
+     - +1,110.1
+     - +14.2
+     - 0
+     - 0
+     - exit 0, 3 s
+     - 50 s
+     - ``make pnr-check-route``
+   * - ``cal_time``
+     - 5,322
+     - 8,329
+     - +1,149.7
+     - +59.6
+     - +1,529.8
+     - +13.9
+     - 0
+     - 0
+     - exit 0, 5 s
+     - 54 s
+     - ``make pnr-check-time``
+   * - ``cal_ram_1r1w``, posted payload of ``cal_rx``
+     - 277
+     - 3,923
+     - +1,598.4
+     - +108.9
+     - +1,862.9
+     - +17.4
+     - 0
+     - 0
+     - exit 0, 1 s
+     - 55 s
+     - ``make pnr-check-rx_posted_data``
+   * - ``cal_regs``
+     - 5,178
+     - 6,863
+     - +1,471.6
+     - +73.6
+     - +1,564.3
+     - +23.2
+     - 0
+     - 0
+     - exit 0, 3 s
+     - 59 s
+     - ``make pnr-check-regs``
+   * - ``cal_cdiv_ns``
+     - 3,029
+     - 3,385
+     - +470.4
+     - +38.2
+     - +1,370.9
+     - +14.2
+     - 0
+     - 0
+     - exit 0, 3 s
+     - 46 s
+     - ``make pnr-check-cdiv_ns``
+   * - ``cal_cdiv_chan``
+     - 646
+     - 821
+     - +1,522.9
+     - +33.0
+     - +1,875.0
+     - +10.8
+     - 0
+     - 0
+     - exit 0, 1 s
+     - 36 s
+     - ``make pnr-check-cdiv_chan``
+   * - ``cal_cdiv_chan``, large build
+     - 623
+     - 785
+     - +1,508.0
+     - +50.0
+     - +1,868.8
+     - +14.9
+     - 0
+     - 0
+     - exit 0, 1 s
+     - 39 s
+     - ``make pnr-check-cdiv_chan6``
+
+Slacks are in ps. Every unit routed with no unrouted net and no router
+violation and met setup and hold at both corners. Each proof is that of
+``make pnr-eq-<unit>`` with the unit's options in ``syn/pnr.mk``. The wall
+time covers the unit synthesis, the layout and the proof. The units ran on
+two cores each (``PNR_CORES=2 SYNTH_THREADS=2`` and two proof threads), but
+for ``cal_order_ingress``, ``cal_p2pcam``, ``cal_ptm``, ``cal_route``,
+``cal_time``, ``cal_regs``, the dividers and the posted payload RAM, which
+ran on one. Up to three ran side by side, beside the synthesis of both
+builds, on a machine loaded to 6 to 9 by other work.
+
+The units whose own RTL did not change since commit ``cb16612`` (the
+dividers, ``cal_p2pcam``, ``cal_regs``, ``cal_dwr``, ``cal_err``,
+``cal_time``, ``cal_ptm``, ``cal_route`` and the posted payload RAM) came
+out with exactly the figures of their rows in the Units table, and
+``cal_outb``, whose RTL is unchanged since commit ``bb269b2``, with exactly
+those of that commit. The shared package ``cal_pkg`` did change. The others moved as follows.
+
+* ``cal_order_ingress`` grew from 18,048 to 30,566 routed cells (10,245 to
+  19,688 synthesized) with the read park, and its WC setup slack fell from
+  +318.4 ps to +182.7 ps. The worst path runs from ``head_i`` through the
+  completion issue (``cal_order_issue_cpl``) to ``pop_o`` in 43 cells, 11
+  of them hold buffers that take 352 ps.
+* ``cal_tx`` fell from +418.0 ps to +206.8 ps at WC setup, with 747 more
+  routed cells. The worst path runs from ``head_i`` to ``data_rd_o``
+  through the command address (``cmd_addr`` in ``rtl/tx/cal_tx.sv``) in 38
+  cells, 10 of them hold buffers that take 340 ps.
+* ``cal_rx`` gained 162 ps (+546.6 ps) and 1,759 routed cells, the egress
+  side of ``cal_order`` gained 84 ps against commit ``bb269b2`` (+193.0 ps),
+  and ``cal_drd`` gained 71 ps against commit ``f5334c3`` (+456.9 ps).
+
+Both worst paths above go from an input port to an output port, so they
+carry both port budgets, and we read them with ``make pnr-paths-<unit>``.
+The other worst paths were not read.
+
+We also ran every module layout outside ``make pnr`` (``Units laid out
+by parts``) on the release candidate, because several of those modules
+changed and the completion queue ``cal_rx_cplq`` had not been laid out.
+They are not the release check of their units. ``make pnr-drd_xbar``
+stopped at its first stage, because the crossbar now holds the staging
+buffer of each port in six ``fakeregfile_32x46`` that its macro list did
+not name. With the tiles listed and a 6 um halo (commit ``0182278``) it
+routed clean but missed hold by 117.4 ps at WC and 109.5 ps at BC, after
+hold repair had stopped at its default cap of buffers at the clock tree and
+again after global routing. Its row is from commit ``544e149``, which
+allows hold buffers up to 80% of the cells and adds the second repair after
+the clock tree. Hold repair then inserted 15,524 buffers at the clock tree,
+the second repair found no end left short, and 671 more went in after
+global routing.
+Every other row has the RTL and settings of commit ``8f1fbaf``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Wall time
+     - Target
+   * - ``cal_rx_cplq``, completion queue of ``cal_rx``
+     - 12,543
+     - 16,631
+     - +747.9
+     - +63.5
+     - +1,281.9
+     - +19.9
+     - 0
+     - 0
+     - exit 0
+     - 57 s
+     - ``make pnr-check-rx_cplq``
+   * - ``cal_rx_hdrq``, posted queue
+     - 19,495
+     - 29,226
+     - +1,046.9
+     - +68.9
+     - +1,372.6
+     - +15.3
+     - 0
+     - 0
+     - exit 0
+     - 86 s
+     - ``make pnr-check-rx_hdrq_posted``
+   * - ``cal_rx_hdrq``, non-posted queue
+     - 19,141
+     - 28,302
+     - +889.7
+     - +68.8
+     - +1,281.5
+     - +21.1
+     - 0
+     - 0
+     - exit 0
+     - 63 s
+     - ``make pnr-check-rx_hdrq_np``
+   * - ``cal_rx_syn``
+     - 5,990
+     - 6,859
+     - +910.3
+     - +57.7
+     - +1,287.8
+     - +15.5
+     - 0
+     - 0
+     - exit 0
+     - 40 s
+     - ``make pnr-check-rx_syn``
+   * - ``cal_rx_credit``
+     - 530
+     - 799
+     - +1,135.4
+     - +35.4
+     - +1,687.6
+     - +12.4
+     - 0
+     - 0
+     - exit 0
+     - 31 s
+     - ``make pnr-check-rx_credit``
+   * - ``cal_rx_parse``
+     - 211
+     - 335
+     - +845.1
+     - +23.9
+     - +1,259.3
+     - +21.8
+     - 0
+     - 0
+     - exit 0
+     - 30 s
+     - ``make pnr-check-rx_parse``
+   * - ``cal_ram_1r1w_stream``, route order headers
+     - 557
+     - 2,729
+     - +1,511.0
+     - +47.9
+     - +1,881.5
+     - +11.7
+     - 0
+     - 0
+     - exit 0
+     - 37 s
+     - ``make pnr-check-rx_order_hdr``
+   * - ``cal_ram_1r1w``, completion payload
+     - 5
+     - 2,890
+     - +1,838.9
+     - +94.8
+     - +1,905.5
+     - +20.0
+     - 0
+     - 0
+     - exit 0
+     - 45 s
+     - ``make pnr-check-rx_cpl_data``
+   * - ``cal_order_egress_port``
+     - 29,703
+     - 46,861
+     - +74.9
+     - +52.5
+     - +1,130.0
+     - +13.3
+     - 0
+     - 0
+     - exit 0
+     - 141 s
+     - ``make pnr-check-egress_port``
+   * - ``cal_order_egress_queue``, ``Depth=16``
+     - 10,810
+     - 13,136
+     - +1,275.2
+     - +61.8
+     - +1,472.0
+     - +21.1
+     - 0
+     - 0
+     - exit 0
+     - 54 s
+     - ``make pnr-check-egress_queue16``
+   * - ``cal_order_egress_queue``, ``Depth=8``
+     - 5,789
+     - 7,446
+     - +1,312.0
+     - +67.9
+     - +1,485.3
+     - +19.5
+     - 0
+     - 0
+     - exit 0
+     - 42 s
+     - ``make pnr-check-egress_queue8``
+   * - ``cal_fifo``, peer completion references
+     - 317
+     - 414
+     - +1,748.4
+     - +38.9
+     - +1,983.6
+     - +17.1
+     - 0
+     - 0
+     - exit 0
+     - 29 s
+     - ``make pnr-check-egress_refs``
+   * - ``cal_drd_chan``
+     - 12,223
+     - 26,745
+     - +97.7
+     - +30.2
+     - +1,149.4
+     - +17.7
+     - 0
+     - 0
+     - exit 0
+     - 133 s
+     - ``make pnr-check-drd_chan``
+   * - ``cal_drd_slots``
+     - 30,445
+     - 58,530
+     - +590.0
+     - +71.7
+     - +1,485.9
+     - +23.8
+     - 0
+     - 0
+     - exit 0
+     - 117 s
+     - ``make pnr-check-drd_slots``
+   * - ``cal_drd_xbar``, with hold buffers up to 80% and a second repair after the clock tree (commit ``544e149``)
+     - 8,590
+     - 28,296
+     - +976.6
+     - +68.7
+     - +1,334.6
+     - +21.2
+     - 0
+     - 0
+     - exit 0
+     - 73 s
+     - ``make pnr-check-drd_xbar``
+   * - ``cal_fifo``, read queue of ``cal_drd``
+     - 3,201
+     - 3,715
+     - +1,624.3
+     - +55.0
+     - +1,917.0
+     - +18.9
+     - 0
+     - 0
+     - exit 0
+     - 39 s
+     - ``make pnr-check-drd_pending``
+   * - ``cal_outb_port``
+     - 24,864
+     - 40,872
+     - +540.7
+     - +53.4
+     - +1,297.5
+     - +13.4
+     - 0
+     - 0
+     - exit 0
+     - 98 s
+     - ``make pnr-check-outb_port``
+   * - ``cal_outb_rd``
+     - 23,244
+     - 31,895
+     - +500.9
+     - +46.8
+     - +1,115.6
+     - +10.7
+     - 0
+     - 0
+     - exit 0
+     - 95 s
+     - ``make pnr-check-outb_rd``
+   * - ``cal_outb_wr``
+     - 39,726
+     - 48,402
+     - +402.2
+     - +62.4
+     - +1,058.1
+     - +18.2
+     - 0
+     - 0
+     - exit 0
+     - 128 s
+     - ``make pnr-check-outb_wr``
+
+Every module routed with no unrouted net and no router violation, met
+setup and hold at both corners and was proved equal. ``cal_rx_syn``, both
+payload RAMs, the route order headers, the peer completion references, the
+read queue of ``cal_drd`` and ``cal_drd_chan`` came out with the figures
+of their earlier rows. The WC setup slack of ``cal_order_egress_port`` fell
+from +305.4 ps to +74.9 ps. Its worst path, read with ``make
+pnr-paths-egress_port``, runs from ``src_beat_i`` into the data buffer free
+count (``data_free_q``) in 64 cells, 25 of them hold buffers that take
+842 ps.
+
 Known issues
 ------------
 
@@ -1690,6 +2241,12 @@ Known issues
   the port budgets above, and no layout of ``cal_top`` exists.
 * The DRC figure is the router's own check. No sign-off DRC or LVS deck is
   run on ASAP7.
+* On the release candidate hold buffers on input paths take a large part
+  of the worst setup paths: 842 ps of the path of
+  ``cal_order_egress_port`` (+74.9 ps) and 340 to 352 ps of those of
+  ``cal_tx`` and ``cal_order_ingress``. They follow from the minimum input
+  delay of 20 ps against the clock tree of each unit, which stands for
+  paths between units that no layout times.
 
 .. [#absent] This commit is not in this repository's history, so its tree
    cannot be checked out here. The text that names it came in with commit

@@ -146,8 +146,12 @@ PNR_PARAMETERS_tx := Build=1 PortIndex=0
 # 2,932 port pins (2,787 before the PTM report) need a longer die edge than
 # 35% utilization gives
 PNR_UTILIZATION_tx := 30
-# Hold repair reached its default cap of buffers with 994 ends still short
-PNR_HOLD_BUFFER_PERCENT_tx := 40
+# Hold repair reached its default cap of buffers with 994 ends still short.
+# On the RTL with the reworked stall timer the flow stopped at the clock
+# tree on reaching a cap of 40%, after 5,394 buffers. Of 2,250 ends short by
+# up to 122 ps, the worst were the PTM report registers, which load the time
+# inputs directly.
+PNR_HOLD_BUFFER_PERCENT_tx := 80
 
 PNR_TOP_time := cal_time
 PNR_PARAMETERS_time := Build=1
@@ -197,8 +201,17 @@ PNR_PARAMETERS_drd_pending := Width=56 Depth=16
 
 PNR_TOP_drd_xbar := cal_drd_xbar
 PNR_PARAMETERS_drd_xbar := NumPorts=2 NumChannels=3
-# 2,080 port bits around about 1,000 cells
+# 2,080 port bits around about 1,000 cells, before the staging buffers
 PNR_UTILIZATION_drd_xbar := 3
+# The staging buffer of each port, six tiles a port, with the halo that kept
+# facing macro pins apart in the other units
+PNR_MACROS_drd_xbar := fakeregfile_32x46
+PNR_MACRO_HALO_drd_xbar := 6 6
+# With the default cap hold repair stopped at its buffer count at the clock
+# tree and again after global routing, with hold 117 ps short at WC, the
+# worst ends at the staging registers and the write data pins of the tiles
+PNR_HOLD_BUFFER_PERCENT_drd_xbar := 80
+PNR_POST_CTS_HOLD_PERCENT_drd_xbar := 100
 
 PNR_TOP_outb_port := cal_outb_port
 PNR_PARAMETERS_outb_port := PortIndex=0 NumSlots=16 NumTxns=20 TxnBase=0 CpuIdWidth=8
