@@ -551,6 +551,12 @@ module cal_order_ingress
   logic np_turn_q;  // the park goes first when both ask
   logic np_dest_parked;
   logic np_park_put;
+  logic np_slot_put;
+  logic np_rd_want;
+  logic np_rd_go;
+  logic rd_turn_q;  // the park goes first to the read slots when both ask
+  logic park_slot_valid;
+  logic park_rd_use;
   logic park_room;
   logic park_busy;
   logic park_others_wait;
@@ -582,13 +588,19 @@ module cal_order_ingress
   assign np_use_park = park_offer_valid && (!np_head_engine_req || np_turn_q);
   assign posted_stream = (!engine_ready && ((owner_q == OwnerP) || ((owner_q == OwnerNp) && np_data_cmd_q)))
       || ((np_state_q == NpPush) && np_has_data);
-  assign rd_req_valid_o = (np_state_q == NpRead) && !drop_mode;
+
+  // The head and the park share the read request, in turns when both ask
+  assign np_rd_want = (np_state_q == NpRead) && !drop_mode;
+  assign park_rd_use = park_slot_valid && (!np_rd_want || rd_turn_q);
+  assign np_rd_go = np_rd_want && !park_rd_use;
+  assign rd_req_valid_o = np_rd_want || park_slot_valid;
   assign syn_valid_o = (np_state_q == NpSyn);
 
   always_comb begin
     np_pop = 1'b0;
     case (np_state_q)
-      NpRead: np_pop = drop_mode ? 1'b0 : (rd_req_ready_i && (np_head.route.dest == RouteHost));
+      NpRead:
+      np_pop = np_rd_go && ((rd_req_ready_i && (np_head.route.dest == RouteHost)) || np_slot_put);
       NpPush:
       np_pop = drop_mode || np_refused_q || (np_head_granted && np_has_data) || np_head_taken
           || np_park_put;
@@ -616,8 +628,10 @@ module cal_order_ingress
         NpRead: begin
           if (drop_mode) begin
             np_state_q <= NpSyn;
-          end else if (rd_req_ready_i) begin
+          end else if (np_rd_go && rd_req_ready_i) begin
             np_state_q <= (np_head.route.dest == RoutePeer) ? NpPush : NpIdle;
+          end else if (np_slot_put) begin
+            np_state_q <= NpIdle;
           end
         end
         NpPush: begin
@@ -641,8 +655,16 @@ module cal_order_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       np_refused_q <= 1'b0;
-    end else if ((np_state_q == NpRead) && rd_req_ready_i) begin
+    end else if (np_rd_go && rd_req_ready_i) begin
       np_refused_q <= !rd_req_open_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_turn_q <= 1'b0;
+    end else if (np_rd_want && park_slot_valid) begin
+      rd_turn_q <= !park_rd_use;
     end
   end
 
@@ -652,7 +674,9 @@ module cal_order_ingress
   // port's later requests and host reads pass it. A read whose target already
   // has a parked entry follows it there, to keep the order per target. With the
   // park full the head waits in the push state until the target takes a read
-  // or leaves normal.
+  // or leaves normal. A peer read that would open but finds no read slot goes
+  // to the park at once without one, so the port's later host reads are not
+  // held behind it. It asks the read slots again from there.
   assign np_head_granted = engine_grant[ClsNp] && !np_use_park;
   assign np_head_taken = engine_read_done && (engine_owner == OwnerNp) && np_sent_q && !np_park_cmd_q;
   assign np_head_withdrawn = engine_withdraw && (owner_q == OwnerNp) && !np_park_cmd_q;
@@ -661,6 +685,8 @@ module cal_order_ingress
   assign park_withdraw = engine_withdraw && (owner_q == OwnerNp) && np_park_cmd_q;
   assign np_park_put = (np_state_q == NpPush) && !drop_mode && !np_refused_q && !np_target_down
       && park_room && (np_head_withdrawn || (!np_sent_q && !np_has_data && np_dest_parked));
+  assign np_slot_put = np_rd_go && (np_head.route.dest == RoutePeer) && rd_req_open_i
+      && !rd_req_ready_i && park_room;
 
   // A held request is handed back while a posted TLP or a completion waits for
   // the engine, or the port left normal. One from the head is also handed back
@@ -695,7 +721,8 @@ module cal_order_ingress
       .rst_ni       (rst_ni),
       .drop_i       (drop_mode),
       .port_down_i  (port_down_i),
-      .put_i        (np_park_put),
+      .put_i        (np_park_put || np_slot_put),
+      .put_slot_i   (!np_slot_put),
       .put_dest_i   (np_head.route.egress_port),
       .put_hdr_i    (np_head.hdr),
       .room_o       (park_room),
@@ -707,33 +734,42 @@ module cal_order_ingress
       .taken_i      (park_taken),
       .withdraw_i   (park_withdraw),
       .others_wait_o(park_others_wait),
+      .slot_valid_o (park_slot_valid),
+      .slot_try_i   (park_rd_use),
+      .slot_ready_i (rd_req_ready_i),
+      .slot_open_i  (rd_req_open_i),
       .busy_o       (park_busy)
   );
 
   // Read request and UR completion, both from the held head
-  logic [AddrWidth-1:0] np_addr;
+  logic [6:2] np_addr;
   logic [LengthWidth:0] np_dwords;
   logic np_is_mem;
 
-  assign np_addr   = hdr_addr(np_head.hdr);
+  assign np_addr   = hdr_is_4dw(np_head.hdr) ? np_head.hdr[3][6:2] : np_head.hdr[2][6:2];
   assign np_dwords = hdr_dwords(np_head.hdr);
   assign np_is_mem = (np_head.hdr[0][28:25] == 4'b0000);
 
+  // A parked read is a peer read, so it needs no channel or stamp
+  tlp_hdr_t rd_hdr;
+
+  assign rd_hdr = park_rd_use ? park_offer_hdr : np_head.hdr;
+
   always_comb begin
     rd_req_o.port = PortIdxWidth'(PortIndex);
-    rd_req_o.requester_id = np_head.hdr[1][31:16];
-    rd_req_o.tag = np_head.hdr[1][15:8];
-    rd_req_o.tc = np_head.hdr[0][22:20];
-    rd_req_o.attr = {np_head.hdr[0][IdoBit], np_head.hdr[0][RoBit], np_head.hdr[0][NsBit]};
-    rd_req_o.peer = (np_head.route.dest == RoutePeer);
-    rd_req_o.target_port = np_head.route.egress_port;
-    rd_req_o.chan = np_head.route.chan;
-    rd_req_o.chan_addr = np_head.route.chan_addr;
-    rd_req_o.addr = np_addr;
-    rd_req_o.length = np_head.hdr[0][LengthWidth-1:0];
-    rd_req_o.first_be = np_head.hdr[1][3:0];
-    rd_req_o.last_be = np_head.hdr[1][7:4];
-    rd_req_o.p_stamp = np_head.p_stamp;
+    rd_req_o.requester_id = rd_hdr[1][31:16];
+    rd_req_o.tag = rd_hdr[1][15:8];
+    rd_req_o.tc = rd_hdr[0][22:20];
+    rd_req_o.attr = {rd_hdr[0][IdoBit], rd_hdr[0][RoBit], rd_hdr[0][NsBit]};
+    rd_req_o.peer = park_rd_use || (np_head.route.dest == RoutePeer);
+    rd_req_o.target_port = park_rd_use ? park_offer_dest : np_head.route.egress_port;
+    rd_req_o.chan = park_rd_use ? '0 : np_head.route.chan;
+    rd_req_o.chan_addr = park_rd_use ? '0 : np_head.route.chan_addr;
+    rd_req_o.addr = hdr_addr(rd_hdr);
+    rd_req_o.length = rd_hdr[0][LengthWidth-1:0];
+    rd_req_o.first_be = rd_hdr[1][3:0];
+    rd_req_o.last_be = rd_hdr[1][7:4];
+    rd_req_o.p_stamp = park_rd_use ? '0 : np_head.p_stamp;
 
     syn_o.port = PortIdxWidth'(PortIndex);
     syn_o.requester_id = np_head.hdr[1][31:16];
@@ -862,13 +898,17 @@ module cal_order_ingress
 
   assign host_wr_held = host_wr_valid_o && !host_wr_ready_i;
   assign msi_held = msi_valid_o && !msi_ready_i;
-  assign rd_req_held = rd_req_valid_o && !rd_req_ready_i;
+  // A peer read that finds no slot leaves for the park, and the park's
+  // request takes turns with the head's, so only the head's other requests are held.
+  assign rd_req_held = np_rd_go && !rd_req_ready_i && !np_slot_put;
   assign peer_chk_held = peer_chk_valid_o && !peer_chk_ready_i;
 
   `CAL_ASSERT(ingress_host_wr_hold, host_wr_held |=> host_wr_valid_o && $stable(host_wr_o))
   `CAL_ASSERT(ingress_msi_hold, msi_held |=> msi_valid_o && $stable(msi_o))
-  `CAL_ASSERT(ingress_rd_req_hold, rd_req_held |=> (rd_req_valid_o && $stable(rd_req_o)
+  `CAL_ASSERT(ingress_rd_req_hold, rd_req_held |=> ((np_state_q == NpRead) && $stable(np_head.hdr)
                                    ) || drop_mode)
+  `CAL_ASSERT(ingress_rd_req_one, !(np_rd_go && park_rd_use))
+  `CAL_ASSERT(ingress_slot_put_open, np_slot_put |-> !np_park_put && !drop_mode)
   `CAL_ASSERT(ingress_peer_chk_hold, peer_chk_held |=> (peer_chk_valid_o && $stable(peer_chk_o)
                                      ) || drop_mode)
   `CAL_ASSERT_HANDSHAKE(ingress_syn, syn_valid_o, syn_ready_i, syn_o)

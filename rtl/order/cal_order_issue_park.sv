@@ -1,4 +1,4 @@
-// Park of peer reads whose egress queue had no room, offered again to the push engine.
+// Park of peer reads that found no egress room or no read slot, offered again.
 `include "cal_assert.svh"
 
 module cal_order_issue_park
@@ -14,6 +14,7 @@ module cal_order_issue_park
 
     // Entry from the non-posted handler
     input  logic                        put_i,
+    input  logic                        put_slot_i,  // the read already has its read slot
     input  logic     [PortIdxWidth-1:0] put_dest_i,
     input  tlp_hdr_t                    put_hdr_i,
     output logic                        room_o,
@@ -28,6 +29,12 @@ module cal_order_issue_park
     input  logic                        withdraw_i,     // granted entry handed back
     output logic                        others_wait_o,  // another entry could be offered
 
+    // Read slots, for an entry parked without one
+    output logic slot_valid_o,
+    input  logic slot_try_i,    // the request is presented to the read slots
+    input  logic slot_ready_i,
+    input  logic slot_open_i,
+
     output logic busy_o
 );
 
@@ -39,6 +46,7 @@ module cal_order_issue_park
   logic     [   Depth-1:0][PortIdxWidth-1:0] dest_q;
   tlp_hdr_t [   Depth-1:0]                   hdr_q;
   logic     [   Depth-1:0][       Depth-1:0] ahead_q;  // ahead_q[i][j]: j is older, same target
+  logic     [   Depth-1:0]                   slotted_q;  // holds a read slot
   logic     [NumPorts-1:0]                   held_q;
   logic                                      sent_q;  // an entry is with the engine
   logic     [IdxWidth-1:0]                   sent_idx_q;
@@ -54,6 +62,9 @@ module cal_order_issue_park
   logic     [NumPorts-1:0]                   held_d;
   logic     [IdxWidth-1:0]                   put_idx;
   logic     [IdxWidth-1:0]                   pick_d;
+  logic                                      slot_taken;
+  logic                                      slot_refused;
+  logic                                      slot_missed;
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -75,13 +86,26 @@ module cal_order_issue_park
     end
   end
 
+  // SLOT REQUEST
+  // An entry without a read slot asks the read slots before the engine. A read
+  // that they refuse (a quarantine record, or a target that left normal) is
+  // answered there and leaves. One that finds no slot stays, and the offer
+  // moves on as after a hand-back.
+  assign slot_valid_o = valid_q[pick_q] && first[pick_q] && !slotted_q[pick_q] && !drop_i;
+  assign slot_taken   = slot_valid_o && slot_try_i && slot_ready_i && slot_open_i;
+  assign slot_refused = slot_valid_o && slot_try_i && slot_ready_i && !slot_open_i;
+  assign slot_missed  = slot_valid_o && slot_try_i && !slot_ready_i;
+
   // STATE
   // An entry leaves when its start beat is taken, when its target leaves normal
   // (the read slots answer it) or when the requester leaves normal. One that
-  // the engine holds waits for the engine's outcome.
+  // the engine holds waits for the engine's outcome. An entry without a slot
+  // stays at its target's flush until the read slots answer it.
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
-      leave[i] = valid_q[i] && (drop_i || (taken_i && sent_one[i]) || (down[i] && !sent_one[i]));
+      leave[i] = valid_q[i] && (drop_i || (taken_i && sent_one[i])
+          || (down[i] && slotted_q[i] && !sent_one[i])
+          || (slot_refused && (pick_q == IdxWidth'(i))));
     end
   end
 
@@ -126,6 +150,7 @@ module cal_order_issue_park
       dest_q <= '0;
       hdr_q <= '0;
       ahead_q <= '0;
+      slotted_q <= '0;
       held_q <= '0;
       sent_q <= 1'b0;
       sent_idx_q <= '0;
@@ -145,8 +170,12 @@ module cal_order_issue_park
           end
         end
       end
+      if (slot_taken) begin
+        slotted_q[pick_q] <= 1'b1;
+      end
       if (put_i) begin
         hdr_q[put_idx] <= put_hdr_i;
+        slotted_q[put_idx] <= put_slot_i;
         for (int unsigned j = 0; j < Depth; j++) begin
           ahead_q[put_idx][j] <= valid_q[j] && !leave[j] && (dest_q[j] == put_dest_i);
           ahead_q[j][put_idx] <= 1'b0;
@@ -161,21 +190,24 @@ module cal_order_issue_park
       end
       if (withdraw_i && sent_q) begin
         ptr_q <= (32'(sent_idx_q) + 1 >= Depth) ? '0 : sent_idx_q + 1'b1;
+      end else if (slot_missed) begin
+        ptr_q <= (32'(pick_q) + 1 >= Depth) ? '0 : pick_q + 1'b1;
       end
     end
   end
 
   // OFFER
-  assign offer_valid_o = valid_q[pick_q] && first[pick_q] && !down[pick_q] && !sent_q && !drop_i;
-  assign offer_dest_o  = dest_q[pick_q];
-  assign offer_hdr_o   = hdr_q[pick_q];
-  assign dest_held_o   = held_q;
+  assign offer_valid_o = valid_q[pick_q] && first[pick_q] && slotted_q[pick_q] && !down[pick_q]
+      && !sent_q && !drop_i;
+  assign offer_dest_o = dest_q[pick_q];
+  assign offer_hdr_o = hdr_q[pick_q];
+  assign dest_held_o = held_q;
 
-  // Any other entry that is first for its target and whose target is normal
+  // Any other entry with a slot that is first for its target and whose target is normal
   always_comb begin
     others_wait_o = 1'b0;
     for (int unsigned i = 0; i < Depth; i++) begin
-      if (valid_q[i] && first[i] && !down[i] && !sent_one[i]) begin
+      if (valid_q[i] && first[i] && slotted_q[i] && !down[i] && !sent_one[i]) begin
         others_wait_o = 1'b1;
       end
     end
@@ -191,6 +223,9 @@ module cal_order_issue_park
   `CAL_ASSERT(park_one_sent, grant_i |-> !sent_q)
   `CAL_ASSERT(park_return_sent, (taken_i || withdraw_i) |-> sent_q || drop_i)
   `CAL_ASSERT(park_held_exact, (held_q != '0) == (valid_q != '0))
+  `CAL_ASSERT(park_sent_slotted, sent_q |-> slotted_q[sent_idx_q])
+  `CAL_ASSERT(park_slot_one_offer, !(slot_valid_o && offer_valid_o))
+  `CAL_ASSERT(park_slot_tried_offered, slot_try_i |-> slot_valid_o)
 
   // Reads to one target leave in the order they were parked
   `CAL_ASSERT(park_taken_first, taken_i && sent_q |-> first[sent_idx_q])
@@ -199,6 +234,12 @@ module cal_order_issue_park
       `CAL_ASSERT(park_ahead_same,
                   ahead_q[i][j] |-> valid_q[i] && valid_q[j] && (dest_q[i] == dest_q[j]))
     end
+
+    // An entry without a slot leaves only when the read slots answer it or the
+    // requester leaves normal, so it is answered exactly once
+    `CAL_ASSERT(park_slotless_kept,
+                valid_q[i] && !slotted_q[i] && !drop_i && !(slot_refused && (pick_q == IdxWidth'(i)))
+                |=> valid_q[i])
 
     // An entry leaves only by its taken start beat or a flush of either port
     `CAL_ASSERT(park_no_loss,
