@@ -769,7 +769,7 @@ module cal_order_ingress
     rd_req_o.length = rd_hdr[0][LengthWidth-1:0];
     rd_req_o.first_be = rd_hdr[1][3:0];
     rd_req_o.last_be = rd_hdr[1][7:4];
-    rd_req_o.p_stamp = park_rd_use ? '0 : np_head.p_stamp;
+    rd_req_o.p_stamp = np_head.p_stamp;
 
     syn_o.port = PortIdxWidth'(PortIndex);
     syn_o.requester_id = np_head.hdr[1][31:16];
