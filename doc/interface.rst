@@ -637,10 +637,13 @@ the boundary is not given in cycles at the ports.
 Each port keeps one quarantine record per read slot. A record stays in use
 after its quarantine until every completion that was received before the
 end of the quarantine has left the target's receive queue. A new peer read that
-needs a slot while every free slot of its port holds a record in use waits
-until one is released, as a read waits while every slot is in use. A read
-refused by a record, a peer read to a target that is not normal and a host
-read do not wait for a record.
+needs a slot while every free slot of its port holds a record in use is
+parked with the port's peer reads (see "Ports without credits") and takes a
+slot once a record is released or a slot without one is freed. The port's
+later requests, host reads included, do not wait for it. A read refused by a
+record, a peer read to a target that is not normal and a host read do not
+wait for a record. They wait, as any read does, only while every slot of
+the port is in use.
 
 Surprise link down runs the same flush without ``link_disable_o``. The
 port enters down, moves to drained under the same rule as a contained
@@ -703,18 +706,22 @@ Below, p is any other port, and a TLP of p is one that p received.
        * Later non-posted requests of a port p to q, after a peer read of
          p that waits for room in q's non-posted queue. A port parks up to
          16 such reads and sends them to q in their order.
+       * Peer reads of p that need a read slot while every slot of p
+         without a quarantine record in use holds a peer read to q. They
+         are parked as well and wait for a slot, which q's containment
+         frees only when the quarantine records it leaves are released,
+         one timeout period later (see "Errors and containment").
        * Every later non-posted request of p, host reads and peer reads to
-         other ports included, behind a peer read of p to q that arrives
-         while 16 peer reads of p wait for room in q's non-posted queue, or
-         that needs a read slot while every slot of p without a quarantine
-         record in use holds a peer read to q.
+         other ports included, behind a peer read of p that arrives while
+         16 peer reads of p are parked and that can neither be sent nor
+         parked.
        * Later CPU requests with the same AXI IDs as requests to q. AR or
          AW holds a request to q, and every later request on that channel,
          while q's queue of reads or of configuration writes is full (see
          "CPU requests").
      - Posted TLPs and completions to and from every port, q included.
        Host reads of every port and peer reads of p to other ports, apart
-       from the holds of the second item.
+       from the holds of the third and fourth items.
    * - Completion (CplH or CplD)
      - * q's completions: host read data for q's device, peer completions
          for q's reads and completions that the block synthesizes for q.

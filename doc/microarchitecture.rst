@@ -289,10 +289,12 @@ and each of these holds ends at the same cycle.
      - peer reads of p
      - A parked read to q holds only later peer reads of p to q, which
        follow it into the park. Once the park is full, a later peer read
-       of p to q, or one to a port without room, waits at the head of p's
-       non-posted queue, and every later non-posted request of p waits
-       behind it (host reads and peer reads to other ports). A parked
-       read also keeps its read slot (read slots row).
+       of p to q, or one to a port without room or without a read slot,
+       waits at the head of p's non-posted queue, and every later
+       non-posted request of p waits behind it (host reads and peer reads
+       to other ports). A read parked after the egress queue refused it
+       keeps its read slot (read slots row). One parked for want of a slot
+       has none yet and asks for one from the park.
      - until contained
    * - Receive queues and credit return of p (``cal_rx``, ``cal_order``
        issue logic)
@@ -343,12 +345,14 @@ and each of these holds ends at the same cycle.
        to q keeps p's slot until its completion, its timeout or the UR of
        q's containment, also while it is parked. A peer read needs a slot
        without a quarantine record in use, so once every such slot of p
-       holds a read to q, p's next peer read waits at the head of p's
-       non-posted queue and p's later non-posted requests, host reads
-       included, wait behind it. Records left by an earlier containment
-       of p or q last at least one timeout period, so this can happen with few
-       reads to q (``test_stuck_credits`` small build, seed 1).
-     - until contained, or the read's timeout
+       holds a read to q, p's next peer reads are parked without a slot
+       (park row) and wait there. p's later host reads take the slots
+       that hold records and do not wait. Records left by an earlier
+       containment of p or q last at least one timeout period, so this can
+       happen with few reads to q (``test_stuck_credits`` small build,
+       seed 1).
+     - p's peer reads until contained and the records it leaves are
+       released, or the read's timeout
    * - Memory channel c: AR issue, completion RAM and read-out
        (``cal_drd_chan``, ``cal_drd_reader``)
      - host reads of every port on c
@@ -412,8 +416,8 @@ and each of these holds ends at the same cycle.
      - peer reads of p
      - A held record waits for its target r's completion pops. When r's
        completions are held by q (push engine row), p's peer reads that
-       need a clean slot wait, and p's later host reads wait behind them
-       in p's non-posted queue.
+       need a clean slot wait in p's park, and p's later host reads pass
+       them.
      - until contained
    * - Error logs, containment and drain (``cal_err``)
      - every port

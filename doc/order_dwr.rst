@@ -112,16 +112,31 @@ the engine, and after a hand-back the park offers the entry after the one
 that was handed back, so a target without room does not keep the offer
 from the others. The next offer is picked a cycle ahead.
 
-A parked read has its read slot in ``cal_drd``. An entry whose target
-leaves normal is dropped, because ``cal_drd`` closes the open read with
+A peer read that would open but finds no read slot in ``cal_drd`` (every
+free slot of the port holds a quarantine record in use) is put in the park
+at once, without a slot, and the NP handler pops it. Such an entry asks
+``cal_drd`` for a slot when it is offered, before it asks for the engine.
+The head and the park share the read request and take turns when both
+ask. An entry that gets its slot stays in the park and is then offered to
+the engine like any other. One that ``cal_drd`` refuses (a quarantine
+record, or a target that is not normal) is answered there and leaves. One
+that finds no slot stays, and the offer moves to the next entry as after a
+hand-back. A read refused by a record or sent to a target that is not
+normal is not parked for want of a slot. It waits at the head, as a host
+read does, while every slot of the port is in use.
+
+A parked read with its read slot is dropped when its target
+leaves normal, because ``cal_drd`` closes the open read with
 one UR as for any read open to that target, and every entry is dropped
 when the port itself leaves normal. An entry that the engine holds at that
-moment is pushed or handed back first. The park reports its targets on
+moment is pushed or handed back first. An entry without a slot stays when
+its target leaves normal, because nothing else would answer it, and it
+gets its UR from ``cal_drd`` when it next asks for a slot. The park reports its targets on
 ``busy_to``, so a contained target is not drained while a read for it is
 parked. With the park full, a read that does not fit is offered again
-from the head, and a read whose target has a parked entry waits at the
-head for a free entry. In both cases the port's later non-posted requests
-wait behind it.
+from the head, a read without a slot asks again from the head, and a read
+whose target has a parked entry waits at the head for a free entry. In
+each case the port's later non-posted requests wait behind it.
 
 The egress queues send a peer request cut-through, so a push that reads the
 posted RAM must not pause once its first beat is out. Host write reads share

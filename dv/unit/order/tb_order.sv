@@ -80,6 +80,8 @@ module tb_order;
   logic [NumWriteDest-1:0] wr_done;
   logic rd_req_valid;
   logic rd_req_ready;
+  logic rd_req_ready_draw;
+  logic slot_block;  // no read slot for a peer read that would open
   logic rd_req_open;
   rd_req_t rd_req;
   logic peer_chk_valid;
@@ -711,10 +713,24 @@ module tb_order;
     return -1;
   endfunction
 
+  function automatic int signed find_read(logic [7:0] tag);
+    for (int unsigned index = 0; index < rd_ids.size(); index++) begin
+      if (8'(rd_ids[index]) == tag) begin
+        return int'(index);
+      end
+    end
+    return -1;
+  endfunction
+
+  // The read slots refuse a slot to a peer read that would open while slot_block is set
+  assign rd_req_ready = rd_req_ready_draw && !(slot_block && rd_req.peer && rd_req_open);
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (rd_req_valid && !rd_seen && rd_ids.size() > 0) begin
-        check_fence(rd_ids[0], "read", 1'b0, 1'b0);
+      // A parked peer read is requested again after later reads, so a request
+      // is matched by its tag
+      if (rd_req_valid && !rd_seen && find_read(rd_req.tag) >= 0) begin
+        check_fence(rd_ids[find_read(rd_req.tag)], "read", 1'b0, 1'b0);
       end
       if (peer_chk_valid && !chk_seen && chk_ids.size() > 0) begin
         check_fence(chk_ids[0], "peer completion", items[chk_ids[0]].ro, 1'b0);
@@ -726,11 +742,15 @@ module tb_order;
       chk_seen <= peer_chk_valid && !peer_chk_ready;
       cpu_seen <= cpu_cpl_valid && !(cpu_cpl_ready && cpu_cpl.eop);
 
-      if (rd_req_valid && rd_req_ready) begin
+      if (rd_req_valid && rd_req_ready && find_read(rd_req.tag) < 0) begin
+        fail($sformatf("read with tag %0d requested but not expected", rd_req.tag));
+      end else if (rd_req_valid && rd_req_ready) begin
         int unsigned id;
-        id = rd_ids.pop_front();
-        if (rd_req.peer != (items[id].kind == KindPeerRd) || rd_req.tag != 8'(id)
-            || int'(rd_req.chan) != items[id].chan || rd_req.p_stamp != items[id].entry.p_stamp) begin
+        id = rd_ids[find_read(rd_req.tag)];
+        rd_ids.delete(find_read(rd_req.tag));
+        if (rd_req.peer != (items[id].kind == KindPeerRd) || (!rd_req.peer
+            && (int'(rd_req.chan) != items[id].chan || rd_req.p_stamp != items[id].entry.p_stamp)))
+            begin
           fail($sformatf("read %0d requested with wrong fields", id));
         end
         // A peer read refused by the read slots is answered there, not pushed
@@ -894,7 +914,7 @@ module tb_order;
           end
         end
       end
-      rd_req_ready <= !read_block && (rand_below(100) >= stall_pct);
+      rd_req_ready_draw <= !read_block && (rand_below(100) >= stall_pct);
       rd_req_open <= (rand_below(100) >= 10) || open_all;
       peer_chk_ready <= (rand_below(100) >= stall_pct);
       push_ready <= (rand_below(100) >= stall_pct);
@@ -1219,7 +1239,8 @@ module tb_order;
     host_wr_ready = 1'b0;
     msi_ready = 1'b0;
     wr_done = '0;
-    rd_req_ready = 1'b0;
+    rd_req_ready_draw = 1'b0;
+    slot_block = 1'b0;
     rd_req_open = 1'b1;
     peer_chk_ready = 1'b0;
     peer_rsp_valid = 1'b0;
@@ -1545,6 +1566,42 @@ module tb_order;
     wait_idle();
     port_down[6] <= 1'b0;
     np_full_port <= -1;
+
+    // A peer read that finds no read slot is parked without one, so the port's
+    // later host read and peer write leave while it waits. A later read to the
+    // same port follows it, and both take their slots and leave in order once
+    // a slot is free.
+    slot_block = 1'b1;
+    mark = items.size();
+    add_item(KindPeerRd, 0, 5, 1'b0, 4);
+    add_item(KindHostRd, 1, 0, 1'b0, 8);
+    add_item(KindPeerRd, 0, 5, 1'b0, 2);
+    add_item(KindPeerWr, 0, 5, 1'b1, 8);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (waited < FullPortWait && (items[mark+1].offered < 0 || items[mark+3].completed < 0))
+        begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("order: host read and peer write left %0d cycles after a peer read without a read slot",
+               waited);
+      if (waited >= FullPortWait) begin
+        fail("a host read or peer write waited behind a peer read without a read slot");
+      end
+      if (items[mark].pushed >= 0 || items[mark+2].pushed >= 0) begin
+        fail("a peer read without a read slot was pushed");
+      end
+      if (!ingress_busy_to[5]) fail("a read parked without a slot does not keep its target busy");
+    end
+    slot_block = 1'b0;
+    wait_idle();
+    if (items[mark].pushed < 0 || items[mark+2].pushed < 0) begin
+      fail("a read parked without a slot never left once a slot was free");
+    end else if (items[mark+2].pushed <= items[mark].pushed) begin
+      fail("two reads to one port left out of order after waiting for a slot");
+    end
     open_all = 1'b0;
 
     // Host write payloads read long after the grant while the partner keeps sending
