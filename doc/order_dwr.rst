@@ -125,15 +125,15 @@ hand-back. A read refused by a record or sent to a target that is not
 normal is not parked for want of a slot. It waits at the head, as a host
 read does, while every slot of the port is in use.
 
-A parked read with its read slot is dropped when its target
-leaves normal, because ``cal_drd`` closes the open read with
-one UR as for any read open to that target, and every entry is dropped
+A parked read with its read slot is dropped when its target leaves
+normal, because ``cal_drd`` closes the open read with one UR as for any
+read open to that target, and every entry is dropped
 when the port itself leaves normal. An entry that the engine holds at that
 moment is pushed or handed back first. An entry without a slot stays when
 its target leaves normal, because nothing else would answer it, and it
-gets its UR from ``cal_drd`` when it next asks for a slot. The park reports its targets on
-``busy_to``, so a contained target is not drained while a read for it is
-parked. With the park full, a read that does not fit is offered again
+gets its UR from ``cal_drd`` when it next asks for a slot. The park
+reports its targets on ``busy_to``, so a contained target is not drained
+while a read for it is parked. With the park full, a read that does not fit is offered again
 from the head, a read without a slot asks again from the head, and a read
 whose target has a parked entry waits at the head for a free entry. In
 each case the port's later non-posted requests wait behind it.

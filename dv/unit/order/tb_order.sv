@@ -83,6 +83,7 @@ module tb_order;
   logic rd_req_ready_draw;
   logic slot_block;  // no read slot for a peer read that would open
   logic rd_req_open;
+  logic rd_req_open_draw;
   rd_req_t rd_req;
   logic peer_chk_valid;
   logic peer_chk_ready;
@@ -725,6 +726,10 @@ module tb_order;
   // The read slots refuse a slot to a peer read that would open while slot_block is set
   assign rd_req_ready = rd_req_ready_draw && !(slot_block && rd_req.peer && rd_req_open);
 
+  // As in the read slots, a peer read to a port that is not normal is answered there
+  assign rd_req_open = rd_req_open_draw && !(rd_req.peer && (32'(rd_req.target_port) < NumPorts)
+      && port_down[rd_req.target_port[$clog2(NumPorts)-1:0]]);
+
   always @(posedge clk) begin
     if (rst_n) begin
       // A parked peer read is requested again after later reads, so a request
@@ -915,7 +920,7 @@ module tb_order;
         end
       end
       rd_req_ready_draw <= !read_block && (rand_below(100) >= stall_pct);
-      rd_req_open <= (rand_below(100) >= 10) || open_all;
+      rd_req_open_draw <= (rand_below(100) >= 10) || open_all;
       peer_chk_ready <= (rand_below(100) >= stall_pct);
       push_ready <= (rand_below(100) >= stall_pct);
       cpu_cpl_ready <= !cpl_block && (rand_below(100) >= stall_pct);
@@ -1241,7 +1246,7 @@ module tb_order;
     wr_done = '0;
     rd_req_ready_draw = 1'b0;
     slot_block = 1'b0;
-    rd_req_open = 1'b1;
+    rd_req_open_draw = 1'b1;
     peer_chk_ready = 1'b0;
     peer_rsp_valid = 1'b0;
     peer_rsp = '0;
@@ -1602,6 +1607,31 @@ module tb_order;
     end else if (items[mark+2].pushed <= items[mark].pushed) begin
       fail("two reads to one port left out of order after waiting for a slot");
     end
+
+    // A read parked without a slot stays when its target leaves normal, and
+    // the read slots answer it when it asks again. It is never pushed.
+    slot_block = 1'b1;
+    mark = items.size();
+    begin
+      int unsigned refused_before;
+      refused_before = refused_reads;
+      add_item(KindPeerRd, 0, 6, 1'b0, 4);
+      while (items[mark].offered < 0) begin
+        @(posedge clk);
+      end
+      repeat (5) @(posedge clk);
+      if (!ingress_busy_to[6]) fail("a read parked without a slot does not keep its target busy");
+      port_down[6] <= 1'b1;
+      repeat (20) @(posedge clk);
+      if (refused_reads != refused_before + 1) begin
+        fail("a read parked without a slot was not answered once by the read slots");
+      end
+      if (ingress_busy_to[6]) fail("an answered read kept its target busy");
+    end
+    slot_block = 1'b0;
+    wait_idle();
+    port_down[6] <= 1'b0;
+    if (items[mark].pushed >= 0) fail("a read answered by the read slots was pushed");
     open_all = 1'b0;
 
     // Host write payloads read long after the grant while the partner keeps sending
