@@ -323,7 +323,13 @@ room), two peer reads to a port whose non-posted queue has no room with a
 host read, a peer read to another port and a peer write behind them (the
 three must leave within 200 cycles, the two reads only once there is room
 and in their order), and two parked reads whose target then leaves normal
-(the target must not stay busy, and at least one read is dropped unpushed).
+(the target must not stay busy, and at least one read is dropped unpushed),
+two peer reads to one port that the read slots refuse a slot with a host
+read and a peer write behind them (the two must leave within 200 cycles
+and the reads only once a slot is free, in their order), and a read parked
+without a slot whose target then leaves normal (it must be refused once by
+the read slots when it asks again, and never pushed). The testbench's read
+slots refuse a peer read to a port that is not normal.
 A random phase of 600 entries mixes
 every route outcome. Posted data releases are checked against the pop order
 and the host write reads. The receive queue model writes a posted payload
@@ -348,8 +354,10 @@ input), the peer write, peer read and host read behind the completion to a
 full port waited the whole 200 cycles on seeds 1 and 2. With the issue
 logic before the park (in a copy), the host read, peer read and peer write
 behind a read to a port without non-posted room waited the whole 200 cycles
-on seeds 1 and 2. ``dv/unit/order`` with the park passes seeds 1 and 2 in Verilator
-and in the simulator.
+on seeds 1 and 2. With the issue logic before the slot park (in a copy), the
+host read and peer write behind a read without a read slot waited the whole
+200 cycles on seeds 1 and 2 in Verilator. ``dv/unit/order`` with the slot
+park passes seeds 1 and 2 in Verilator and in the simulator.
 
 ==========================================================  ================  ===================
 measurement                                                 result            make target
