@@ -775,6 +775,25 @@ that covers it.
        peer reads are pushed at one every second cycle. With the park
        full, a further read to the stuck port holds A's later non-posted
        requests until the containment, as ``interface.rst`` states.
+       A second hold remained in ``cal_drd``: a peer read of A waited at
+       A's non-posted head for a read slot without a quarantine record,
+       when the records of an earlier containment and A's reads open to
+       the stuck port held every other slot, and A's host reads waited
+       behind it (small build seed 1 in Verilator before this fix, a host
+       read took its last R beat 1,161 cycles after it was received, after
+       the containment). Such a read,
+       one that would open but finds no slot, now moves to the park at
+       once without a slot. A parked entry without a slot asks the read
+       slots before the engine, sharing the read request with the head in
+       turns, and stays parked until it gets a slot. A refusal by a record
+       or by a target that is not normal answers it once in ``cal_drd``,
+       also when its target leaves normal while it waits, so such an entry
+       is not dropped at that flush. A's host reads take the slots that
+       hold records and pass it. A's later peer reads that need a slot
+       still wait in the park until one frees, after the containment when
+       the stuck port's reads hold the slots, and with the park full the
+       next such read holds A's non-posted head, as ``interface.rst``
+       states.
      - ``tb_order`` phases (a host read, a peer read to another port and a
        peer write pass two reads to a port without non-posted room within
        200 cycles, the two leave in order once there is room, failing on
@@ -782,16 +801,21 @@ that covers it.
        normal); assertions ``park_no_loss``, ``park_no_duplicate``,
        ``park_taken_first``, ``park_ahead_same``,
        ``ingress_np_withdraw_waits``, ``ingress_np_sent_pop`` and
-       ``egr_ing_handshake``; top-level ``test_stuck_credits`` (large
-       build seeds 1 to 3 pass in both simulators; small build seed 3
-       passes in both and seed 2 in Verilator). Small-build seed 1 still
-       fails in both simulators, and seed 2 in the second simulator with
-       the same symptom: a peer read to the stuck port waits in
-       ``cal_drd`` for a read slot
-       without a quarantine record, because the records of the first
-       round's containment and the reads open to the stuck port hold the
-       others, and the port's later host reads wait behind it (known
-       issue, stated in ``interface.rst``)
+       ``egr_ing_handshake``; for the slot case, ``tb_order`` phases (a
+       host read and a peer write pass two peer reads refused a slot
+       within 200 cycles, failing on the RTL before the slot park on
+       seeds 1 and 2, and the two leave in order once a slot is free; a
+       read parked without a slot whose target leaves normal is refused
+       once by the read slots and never pushed) and assertions
+       ``park_slotless_kept``, ``park_sent_slotted``,
+       ``park_slot_one_offer`` and ``ingress_rd_req_one``; top-level
+       ``test_stuck_credits`` small build seeds 1 to 3 pass in both
+       simulators (slowest host read of a healthy port in the non-posted
+       round 69, 89 and 132 cycles after its last beat at the port in
+       Verilator, 75, 64 and 80 in the second simulator), with
+       ``test_quarantine_end``, every ``test_contain_*``, ``test_peer*``,
+       ``test_p2p*`` and ``test_mixed*`` run of the small build in both.
+       LARGE_RESULTS
    * - R6-18
      - A class waits while ``EGRESS_STALL_LIMIT`` is zero, and its timer
        reaches all ones (2^24 - 1 cycles, about 47 ms). The timer used the
