@@ -708,9 +708,11 @@ Below, p is any other port, and a TLP of p is one that p received.
          16 such reads and sends them to q in their order.
        * Peer reads of p that need a read slot while every slot of p
          without a quarantine record in use holds a peer read to q. They
-         are parked as well and wait for a slot, which q's containment
-         frees only when the quarantine records it leaves are released,
-         one timeout period later (see "Errors and containment").
+         are parked as well and wait for a slot. When only reads to q
+         hold those slots, q's containment closes them and leaves a record
+         in each, so the first slot is free for them when a record is
+         released, one timeout period or more later (see "Errors and
+         containment").
        * Every later non-posted request of p, host reads and peer reads to
          other ports included, behind a peer read of p that arrives while
          16 peer reads of p are parked and that can neither be sent nor
