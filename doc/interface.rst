@@ -716,7 +716,8 @@ Below, p is any other port, and a TLP of p is one that p received.
        * Every later non-posted request of p, host reads and peer reads to
          other ports included, behind a peer read of p that arrives while
          16 peer reads of p are parked and that can neither be sent nor
-         parked.
+         parked. When the parked reads wait for read slots, this wait
+         lasts until one of them has its slot and leaves (third item).
        * Later CPU requests with the same AXI IDs as requests to q. AR or
          AW holds a request to q, and every later request on that channel,
          while q's queue of reads or of configuration writes is full (see
