@@ -815,7 +815,13 @@ that covers it.
        Verilator, 75, 64 and 80 in the second simulator), with
        ``test_quarantine_end``, every ``test_contain_*``, ``test_peer*``,
        ``test_p2p*`` and ``test_mixed*`` run of the small build in both.
-       LARGE_RESULTS
+       In the large build, in Verilator only, seeds 1 and 2 pass (slowest
+       host read in the non-posted round 168 and 135 cycles) and
+       ``test_mixed_random`` seed 1 passes. Seed 3 passes the non-posted
+       round (195 cycles) and fails in the completion data round, where
+       a CPU read of a healthy port is answered after the containment
+       (R6-12, known issue). The large build was not run in the second
+       simulator with this fix.
    * - R6-18
      - A class waits while ``EGRESS_STALL_LIMIT`` is zero, and its timer
        reaches all ones (2^24 - 1 cycles, about 47 ms). The timer used the
