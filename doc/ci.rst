@@ -114,14 +114,15 @@ points, are checked on the merged data.
 Timing
 ------
 
-The run below was made on a clean clone with an empty ``HOME``, pinned to
+The runs below were made on a clean clone with an empty ``HOME``, pinned to
 two cores (``taskset -c 6,7``, so ``nproc`` gives 2). Other work loaded the
 machine throughout (a one-minute load average of 4.6 to 16.7 on its 8
 cores, some of it on the same two cores), so the figures are pessimistic.
 The parts overlap, because they draw on one pool of cores. Wall times are
 from the start of ``.ci/run`` to the end of each part, and CPU times are
 summed from the wall and CPU line at the end of every compile and run log.
-A second run on two cores and a run on eight cores have not been made yet.
+The second run was made the same way on ``taskset -c 4,5``, while other
+work kept the one-minute load average between 4 and 10.
 
 .. list-table::
    :header-rows: 1
@@ -146,3 +147,9 @@ A second run on two cores and a run on eight cores have not been made yet.
        baselines and 40 rows: compiles 1,079 s CPU, runs 163 s, ended at
        3,306 s. Coverage point lists 303 s CPU, ended at 1,447 s.
        ``make coverage`` 8 s
+   * - ``.ci/run``, 371 passed, 0 failed, 12 known-issue runs
+     - 2
+     - ``cd6eed7``
+     - ``make ci``
+     - 3,238 s (54 min)
+     - Parts not summed
