@@ -110,7 +110,11 @@ were received. A read whose target already has a parked entry goes to the
 park without asking for the engine. The park and the head take turns for
 the engine, and after a hand-back the park offers the entry after the one
 that was handed back, so a target without room does not keep the offer
-from the others. The next offer is picked a cycle ahead.
+from the others. The next offer is picked a cycle ahead from registered
+state only, so an entry that leaves in the cycle of its pick costs one
+cycle without an offer. The pick took the leave terms of the engine and the
+read slots before, and synthesis of the large build missed the clock by
+68.7 ps on that path.
 
 A peer read that would open but finds no read slot in ``cal_drd`` (every
 free slot of the port holds a quarantine record in use) is put in the park

@@ -126,7 +126,10 @@ module cal_order_issue_park
 
   // Next offer, rotating from the entry after the last one handed back, so
   // that a target without room does not keep the offer from another target.
-  // The pick is registered and checked again when it is offered.
+  // The pick is registered and checked again when it is offered. It looks at
+  // registered state only, because the leave terms come late from the engine
+  // and the read slots. An entry that leaves in the cycle of its pick costs
+  // one cycle without an offer.
   always_comb begin
     logic found;
     found  = 1'b0;
@@ -137,7 +140,7 @@ module cal_order_issue_park
       if (idx >= Depth) begin
         idx = idx - Depth;
       end
-      if (!found && valid_q[idx] && first[idx] && !leave[idx] && !sent_one[idx]) begin
+      if (!found && valid_q[idx] && first[idx] && !sent_one[idx]) begin
         found  = 1'b1;
         pick_d = IdxWidth'(idx);
       end
