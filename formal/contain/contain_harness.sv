@@ -18,7 +18,10 @@ module contain_harness
     input logic                        np_held_i,
     input logic                        tx_stall_i,
     input logic                        release_i,
-    input logic                        busy_i
+    input logic                        busy_i,
+    input logic                        cpl_hold_i,
+    input logic         [PortIdxWidth-1:0] cpl_hold_port_i,
+    input logic                        cpl_head_keep_i
 );
 
   localparam int unsigned PortIndex = 0;
@@ -41,6 +44,7 @@ module contain_harness
   logic np_head_skip;
   logic [MaxPorts-1:0] busy_to;
   logic rx_busy;
+  logic cpl_passable;
   logic link_disable;
   logic link_down;
   logic egress_stall;
@@ -82,6 +86,10 @@ module contain_harness
       .np_held_i       (np_held_i),
       .np_head_doom_o  (np_head_doom),
       .np_head_skip_o  (np_head_skip),
+      .cpl_hold_i      (cpl_hold_i),
+      .cpl_hold_port_i (cpl_hold_port_i),
+      .cpl_head_keep_i (cpl_head_keep_i),
+      .cpl_passable_o  (cpl_passable),
       .busy_to_o       (busy_to),
       .busy_o          (rx_busy)
   );
