@@ -154,7 +154,7 @@ named here as a limit.
    No assumption is made on the link, the configuration, the route
    write-back, pops or releases, which are all free. The busy input of the containment unit is
    free, which covers every drain time. The header queues
-   (``cal_rx_hdrq``) and the register file of headers waiting for the
+   (``cal_rx_hdrq``, and ``cal_rx_cplq`` for completions) and the register file of headers waiting for the
    route (``cal_ram_1r1w_stream``) are cut out and their outputs are free,
    because the commit does not depend on them. This keeps the proof's front end to
    seconds instead of minutes.

@@ -13,6 +13,7 @@ task automatic test_cpl_behind_mmio();
   dev_start();
 
   // The partner withholds posted credits only
+  @(negedge clk);
   force link_fc_limit[1].infinite[FcPh] = 1'b0;
   force link_fc_limit[1].infinite[FcPd] = 1'b0;
   force link_fc_limit[1].limit.ph = 8'h0;
@@ -36,6 +37,8 @@ task automatic test_cpl_behind_mmio();
     end
   end
 
+  // Between clock edges, so that the design and its assertions see one value
+  @(negedge clk);
   release link_fc_limit[1].infinite[FcPh];
   release link_fc_limit[1].infinite[FcPd];
   release link_fc_limit[1].limit.ph;

@@ -409,6 +409,7 @@ module tb_tx;
       .ing_push_ready_o (ing_ready),
       .ing_push_full_o  (),
       .ing_push_i       (ing_beat),
+      .ing_cpl_park_i   ('0),
       .peer_rsp_valid_i (peer_rsp_valid),
       .peer_rsp_i       (peer_rsp),
       .outb_push_valid_i(outb_valid),
