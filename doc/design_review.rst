@@ -821,7 +821,11 @@ that covers it.
        round (195 cycles) and fails in the completion data round, where
        a CPU read of a healthy port is answered after the containment
        (R6-12, known issue). The large build was not run in the second
-       simulator with this fix.
+       simulator with this fix. Once the park's next offer was picked from
+       registered state only (a timing fix), small build seed 2 in
+       Verilator passes the non-posted round and fails in the completion
+       header round with the same R6-12 symptom, and passes in the second
+       simulator.
    * - R6-18
      - A class waits while ``EGRESS_STALL_LIMIT`` is zero, and its timer
        reaches all ones (2^24 - 1 cycles, about 47 ms). The timer used the
