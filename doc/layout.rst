@@ -2206,6 +2206,32 @@ pnr-paths-egress_port``, runs from ``src_beat_i`` into the data buffer free
 count (``data_free_q``) in 64 cells, 25 of them hold buffers that take
 842 ps.
 
+After the read park on commit ``c34cfcd``
+----------------------------------------
+
+The park of peer reads that find no read slot changes only
+``cal_order_ingress`` after the release candidate, so only that unit was
+laid out again (``make pnr-check-order_ingress PNR_CORES=2
+SYNTH_THREADS=2``). Both runs routed every net with no router violation and
+met setup and hold at both corners, and the routed netlist was proved equal
+to the RTL (exit 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - Routed cells
+     - WC setup / hold
+     - BC setup / hold
+   * - ``e7048d6`` (slot park)
+     - 31,007
+     - +145.0 / +23.9 ps
+     - +935.4 / +15.5 ps
+   * - ``c34cfcd`` (registered park pick)
+     - 31,002
+     - +95.2 / +24.0 ps
+     - +905.4 / +12.6 ps
+
 Known issues
 ------------
 

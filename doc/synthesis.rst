@@ -294,6 +294,50 @@ block counts that failed on commits ``bb269b2`` and ``7d05c57`` now meet
 the clock with room. Against commit ``cb16612`` the small build has 28,308
 more cells and the large build 117,737.
 
+After the read park on commit ``c34cfcd``
+----------------------------------------
+
+Commit ``e7048d6`` adds the park of peer reads that find no read slot to
+the release candidate. The large build missed the clock there by 68.7 ps
+with 5 failing endpoints, from the receive completion queue's head
+(``u_cplq.head_slot_q``) through the leave terms of the engine and the
+read slots into the park's next pick (``u_park.pick_q``), and by 12.0 ps on
+one path into the receive credit count. Commit ``57ffc80`` picks the park's
+next offer from registered state only. Commit ``c34cfcd`` has the same RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (commit)
+     - Cells
+     - Worst setup slack
+     - Failing endpoints
+     - Make target
+   * - Small (``e7048d6``)
+     - 509,519
+     - +299.8 ps
+     - 0
+     - ``make synth BUILDS=small SYNTH_THREADS=2``
+   * - Large (``e7048d6``)
+     - 2,541,417
+     - -68.7 ps
+     - 5
+     - ``make synth BUILDS=large SYNTH_THREADS=2``
+   * - Small (``c34cfcd``)
+     - 510,368
+     - +244.9 ps
+     - 0
+     - ``make synth BUILDS=small SYNTH_THREADS=2``
+   * - Large (``57ffc80``)
+     - 2,533,223
+     - +88.2 ps
+     - 0
+     - ``make synth BUILDS=large SYNTH_THREADS=2``
+
+The worst path of the large build now runs from a landed queue pointer of a
+read channel into the read slot table (``u_drd.u_slots.slot_q``). The
+netlist of ``c34cfcd`` passed ``make gatesim`` (smoke and reset tests).
+
 Early pass on commit ``bb269b2``
 --------------------------------
 
