@@ -123,6 +123,8 @@ from the start of ``.ci/run`` to the end of each part, and CPU times are
 summed from the wall and CPU line at the end of every compile and run log.
 The second run was made the same way on ``taskset -c 4,5``, while other
 work kept the one-minute load average between 4 and 10.
+The eight-core run had the machine to itself apart from two-thread
+synthesis runs.
 
 .. list-table::
    :header-rows: 1
@@ -153,3 +155,12 @@ work kept the one-minute load average between 4 and 10.
      - ``make ci``
      - 3,238 s (54 min)
      - Parts not summed
+   * - ``.ci/run``, 378 passed, 4 failed, 4 known-issue runs
+     - 8
+     - ``e7048d6``
+     - ``make ci``
+     - 1,075 s (18 min)
+     - Parts not summed. The four failures were the containment proof,
+       which did not read the new receive completion queue, and three runs
+       of the second simulator on a testbench input left open and a
+       credit change at a clock edge, fixed on ``c34cfcd``
