@@ -123,8 +123,8 @@ from the start of ``.ci/run`` to the end of each part, and CPU times are
 summed from the wall and CPU line at the end of every compile and run log.
 The second run was made the same way on ``taskset -c 4,5``, while other
 work kept the one-minute load average between 4 and 10.
-The eight-core run had the machine to itself apart from two-thread
-synthesis runs.
+The eight-core run shared the machine with synthesis, layout and test
+runs of up to four threads.
 
 .. list-table::
    :header-rows: 1
