@@ -164,3 +164,10 @@ runs of up to four threads.
        which did not read the new receive completion queue, and three runs
        of the second simulator on a testbench input left open and a
        credit change at a clock edge, fixed on ``c34cfcd``
+   * - ``.ci/run``, 381 passed, 0 failed, 5 known-issue runs
+     - 8
+     - ``fedaca7``
+     - ``make ci``
+     - 1,296 s (22 min)
+     - Parts not summed. The clone took 6.5 GB of disk at the end, and
+       an earlier attempt on this machine stopped when the disk filled
