@@ -462,14 +462,14 @@ module cal_drd
     logic [NumSlots-1:0] record_hits;
     logic [RxCplCountWidth-1:0] chk_ahead;
 
-    assign chk_ahead = chk_q[q].seq - cpl_count_i[q].popped;
+    assign chk_ahead = chk_q[q].seq - cpl_count_i[q].oldest;
 
     for (genvar s = 0; s < NumSlots; s++) begin : gen_record
       quarantine_t record;
       logic [RxCplCountWidth-1:0] mark_ahead;
 
       assign record = quarantine[PortSelWidth'(req_port)][s];
-      assign mark_ahead = record.mark - cpl_count_i[q].popped;
+      assign mark_ahead = record.mark - cpl_count_i[q].oldest;
       assign record_hits[s] = req_port_ok && record.valid &&
           (!record.held || (chk_ahead < mark_ahead)) &&
           (record.requester_id == chk_q[q].requester_id) && (record.tag == chk_q[q].tag) &&

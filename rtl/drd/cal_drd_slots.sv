@@ -175,14 +175,14 @@ module cal_drd_slots
         // whenever they reach the head.
         if (quarantine_q[p][s].valid && !quarantine_q[p][s].held && record_expiry_i &&
             (quarantine_q[p][s].deadline == record_now_i)) begin
-          if (record_count.committed == record_count.popped) begin
+          if (record_count.committed == record_count.oldest) begin
             quarantine_d[p][s].valid = 1'b0;
           end else begin
             quarantine_d[p][s].held = 1'b1;
             quarantine_d[p][s].mark = record_count.committed;
           end
         end
-        if (quarantine_q[p][s].held && (record_count.popped == quarantine_q[p][s].mark)) begin
+        if (quarantine_q[p][s].held && (record_count.oldest == quarantine_q[p][s].mark)) begin
           quarantine_d[p][s].valid = 1'b0;
           quarantine_d[p][s].held  = 1'b0;
         end

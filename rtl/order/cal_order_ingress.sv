@@ -27,15 +27,15 @@ module cal_order_ingress
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [DataWidth-1:0] p_data_i,
     output logic                        p_release_o,   // oldest popped posted data may be freed
-    output rx_data_rd_t                 cpl_rd_o,
+    output rx_cpl_rd_t                  cpl_rd_o,
     input  logic        [DataWidth-1:0] cpl_data_i,
 
     // Completions that may pass a parked one
-    input  logic                    cpl_pass_i,
-    output logic                    cpl_hold_o,
-    output logic [PortIdxWidth-1:0] cpl_port_o,
-    output logic                    cpl_keep_o,
-    output logic                    cpl_park_o,
+    input  logic                cpl_pass_i,
+    output logic [MaxPorts-1:0] cpl_hold_ports_o,
+    output logic [MaxPorts-1:0] cpl_pass_ports_o,
+    output logic                cpl_keep_o,
+    output logic                cpl_park_o,
 
     // Host writes and doorbell
     output logic                        host_wr_valid_o,
@@ -811,8 +811,8 @@ module cal_order_ingress
       .pop_o             (cpl_pop),
       .busy_o            (cpl_busy),
       .passable_i        (cpl_pass_i),
-      .hold_o            (cpl_hold_o),
-      .hold_port_o       (cpl_port_o),
+      .hold_ports_o      (cpl_hold_ports_o),
+      .pass_ports_o      (cpl_pass_ports_o),
       .park_o            (cpl_park_o)
   );
 

@@ -32,8 +32,8 @@ module cal_order_issue_cpl
     output logic pop_o,
     output logic busy_o,
     input logic passable_i,  // a completion for another place waits
-    output logic hold_o,  // the queue skips completions for hold_port_o
-    output logic [PortIdxWidth-1:0] hold_port_o,
+    output logic [MaxPorts-1:0] hold_ports_o,  // the queue skips completions for these ports
+    output logic [MaxPorts-1:0] pass_ports_o,  // completions for these ports are not passable
     output logic park_o  // a checked completion is parked
 );
 
@@ -99,8 +99,9 @@ module cal_order_issue_cpl
   assign cpl_resume = parked_q && !resumed_q && head_valid_i && (cpl_head.route.dest == RoutePeer) &&
       (cpl_head.route.egress_port == parked_port_q) && !drop_i;
   assign park_o = engine_withdraw_i && !parked_q && !drop_i;
-  assign hold_o = parked_q && !resumed_q && (retry_q != '0) && passable_i && !drop_i;
-  assign hold_port_o = parked_port_q;
+  assign hold_ports_o = (parked_q && !resumed_q && (retry_q != '0) && passable_i && !drop_i) ?
+      (MaxPorts'(1) << parked_port_q) : '0;
+  assign pass_ports_o = MaxPorts'(1) << parked_port_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -26,7 +26,7 @@ module cal_order_issue_push
     output rx_data_rd_t                 p_rd_o,
     input  logic                        p_rd_grant_i,
     input  logic        [DataWidth-1:0] p_data_i,
-    output rx_data_rd_t                 cpl_rd_o,
+    output rx_cpl_rd_t                  cpl_rd_o,
     input  logic        [DataWidth-1:0] cpl_data_i,
 
     // Outputs
@@ -163,7 +163,8 @@ module cal_order_issue_push
   assign p_rd_o.en = step_go && step_d.read && !cur_cpl_ram;
   assign p_rd_o.addr = cur_ptr + RxDataPtrWidth'(cur_beat);
   assign cpl_rd_o.en = step_go && step_d.read && cur_cpl_ram;
-  assign cpl_rd_o.addr = cur_ptr + RxDataPtrWidth'(cur_beat);
+  assign cpl_rd_o.addr = cur_ptr;
+  assign cpl_rd_o.follow = (cur_beat != '0);
   assign read_done_o = (step_go && last_step && !cur_held) || ((held_read_q || (step_go && last_step))
       && held_taken);
 

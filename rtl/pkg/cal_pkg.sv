@@ -66,7 +66,10 @@ package cal_pkg;
   localparam int unsigned RxPostedBeats = 256;
   localparam int unsigned RxCplBeats = 128;
   localparam int unsigned RxDataPtrWidth = 9;
-  localparam int unsigned RxCplCountWidth = $clog2(RxCplHdrs) + 1;
+  // Completions leave their queue out of order, so a commit index stays in use
+  // while later ones pass it. The queue withholds header credits before the
+  // indices in use could wrap.
+  localparam int unsigned RxCplCountWidth = $clog2(RxCplHdrs) + 3;
   localparam int unsigned RxCommitLatency = 2;  // last beat at link_rx to the completion commit count
 
   // Order stamps count posted entries modulo 2^StampWidth
@@ -408,14 +411,15 @@ package cal_pkg;
     logic [StampWidth-1:0]      p_stamp;       // posted commits ahead of this entry
     logic                       posted_clear;  // every posted entry ahead of it has popped
     logic                       stale;         // queued while its peer requester was not normal
-    logic [RxCplCountWidth-1:0] cpl_seq;       // completions committed ahead of this one
+    logic [RxCplCountWidth-1:0] cpl_seq;       // commit index in its completion queue
   } rx_entry_t;
 
-  // Completions committed to and popped from a port's completion queue, modulo
-  // twice its depth, so that a count taken at one time can be waited for
+  // Commit indices of a port's completion queue: the next one to be given, and
+  // the oldest still queued (every earlier one has left). The oldest steps by
+  // one a cycle, so a count taken at one time can be waited for.
   typedef struct packed {
     logic [RxCplCountWidth-1:0] committed;
-    logic [RxCplCountWidth-1:0] popped;
+    logic [RxCplCountWidth-1:0] oldest;
   } rx_cpl_count_t;
 
   // Receive data RAM read: data returns one cycle after en
@@ -423,6 +427,14 @@ package cal_pkg;
     logic                      en;
     logic [RxDataPtrWidth-1:0] addr;
   } rx_data_rd_t;
+
+  // Completion RAM read. Payload beats are linked, so every beat after the
+  // first follows the link of the beat read before it, and addr is not used.
+  typedef struct packed {
+    logic                      en;
+    logic                      follow;
+    logic [RxDataPtrWidth-1:0] addr;
+  } rx_cpl_rd_t;
 
   // CAM LOOKUP
   typedef struct packed {

@@ -39,7 +39,7 @@ module cal_rx
     input logic p_release_i,
     input rx_data_rd_t p_rd_i,
     output logic [DataWidth-1:0] p_data_o,
-    input rx_data_rd_t cpl_rd_i,
+    input rx_cpl_rd_t cpl_rd_i,
     output logic [DataWidth-1:0] cpl_data_o,
     output logic [1:0] cam_inuse_o,
     output err_report_t err_o,
@@ -53,9 +53,9 @@ module cal_rx
     output logic np_head_skip_o,  // NP head was answered, pop it unserved
     output logic [MaxPorts-1:0] busy_to_o,  // a queued request to the port is open
     output logic busy_o,  // a queue slot is in use
-    output rx_cpl_count_t cpl_count_o,  // completion queue commits and releases
-    input logic cpl_hold_i,  // skip completions for the parked completion's port
-    input logic [PortIdxWidth-1:0] cpl_hold_port_i,
+    output rx_cpl_count_t cpl_count_o,  // completion queue commit indices
+    input logic [MaxPorts-1:0] cpl_hold_ports_i,  // skip completions for these requester ports
+    input logic [MaxPorts-1:0] cpl_pass_ports_i,  // completions for these ports are not passable
     input logic cpl_head_keep_i,  // the issue logic serves the completion head
     output logic cpl_passable_o,  // a completion for another place than that port waits
     // PRECISION TIME MEASUREMENT
@@ -314,9 +314,15 @@ module cal_rx
   tlp_hdr_t doom_hdr;
   logic doom_ack;
   logic cpl_release;
+  logic cpl_hdr_release;
+  logic cpl_release_data;
+  // Completion beat pointers are narrower than the shared pointer field
+  // verilator lint_off UNUSEDSIGNAL
+  logic [RxDataPtrWidth-1:0] cpl_release_first;
+  logic [RxDataPtrWidth-1:0] cpl_release_last;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [RxDataPtrWidth-1:0] cpl_last_ptr;
   rx_cpl_count_t cpl_count_q;
-  rx_entry_t cpl_head;
-  logic [$clog2(CplHdrs)-1:0] cpl_head_ahead;
 
   // A queued NP or Cpl entry is clear of posted entries once the posted pops
   // reach its stamp. A commit can meet a pop in the same cycle.
@@ -349,6 +355,7 @@ module cal_rx
           .alloc_credits_i   (parse_q.data_credits),
           .commit_i          (class_commit[cls]),
           .commit_clear_i    (commit_clear),
+          .commit_last_ptr_i (cpl_last_ptr),
           .cancel_i          (class_cancel[cls]),
           .cancel_taken_o    (class_cancel_taken[cls]),
           .write_slot_o      (write_slot_narrow),
@@ -358,17 +365,21 @@ module cal_rx
           .wb_slot_i         (route_wb_i.slot[SlotWidth-1:0]),
           .wb_route_i        (route_wb_i.route),
           .head_valid_o      (head_valid_o[cls]),
-          .head_o            (cpl_head),
+          .head_o            (head_o[cls]),
           .pop_i             (pop_i[cls]),
-          .hold_i            (cpl_hold_i),
-          .hold_port_i       (cpl_hold_port_i),
+          .hold_ports_i      (cpl_hold_ports_i),
+          .pass_ports_i      (cpl_pass_ports_i),
           .head_keep_i       (cpl_head_keep_i),
           .passable_o        (cpl_passable_o),
-          .head_ahead_o      (cpl_head_ahead),
           .empty_o           (class_empty[cls]),
           .inuse_o           (class_inuse[cls]),
           .release_o         (cpl_release),
           .release_credits_o (release_credits[cls]),
+          .release_hdr_o     (cpl_hdr_release),
+          .release_data_o    (cpl_release_data),
+          .release_first_o   (cpl_release_first),
+          .release_last_o    (cpl_release_last),
+          .count_o           (cpl_count_q),
           .posted_pop_i      (pop_i[ClassPosted]),
           .posted_pops_i     (posted_pops_q),
           .posted_pops_next_i(posted_pops_next_q),
@@ -376,13 +387,6 @@ module cal_rx
           .busy_to_o         (class_busy_to[cls]),
           .live_o            (class_live[cls])
       );
-
-      // Releases are in commit order, so the pop count is the commit index of the
-      // release pointer
-      always_comb begin
-        head_o[cls] = cpl_head;
-        head_o[cls].cpl_seq = cpl_count_q.popped + RxCplCountWidth'(cpl_head_ahead);
-      end
 
       assign class_released[cls]   = 1'b1;
       assign class_doom_valid[cls] = 1'b0;
@@ -467,20 +471,6 @@ module cal_rx
     end else if (pop_i[ClassPosted]) begin
       posted_pops_q <= posted_pops_next_q;
       posted_pops_next_q <= posted_pops_next_q + 1'b1;
-    end
-  end
-
-  // COMPLETION QUEUE COUNTS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpl_count_q <= '0;
-    end else begin
-      if (class_commit[ClassCpl]) begin
-        cpl_count_q.committed <= cpl_count_q.committed + 1'b1;
-      end
-      if (cpl_release) begin
-        cpl_count_q.popped <= cpl_count_q.popped + 1'b1;
-      end
     end
   end
 
@@ -627,32 +617,46 @@ module cal_rx
   logic [PostedBeatWidth-1:0] posted_write_addr;
   logic [CplBeatWidth-1:0] cpl_write_addr;
   logic [PostedBeatWidth-1:0] posted_write_ptr_q;
-  logic [CplBeatWidth-1:0] cpl_write_ptr_q;
+  logic [CplBeatWidth-1:0] cpl_last_beat;
+  logic [CplBeatWidth-1:0] cpl_read_addr;
 
   assign data_write_ptr[ClassPosted] = RxDataPtrWidth'(posted_write_ptr_q);
   assign data_write_ptr[ClassNonPosted] = '0;
-  assign data_write_ptr[ClassCpl] = RxDataPtrWidth'(cpl_write_ptr_q);
+  assign data_write_ptr[ClassCpl] = RxDataPtrWidth'(cpl_write_addr);
+  assign cpl_last_ptr = RxDataPtrWidth'(cpl_last_beat);
 
   assign data_write = tlp_live && alloc_now && info.has_data && !ctl_i.flush &&
                       (beat_index < info.beats);
   assign posted_write = data_write && (info.cls == ClassPosted);
   assign cpl_write = data_write && (info.cls == ClassCpl);
   assign posted_write_addr = posted_write_ptr_q + PostedBeatWidth'(beat_index);
-  assign cpl_write_addr = cpl_write_ptr_q + CplBeatWidth'(beat_index);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       posted_write_ptr_q <= '0;
-      cpl_write_ptr_q <= '0;
-    end else begin
-      if (class_commit[ClassPosted]) begin
-        posted_write_ptr_q <= posted_write_ptr_q + PostedBeatWidth'(info.beats);
-      end
-      if (class_commit[ClassCpl]) begin
-        cpl_write_ptr_q <= cpl_write_ptr_q + CplBeatWidth'(info.beats);
-      end
+    end else if (class_commit[ClassPosted]) begin
+      posted_write_ptr_q <= posted_write_ptr_q + PostedBeatWidth'(info.beats);
     end
   end
+
+  // Completion payload beats come from a free list, because completions leave
+  // in any order. A beat written in the cycle its TLP is cancelled stays free.
+  cal_rx_beat_list #(
+      .Beats(CplBeats)
+  ) u_cpl_beats (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .take_i      (cpl_write && !cancel),
+      .take_beat_o (cpl_write_addr),
+      .commit_i    (class_commit[ClassCpl]),
+      .cancel_i    (class_cancel[ClassCpl]),
+      .last_beat_o (cpl_last_beat),
+      .free_i      (cpl_release_data),
+      .free_first_i(cpl_release_first[CplBeatWidth-1:0]),
+      .free_last_i (cpl_release_last[CplBeatWidth-1:0]),
+      .rd_i        (cpl_rd_i),
+      .rd_beat_o   (cpl_read_addr)
+  );
 
   cal_ram_1r1w #(
       .Width(DataWidth),
@@ -676,7 +680,7 @@ module cal_rx
       .waddr_i(cpl_write_addr),
       .wdata_i(beat_q.data),
       .re_i   (cpl_rd_i.en),
-      .raddr_i(cpl_rd_i.addr[CplBeatWidth-1:0]),
+      .raddr_i(cpl_read_addr),
       .rdata_o(cpl_data_o)
   );
 
@@ -744,6 +748,7 @@ module cal_rx
       .release_credits_i(release_credits[ClassPosted]),
       .pop_i            (pop_i),
       .cpl_release_i    (cpl_release),
+      .cpl_hdr_release_i(cpl_hdr_release),
       .cpl_credits_i    (release_credits[ClassCpl]),
       .syn_release_i    (syn_release),
       .hdr_free_o       (hdr_free),
@@ -816,12 +821,10 @@ module cal_rx
   `CAL_ASSERT(rx_stamp_stable, cur_alloc_q |-> $stable(posted_count_q))
   `CAL_ASSERT(rx_pops_behind_commits,
               32'(StampWidth'(posted_count_q - posted_pops_q)) <= PostedHdrs)
-  `CAL_ASSERT(rx_cpl_pops_behind_commits,
-              32'(RxCplCountWidth'(cpl_count_q.committed - cpl_count_q.popped)) <= CplHdrs)
-  // The completion head lies between the release pointer and the last commit
+  // The completion head lies between the oldest index and the last commit
   `CAL_ASSERT(
       rx_cpl_seq_queued,
-      head_valid_o[ClassCpl] |-> (RxCplCountWidth'(head_o[ClassCpl].cpl_seq - cpl_count_q.popped) < RxCplCountWidth'(cpl_count_q.committed - cpl_count_q.popped)))
+      head_valid_o[ClassCpl] |-> (RxCplCountWidth'(head_o[ClassCpl].cpl_seq - cpl_count_q.oldest) < RxCplCountWidth'(cpl_count_q.committed - cpl_count_q.oldest)))
   // The read unit's quarantine record reads this count RxCommitLatency cycles
   // after a last beat, so the count must move exactly then
   `CAL_ASSERT(rx_cpl_commit_latency, $changed(cpl_count_q.committed)

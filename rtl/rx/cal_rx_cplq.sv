@@ -1,4 +1,4 @@
-// Completion queue of one port, whose completions may pass one parked for a port without room.
+// Completion queue of one port, whose entries leave in any order and free their slot as they leave.
 `include "cal_assert.svh"
 
 module cal_rx_cplq
@@ -13,11 +13,12 @@ module cal_rx_cplq
     // ARRIVAL
     input  logic                          alloc_i,
     input  tlp_hdr_t                      alloc_hdr_i,
-    input  logic     [RxDataPtrWidth-1:0] alloc_data_ptr_i,
+    input  logic     [RxDataPtrWidth-1:0] alloc_data_ptr_i,   // first payload beat
     input  logic     [    StampWidth-1:0] alloc_stamp_i,
     input  logic     [              11:0] alloc_credits_i,
     input  logic                          commit_i,
-    input  logic                          commit_clear_i,    // no earlier posted entry is left
+    input  logic                          commit_clear_i,     // no earlier posted entry is left
+    input  logic     [RxDataPtrWidth-1:0] commit_last_ptr_i,  // last payload beat
     input  logic                          cancel_i,
     output logic                          cancel_taken_o,
     output logic     [     SlotWidth-1:0] write_slot_o,
@@ -30,20 +31,24 @@ module cal_rx_cplq
     input  route_t                 wb_route_i,
 
     // ISSUE
-    output logic head_valid_o,
-    output rx_entry_t head_o,
-    input logic pop_i,
-    input logic hold_i,  // skip peer entries to the parked port
-    input logic [PortIdxWidth-1:0] hold_port_i,  // requester port of the parked completion
-    input logic head_keep_i,  // the issue logic serves the head
-    output logic passable_o,  // a routed entry for another place waits
-    output logic [SlotWidth-1:0] head_ahead_o,  // slots from the release pointer to the head
-    output logic empty_o,
-    output logic [1:0] inuse_o,
+    output logic                     head_valid_o,
+    output rx_entry_t                head_o,
+    input  logic                     pop_i,
+    input  logic      [MaxPorts-1:0] hold_ports_i,  // skip peer entries for these requester ports
+    input  logic      [MaxPorts-1:0] pass_ports_i,  // peer entries for these ports are not passable
+    input  logic                     head_keep_i,   // the issue logic serves the head
+    output logic                     passable_o,    // a routed entry for another place waits
+    output logic                     empty_o,
+    output logic      [         1:0] inuse_o,
 
     // RELEASE
-    output logic        release_o,         // the oldest slot is freed
-    output logic [11:0] release_credits_o, // payload credits of the released slot
+    output logic release_o,  // the head left and its slot is free
+    output logic [11:0] release_credits_o,  // its payload credits
+    output logic release_hdr_o,  // one header credit returns
+    output logic release_data_o,  // its payload beats are free
+    output logic [RxDataPtrWidth-1:0] release_first_o,
+    output logic [RxDataPtrWidth-1:0] release_last_o,
+    output rx_cpl_count_t count_o,
 
     // POSTED STAMPS
     input logic                  posted_pop_i,
@@ -57,79 +62,60 @@ module cal_rx_cplq
 );
 
   localparam int unsigned SlotCreditWidth = 9;  // 4 KB of payload is 256 credits
+  localparam int unsigned CountWidth = RxCplCountWidth;
+  localparam int unsigned Indices = 2 ** CountWidth;
+  localparam int unsigned CreditWidth = SlotWidth + 1;
 
-  // POINTERS
-  logic [SlotWidth:0] write_q;
-  logic [SlotWidth:0] release_q;
-  logic [SlotWidth:0] route_q;
-  logic current_taken_q;
+  `CAL_STATIC_ASSERT(Indices >= 4 * Depth, "commit indices too few for the queue depth")
 
+  // SLOT STATE
+  logic [Depth-1:0] live_q;  // allocated and not yet left or cancelled
+  logic [Depth-1:0] committed_q;  // committed and not yet left
+  logic [Depth-1:0] routed_q;
+  logic [Depth-1:0] commit_onehot;
+  logic [Depth-1:0] pop_onehot;
+  logic [SlotWidth-1:0] head_slot_q;
+  logic head_some_q;
+
+  // WRITE SLOT
+  // A TLP takes the lowest free slot at its start beat and keeps it until its
+  // commit or cancel. A cancelled slot is free again at once.
+  logic open_q;
+  logic [SlotWidth-1:0] open_slot_q;
+  logic [SlotWidth-1:0] free_slot;
   logic [SlotWidth-1:0] write_slot;
-  logic [SlotWidth-1:0] release_slot;
-  logic [SlotWidth-1:0] route_slot;
-  logic take_current;
-  logic release_now;
 
-  assign write_slot = write_q[SlotWidth-1:0];
-  assign release_slot = release_q[SlotWidth-1:0];
-  assign route_slot = route_q[SlotWidth-1:0];
-  assign take_current = take_i && (route_q == write_q);
-
-  assign write_slot_o = write_slot;
-  assign take_slot_o = route_slot;
-  assign cancel_taken_o = current_taken_q || take_current;
-  assign empty_o = (release_q == write_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_q <= '0;
-      release_q <= '0;
-      route_q <= '0;
-      current_taken_q <= 1'b0;
-    end else begin
-      if (commit_i) begin
-        write_q <= write_q + 1'b1;
-      end
-      if (release_now) begin
-        release_q <= release_q + 1'b1;
-      end
-
-      // A cancelled slot is handed to the next TLP, so its route pointer steps back
-      if (cancel_i && cancel_taken_o) begin
-        route_q <= write_q;
-      end else if (take_i) begin
-        route_q <= route_q + 1'b1;
-      end
-
-      if (commit_i || cancel_i) begin
-        current_taken_q <= 1'b0;
-      end else if (take_current) begin
-        current_taken_q <= 1'b1;
+  always_comb begin
+    free_slot = '0;
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (!live_q[slot]) begin
+        free_slot = SlotWidth'(slot);
       end
     end
   end
 
-  // SLOT STATE
-  logic [Depth-1:0] live_q;  // allocated and not yet released or cancelled
-  logic [Depth-1:0] committed_q;
-  logic [Depth-1:0] routed_q;
-  logic [Depth-1:0] left_q;  // popped, waiting for the release pointer
-  logic [Depth-1:0] waiting;
-  logic [SlotWidth-1:0] head_slot_q;
-  logic head_some_q;
+  assign write_slot = open_q ? open_slot_q : free_slot;
+  assign write_slot_o = write_slot;
+  assign commit_onehot = commit_i ? (Depth'(1) << write_slot) : '0;
+  assign pop_onehot = pop_i ? (Depth'(1) << head_slot_q) : '0;
 
-  assign waiting = committed_q & ~left_q;
-
-  // A popped slot is freed at once when it is the oldest
-  assign release_now = !empty_o && (left_q[release_slot] ||
-      (pop_i && (head_slot_q == release_slot)));
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= 1'b0;
+      open_slot_q <= '0;
+    end else begin
+      open_q <= (alloc_i || open_q) && !commit_i && !cancel_i;
+      if (alloc_i) begin
+        open_slot_q <= write_slot;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
       committed_q <= '0;
       routed_q <= '0;
-      left_q <= '0;
     end else begin
       if (wb_valid_i) begin
         routed_q[wb_slot_i] <= 1'b1;
@@ -147,33 +133,101 @@ module cal_rx_cplq
         routed_q[write_slot] <= 1'b0;
       end
       if (pop_i) begin
-        left_q[head_slot_q] <= 1'b1;
-      end
-      if (release_now) begin
-        live_q[release_slot] <= 1'b0;
-        committed_q[release_slot] <= 1'b0;
-        routed_q[release_slot] <= 1'b0;
-        left_q[release_slot] <= 1'b0;
+        live_q[head_slot_q] <= 1'b0;
+        committed_q[head_slot_q] <= 1'b0;
+        routed_q[head_slot_q] <= 1'b0;
       end
     end
   end
 
-  // Payload credits of every slot, returned at its release
-  logic [Depth-1:0][SlotCreditWidth-1:0] credits_q;
+  assign empty_o = (committed_q == '0);
+
+  // ROUTE ORDER
+  // Slots in arrival order, from the route pipeline's next take to the slot in
+  // reception. A cancelled slot that was taken is offered again with the next
+  // TLP, so the take pointer steps back to it.
+  logic [Depth-1:0][SlotWidth-1:0] arrival_q;
+  logic [SlotWidth:0] arrival_write_q;
+  logic [SlotWidth:0] arrival_take_q;
+  logic current_taken_q;
+  logic take_current;
+
+  assign take_current = take_i && (arrival_take_q == arrival_write_q);
+  assign take_slot_o = (arrival_take_q == arrival_write_q) ? write_slot :
+      arrival_q[arrival_take_q[SlotWidth-1:0]];
+  assign cancel_taken_o = current_taken_q || take_current;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_write_q <= '0;
+      arrival_take_q  <= '0;
+      current_taken_q <= 1'b0;
+    end else begin
+      if (commit_i) begin
+        arrival_write_q <= arrival_write_q + 1'b1;
+      end
+      if (cancel_i && cancel_taken_o) begin
+        arrival_take_q <= arrival_write_q;
+      end else if (take_i) begin
+        arrival_take_q <= arrival_take_q + 1'b1;
+      end
+      if (commit_i || cancel_i) begin
+        current_taken_q <= 1'b0;
+      end else if (take_current) begin
+        current_taken_q <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
-      credits_q[write_slot] <= SlotCreditWidth'(alloc_credits_i);
+      arrival_q[arrival_write_q[SlotWidth-1:0]] <= write_slot;
     end
   end
 
-  assign release_o = release_now;
-  assign release_credits_o = 12'(credits_q[release_slot]);
+  // AGE ORDER
+  // older_q[slot][other] is set when other was committed before slot. A
+  // committed slot takes every committed slot as older and is older than none.
+  logic [Depth-1:0][Depth-1:0] older_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      older_q <= '0;
+    end else if (commit_i) begin
+      for (int slot = 0; slot < Depth; slot++) begin
+        older_q[slot][write_slot] <= 1'b0;
+      end
+      older_q[write_slot] <= committed_q & ~commit_onehot;
+    end
+  end
+
+  function automatic logic [Depth-1:0] oldest_of(logic [Depth-1:0] slots,
+                                                 logic [Depth-1:0][Depth-1:0] older);
+    logic [Depth-1:0] found;
+    for (int slot = 0; slot < Depth; slot++) begin
+      found[slot] = slots[slot] && ((older[slot] & slots) == '0);
+    end
+    return found;
+  endfunction
+
+  function automatic logic [SlotWidth-1:0] slot_of(logic [Depth-1:0] onehot);
+    logic [SlotWidth-1:0] found;
+    found = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (onehot[slot]) begin
+        found = found | SlotWidth'(slot);
+      end
+    end
+    return found;
+  endfunction
 
   // PEER BIT AND REQUESTER PORT OF EVERY ROUTED ENTRY
   logic [Depth-1:0] peer_q;
   logic [Depth-1:0][PortIdxWidth-1:0] egress_port_q;
   logic [Depth-1:0] version_q;
+  logic [Depth-1:0] to_hold;  // routed peer entries for a held port
+  logic [Depth-1:0] to_pass;  // routed peer entries that do not count as passable
+  logic [Depth-1:0][MaxPorts-1:0] slot_port;  // routed peer entry's requester port, one-hot
 
   always_ff @(posedge clk_i) begin
     if (wb_valid_i) begin
@@ -183,12 +237,12 @@ module cal_rx_cplq
     end
   end
 
-  // Entries for the parked completion's requester port, which keep their order behind it
-  logic [Depth-1:0] to_hold;
-
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
-      to_hold[slot] = routed_q[slot] && peer_q[slot] && (egress_port_q[slot] == hold_port_i);
+      slot_port[slot] = (routed_q[slot] && peer_q[slot]) ?
+          (MaxPorts'(1) << egress_port_q[slot]) : '0;
+      to_hold[slot] = (slot_port[slot] & hold_ports_i) != '0;
+      to_pass[slot] = (slot_port[slot] & pass_ports_i) != '0;
     end
   end
 
@@ -199,71 +253,78 @@ module cal_rx_cplq
     if (!rst_ni) begin
       passable_q <= 1'b0;
     end else begin
-      passable_q <= |(waiting & routed_q & ~to_hold);
+      passable_q <= |(committed_q & routed_q & ~to_pass);
     end
   end
 
   assign passable_o = passable_q;
 
-  // HEAD PICK
-  // The head is the first waiting slot from the release pointer, past the
-  // routed peer entries for the parked port while they are held. An entry that
-  // is not routed stops the pick, because its requester is not known yet.
-  function automatic logic [SlotWidth:0] first_from(logic [Depth-1:0] slots,
-                                                    logic [SlotWidth-1:0] base);
-    logic [  Depth-1:0] upper;
-    logic [SlotWidth:0] found;
-    upper = slots & ~((Depth'(1) << base) - Depth'(1));
+  // Held ports with an entry among the given slots
+  function automatic logic [MaxPorts-1:0] held_among(
+      logic [Depth-1:0] slots, logic [Depth-1:0][MaxPorts-1:0] ports, logic [MaxPorts-1:0] held);
+    logic [MaxPorts-1:0] found;
     found = '0;
-    for (int slot = Depth - 1; slot >= 0; slot--) begin
+    for (int slot = 0; slot < Depth; slot++) begin
       if (slots[slot]) begin
-        found = {1'b1, SlotWidth'(slot)};
+        found = found | ports[slot];
       end
     end
-    for (int slot = Depth - 1; slot >= 0; slot--) begin
-      if (upper[slot]) begin
-        found = {1'b1, SlotWidth'(slot)};
-      end
-    end
-    return found;
+    return found & held;
   endfunction
 
-  logic [  Depth-1:0] candidates;
-  logic [  Depth-1:0] pickable;
+  // HEAD PICK
+  // The head is the oldest committed entry, past the routed peer entries for
+  // the held ports. An entry that is not routed stops the pick, because its
+  // requester is not known yet. An entry committed in this cycle is the
+  // youngest, so it is picked only when no other entry can be.
+  logic [Depth-1:0] pickable;
+  logic [Depth-1:0] pickable_pop;
+  logic [Depth-1:0] oldest_stay;
+  logic [Depth-1:0] oldest_pop;
+  logic commit_pickable;
   logic [SlotWidth:0] pick_stay;  // with the head
   logic [SlotWidth:0] pick_pop;  // without the head
   logic [SlotWidth:0] head_d;
-  logic               head_passed_d;
-  logic               head_passed_q;  // picked past entries for the held port
+  logic [MaxPorts-1:0] head_passed_d;
+  logic [MaxPorts-1:0] head_passed_q;  // held ports whose entries the pick passed
+
+  assign pickable = committed_q & ~to_hold;
+  assign pickable_pop = pickable & ~pop_onehot;
+  assign commit_pickable = commit_i && !to_hold[write_slot];
+  assign oldest_stay = oldest_of(pickable, older_q);
+  assign oldest_pop = oldest_of(pickable_pop, older_q);
 
   always_comb begin
-    candidates = waiting | (commit_i ? (Depth'(1) << write_slot) : '0);
-    pickable   = candidates;
-    if (hold_i) begin
-      pickable = pickable & ~to_hold;
+    if (pickable != '0) begin
+      pick_stay = {1'b1, slot_of(oldest_stay)};
+    end else begin
+      pick_stay = {commit_pickable, write_slot};
+    end
+    if (pickable_pop != '0) begin
+      pick_pop = {1'b1, slot_of(oldest_pop)};
+    end else begin
+      pick_pop = {commit_pickable, write_slot};
     end
   end
 
-  assign pick_stay = first_from(pickable, release_slot);
-  assign pick_pop  = first_from(pickable & ~(Depth'(1) << head_slot_q), release_slot);
-
   // The head slot moves only at a pop or while the head is not valid, so that
-  // the fence snapshot and the peer check of the issue logic see one entry
-  // A head picked past entries for the held port may turn out, at its
-  // write-back, to be for that port too. It is then not offered, even after the
-  // hold ends, and the pick starts again from the release pointer, so that the
-  // port's completions keep their order. Any waiting entry for the held port
-  // counts as passed, which costs a re-pick at most.
+  // the fence snapshot and the peer check of the issue logic see one entry.
+  // A head picked past entries for a held port may turn out, at its write-back,
+  // to be for that port too. It is then not offered, even after the hold ends,
+  // and the pick starts again, so that the port's completions keep their order.
+  // Any waiting entry for a held port counts as passed, which costs a re-pick
+  // at most.
   always_comb begin
     if (pop_i) begin
       head_d = pick_pop;
-      head_passed_d = hold_i && |(candidates & to_hold & ~(Depth'(1) << head_slot_q));
+      head_passed_d =
+          held_among((committed_q | commit_onehot) & ~pop_onehot, slot_port, hold_ports_i);
     end else if (head_valid_o || head_keep_i) begin
       head_d = {head_some_q, head_slot_q};
       head_passed_d = head_passed_q;
     end else begin
       head_d = pick_stay;
-      head_passed_d = hold_i && |(candidates & to_hold);
+      head_passed_d = held_among(committed_q | commit_onehot, slot_port, hold_ports_i);
     end
   end
 
@@ -271,7 +332,7 @@ module cal_rx_cplq
     if (!rst_ni) begin
       head_some_q   <= 1'b0;
       head_slot_q   <= '0;
-      head_passed_q <= 1'b0;
+      head_passed_q <= '0;
     end else begin
       head_some_q   <= head_d[SlotWidth];
       head_slot_q   <= head_d[SlotWidth-1:0];
@@ -370,7 +431,7 @@ module cal_rx_cplq
       clear_q <= '0;
     end else begin
       for (int slot = 0; slot < Depth; slot++) begin
-        if (waiting[slot] && posted_pop_i && (stamp_q[slot] == posted_pops_next_i)) begin
+        if (committed_q[slot] && posted_pop_i && (stamp_q[slot] == posted_pops_next_i)) begin
           clear_q[slot] <= 1'b1;
         end
       end
@@ -413,25 +474,65 @@ module cal_rx_cplq
 
   // Until it is routed, an entry's requester is not known, so an entry waiting
   // for its route keeps every port that left normal from draining
-  assign unrouted = live_q & ~routed_q;
+  assign unrouted  = live_q & ~routed_q;
   assign busy_to_o = {MaxPorts{|unrouted}};
-  assign live_o = |live_q;
 
   // HEAD
   // A write-back to the head slot is passed straight through to the issue
-  // logic. A head for the held port is not offered while the hold lasts, nor
+  // logic. A head for a held port is not offered while the hold lasts, nor
   // when it was picked past others for that port.
   logic head_wb;
   logic head_routed;
+  logic head_peer;
+  logic [PortIdxWidth-1:0] head_port;
   logic head_to_hold;
 
   assign head_wb = wb_valid_i && (wb_slot_i == head_slot_q);
   assign head_routed = routed_q[head_slot_q] || head_wb;
-  assign head_to_hold = routed_q[head_slot_q] ? to_hold[head_slot_q] :
-      ((wb_route_i.dest == RoutePeer) && (wb_route_i.egress_port == hold_port_i));
-  assign head_valid_o = head_some_q && waiting[head_slot_q] && head_routed &&
-      !(head_to_hold && (hold_i || head_passed_q));
-  assign head_ahead_o = head_slot_q - release_slot;
+  assign head_peer = routed_q[head_slot_q] ? peer_q[head_slot_q] : (wb_route_i.dest == RoutePeer);
+  assign head_port = routed_q[head_slot_q] ? egress_port_q[head_slot_q] : wb_route_i.egress_port;
+  assign head_to_hold = head_peer && (hold_ports_i[head_port] || head_passed_q[head_port]);
+  assign head_valid_o = head_some_q && committed_q[head_slot_q] && head_routed && !head_to_hold;
+
+  // COMMIT INDICES
+  // Each entry keeps the commit count of its commit. The oldest index steps up
+  // by one a cycle while the entry it names has left, so it passes every index
+  // in turn and may lag the queue by a few cycles.
+  logic [Depth-1:0][CountWidth-1:0] seq_q;
+  logic [Indices-1:0] seq_live_q;  // by commit index, the entry is queued
+  logic [CountWidth-1:0] committed_count_q;
+  logic [CountWidth-1:0] oldest_q;
+
+  always_ff @(posedge clk_i) begin
+    if (commit_i) begin
+      seq_q[write_slot] <= committed_count_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_live_q <= '0;
+      committed_count_q <= '0;
+      oldest_q <= '0;
+    end else begin
+      if (commit_i) begin
+        seq_live_q[committed_count_q] <= 1'b1;
+        committed_count_q <= committed_count_q + 1'b1;
+      end
+      if (pop_i) begin
+        seq_live_q[seq_q[head_slot_q]] <= 1'b0;
+      end
+      if ((oldest_q != committed_count_q) && !seq_live_q[oldest_q]) begin
+        oldest_q <= oldest_q + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    count_o = '0;
+    count_o.committed = committed_count_q;
+    count_o.oldest = oldest_q;
+  end
 
   always_comb begin
     head_o = '0;
@@ -441,6 +542,69 @@ module cal_rx_cplq
     head_o.p_stamp = head_body.stamp;
     head_o.posted_clear = clear_q[head_slot_q];
     head_o.stale = routed_q[head_slot_q] ? stale_q[head_slot_q] : wb_stale;
+    head_o.cpl_seq = seq_q[head_slot_q];
+  end
+
+  // RELEASE
+  // Payload credits and beats of every slot, returned when it leaves
+  logic [Depth-1:0][SlotCreditWidth-1:0] credits_q;
+  logic [Depth-1:0][ RxDataPtrWidth-1:0] last_ptr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      credits_q[write_slot] <= SlotCreditWidth'(alloc_credits_i);
+    end
+    if (commit_i) begin
+      last_ptr_q[write_slot] <= commit_last_ptr_i;
+    end
+  end
+
+  assign release_o = pop_i;
+  assign release_credits_o = 12'(credits_q[head_slot_q]);
+  assign release_data_o = pop_i && (credits_q[head_slot_q] != '0);
+  assign release_first_o = head_body.data_ptr;
+  assign release_last_o = last_ptr_q[head_slot_q];
+
+  // HEADER CREDIT GUARD
+  // The partner can commit one entry for each header credit it holds, so the
+  // indices in use from the oldest on, plus those credits, must stay below the
+  // index range. A header credit that would pass that is withheld and returned
+  // once the oldest index has moved on. Normally the oldest index trails the
+  // commits by a few entries and nothing is withheld. A completion held for a
+  // port without credits keeps its index, so the guard takes effect only after
+  // about Indices - 2 x Depth completions have passed it.
+  logic [CreditWidth-1:0] withheld_q;
+  logic [CreditWidth-1:0] live_count;
+  logic [CountWidth:0] in_use;
+  logic [CountWidth+1:0] span;
+  logic credit_back;
+
+  always_comb begin
+    live_count = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      live_count = live_count + CreditWidth'(live_q[slot]);
+    end
+  end
+
+  // Credits at the partner, at most Depth less the live slots and the withheld credits
+  assign in_use = {1'b0, committed_count_q - oldest_q};
+  assign span = (CountWidth + 2)'(in_use) + (CountWidth + 2)'(Depth) -
+      (CountWidth + 2)'(live_count) - (CountWidth + 2)'(withheld_q);
+  assign credit_back = (pop_i || (withheld_q != '0)) && (span < (CountWidth + 2)'(Indices - 1));
+  assign release_hdr_o = credit_back;
+
+  // The port is not drained until its indices have caught up and every header
+  // credit is back, so that the initial credits of its next link up are exact
+  assign live_o = (live_q != '0) || (in_use != '0) || (withheld_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      withheld_q <= '0;
+    end else if (pop_i && !credit_back) begin
+      withheld_q <= withheld_q + 1'b1;
+    end else if (!pop_i && credit_back) begin
+      withheld_q <= withheld_q - 1'b1;
+    end
   end
 
   // CAM TABLE USE
@@ -456,43 +620,52 @@ module cal_rx_cplq
     end
   end
 
-
   // ASSERTIONS
-  // Entries between the release pointer and the head
-  logic [Depth-1:0] older;
+  // Only entries for held ports are passed, and the entries for one requester
+  // port keep their order
+  logic [Depth-1:0] older_than_head;
+  logic [Depth-1:0] same_port_as_head;
+
+  assign older_than_head = older_q[head_slot_q] & committed_q;
 
   always_comb begin
     for (int slot = 0; slot < Depth; slot++) begin
-      if (release_slot <= head_slot_q) begin
-        older[slot] = (SlotWidth'(slot) >= release_slot) && (SlotWidth'(slot) < head_slot_q);
-      end else begin
-        older[slot] = (SlotWidth'(slot) >= release_slot) || (SlotWidth'(slot) < head_slot_q);
-      end
+      same_port_as_head[slot] = routed_q[slot] && peer_q[slot] && head_peer &&
+          (egress_port_q[slot] == head_port);
     end
   end
 
-  // Only entries for the parked port are passed, and those keep their order
   `CAL_ASSERT(cplq_pop_valid, pop_i |-> head_valid_o)
-  `CAL_ASSERT(cplq_pass_only_held, pop_i |-> ((waiting & older & ~to_hold) == '0))
-  `CAL_ASSERT(cplq_held_in_order, pop_i && head_to_hold |-> ((waiting & older) == '0))
-  `CAL_ASSERT(cplq_hold_skips, head_valid_o && hold_i |-> !head_to_hold)
-  `CAL_ASSERT(cplq_hold_port_stable, hold_i && $past(hold_i) |-> $stable(hold_port_i))
+  `CAL_ASSERT(cplq_pass_only_held, pop_i |-> ((older_than_head & ~to_pass) == '0))
+  `CAL_ASSERT(cplq_held_in_order, pop_i |-> ((older_than_head & same_port_as_head) == '0))
+  `CAL_ASSERT(cplq_hold_skips, head_valid_o |-> !(head_peer && hold_ports_i[head_port]))
+  `CAL_ASSERT(cplq_hold_passable, (hold_ports_i & ~pass_ports_i) == '0)
   `CAL_ASSERT(cplq_keep_valid, head_keep_i && !pop_i |-> head_valid_o)
-  `CAL_ASSERT(cplq_release_committed, release_now |-> committed_q[release_slot])
   `CAL_ASSERT(cplq_no_overrun, alloc_i |-> !live_q[write_slot])
   `CAL_ASSERT(cplq_commit_live, commit_i |-> (live_q[write_slot] || alloc_i))
-  `CAL_ASSERT(cplq_take_live, take_i |-> (live_q[route_slot] || alloc_i))
+  `CAL_ASSERT(cplq_take_live, take_i |-> (live_q[take_slot_o] || alloc_i))
   `CAL_ASSERT(cplq_wb_live, wb_valid_i |-> live_q[wb_slot_i] && !routed_q[wb_slot_i])
   `CAL_ASSERT_KNOWN(cplq_head_known, head_o.hdr, head_valid_o)
-  `CAL_ASSERT(cplq_not_full, commit_i |-> ((write_q - release_q) < (SlotWidth + 1)'(Depth)))
   `CAL_ASSERT(cplq_credits_fit, alloc_i |-> (alloc_credits_i <= 12'd256))
+  `CAL_ASSERT(cplq_route_order_fits, (arrival_write_q - arrival_take_q) <= (SlotWidth + 1)'(Depth))
+  // The indices from the oldest one to the last that the partner's credits allow fit the range
+  `CAL_ASSERT(cplq_indices_fit, 32'(span) <= Indices)
+  `CAL_ASSERT(cplq_withheld_bound, 32'(withheld_q) + 32'(live_count) <= Depth)
+  `CAL_COVER(cplq_cover_pass, pop_i && (older_than_head != '0))
+  `CAL_COVER(cplq_cover_withhold, pop_i && !credit_back)
 
-  // Each waiting entry is at most one posted queue ahead of the pop count
   for (genvar slot = 0; slot < Depth; slot++) begin : gen_slot
     logic [StampWidth-1:0] ahead;
+    logic [CountWidth-1:0] index_ahead;
     assign ahead = stamp_q[slot] - posted_pops_i;
-    `CAL_ASSERT(cplq_stamp_ahead,
-                waiting[slot] && !clear_q[slot] |-> (ahead != '0) && (32'(ahead) <= RxPostedHdrs))
+    assign index_ahead = seq_q[slot] - oldest_q;
+    // Each waiting entry is at most one posted queue ahead of the pop count
+    `CAL_ASSERT(
+        cplq_stamp_ahead,
+        committed_q[slot] && !clear_q[slot] |-> (ahead != '0) && (32'(ahead) <= RxPostedHdrs))
+    `CAL_ASSERT(cplq_index_queued,
+                committed_q[slot] |-> (index_ahead < (committed_count_q - oldest_q)) &&
+                seq_live_q[seq_q[slot]])
   end
 
 endmodule

@@ -29,7 +29,8 @@ module cal_rx_credit
     // verilator lint_off UNUSEDSIGNAL
     input  logic       [           2:0]       pop_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                              cpl_release_i,
+    input  logic                              cpl_release_i,      // payload credits return
+    input  logic                              cpl_hdr_release_i,  // one header credit returns
     input  logic       [          11:0]       cpl_credits_i,
     input  logic                              syn_release_i,
     output logic       [ClassCodes-1:0][ 7:0] hdr_free_o,
@@ -72,7 +73,7 @@ module cal_rx_credit
     released.ph = 8'(p_release_i);
     released.pd = p_release_i ? posted_release_credits : '0;
     released.nph = 8'(pop_i[ClassNonPosted]) + 8'(syn_release_i);
-    released.cplh = 8'(cpl_release_i);
+    released.cplh = 8'(cpl_hdr_release_i);
     released.cpld = cpl_release_i ? cpl_credits_i : '0;
 
     // TLPs consumed without a commit return their credits at the last beat

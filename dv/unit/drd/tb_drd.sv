@@ -750,7 +750,7 @@ module tb_drd;
   function automatic void drive_chk(int unsigned q);
     peer_cpl_chk_t chk;
     chk = chk_q[q][0];
-    chk.seq = cpl_count[q].popped + RxCplCountWidth'(chk_ahead[q][0]);
+    chk.seq = cpl_count[q].oldest + RxCplCountWidth'(chk_ahead[q][0]);
     peer_chk[q] <= chk;
   endfunction
 
@@ -1498,11 +1498,11 @@ module tb_drd;
     cpl_count[Target].committed <= cpl_count[Target].committed + 1'b1;
     queue_chk(Target, Requester, 253, 16, 1'b0, 1'b0);
     wait_cycles(8);
-    cpl_count[Target].popped <= cpl_count[Target].popped + 1'b1;
+    cpl_count[Target].oldest <= cpl_count[Target].oldest + 1'b1;
     @(posedge clk);
     queue_chk(Target, Requester, 253, 16, 1'b1, 1'b1);
     wait_cycles(8);
-    cpl_count[Target].popped <= cpl_count[Target].popped + 1'b1;
+    cpl_count[Target].oldest <= cpl_count[Target].oldest + 1'b1;
     wait_idle("completion queued through the end of the quarantine");
     $display("held quarantine: the old completion was refused and the new read's accepted");
   endtask
@@ -1510,7 +1510,7 @@ module tb_drd;
   // QUARANTINE HELD WHILE A LATER COMPLETION PASSES
   // As above, but the old completion waits in the target's queue while the new
   // read's completion, committed after the end of the quarantine, passes it. The
-  // new one must be accepted although the pop count has not reached the mark,
+  // new one must be accepted although the oldest index has not reached the mark,
   // and the old one refused when it leaves after it.
   task automatic run_held_quarantine_passed();
     localparam int unsigned Requester = 5;
@@ -1534,7 +1534,10 @@ module tb_drd;
     wait_cycles(8);
     queue_chk(Target, Requester, 252, 16, 1'b0, 1'b0);
     wait_cycles(8);
-    cpl_count[Target].popped <= cpl_count[Target].popped + 2'd2;
+    // Both completions have left, and the oldest index steps by one a cycle
+    cpl_count[Target].oldest <= cpl_count[Target].oldest + 1'b1;
+    @(posedge clk);
+    cpl_count[Target].oldest <= cpl_count[Target].oldest + 1'b1;
     wait_idle("completion passing one queued through the end of the quarantine");
     $display("held quarantine: a later completion passed the refused one and was accepted");
   endtask
@@ -1612,11 +1615,11 @@ module tb_drd;
       cpl_count[Target].committed <= cpl_count[Target].committed + 1'b1;
       queue_chk(Target, Requester, tag, 16, !dropped, !dropped);
       wait_cycles(8);
-      cpl_count[Target].popped <= cpl_count[Target].popped + 1'b1;
+      cpl_count[Target].oldest <= cpl_count[Target].oldest + 1'b1;
       @(posedge clk);
       queue_chk(Target, Requester, tag, 16, dropped, dropped);
       wait_cycles(8);
-      cpl_count[Target].popped <= cpl_count[Target].popped + 1'b1;
+      cpl_count[Target].oldest <= cpl_count[Target].oldest + 1'b1;
       wait_idle($sformatf("late completion %0d cycles from the end of the quarantine", offset));
     end
     $display("quarantine end: completions up to the ending tick refused, later ones taken");

@@ -69,7 +69,8 @@ module tb_order;
   rx_data_rd_t dwr_rd;
   logic p_release;
   logic [DataWidth-1:0] p_data;
-  rx_data_rd_t cpl_rd;
+  rx_cpl_rd_t cpl_rd;
+  logic [RxDataPtrWidth-1:0] cpl_rd_prev;  // completion RAM beat of the last read
   logic [DataWidth-1:0] cpl_data;
   logic host_wr_valid;
   logic host_wr_ready;
@@ -121,8 +122,11 @@ module tb_order;
   logic [NumPorts-1:0] ingress_busy_to;
   // The queue model keeps its completions in order, so none waits to pass
   logic cpl_pass = 1'b0;
-  logic cpl_hold;
-  logic [PortIdxWidth-1:0] cpl_hold_port;
+  // Read by the completion queue only, which this bench does not hold
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MaxPorts-1:0] cpl_hold_ports;
+  logic [MaxPorts-1:0] cpl_pass_ports;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cpl_keep;
   logic cpl_park;
   intx_update_t intx;
@@ -149,8 +153,8 @@ module tb_order;
       .cpl_rd_o        (cpl_rd),
       .cpl_data_i      (cpl_data),
       .cpl_pass_i      (cpl_pass),
-      .cpl_hold_o      (cpl_hold),
-      .cpl_port_o      (cpl_hold_port),
+      .cpl_hold_ports_o(cpl_hold_ports),
+      .cpl_pass_ports_o(cpl_pass_ports),
       .cpl_keep_o      (cpl_keep),
       .cpl_park_o      (cpl_park),
       .host_wr_valid_o (host_wr_valid),
@@ -499,8 +503,11 @@ module tb_order;
     end else if (p_rd.en) begin
       p_data <= posted_ram[32'(p_rd.addr)%PostedBeats];
     end
+    // The bench keeps each completion's beats in consecutive addresses, so a
+    // followed beat is the one after the last read
     if (cpl_rd.en) begin
-      cpl_data <= cpl_ram[32'(cpl_rd.addr)%CplBeats];
+      cpl_rd_prev <= cpl_rd.follow ? cpl_rd_prev + 1'b1 : cpl_rd.addr;
+      cpl_data <= cpl_ram[32'(cpl_rd.follow ? cpl_rd_prev + 1'b1 : cpl_rd.addr)%CplBeats];
     end
     if (rst_n) begin
       if (p_rd.en && dwr_rd.en) begin

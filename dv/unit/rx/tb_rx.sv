@@ -69,7 +69,7 @@ module tb_rx;
   logic p_release = 1'b0;
   rx_data_rd_t p_rd = '0;
   logic [DataWidth-1:0] p_data;
-  rx_data_rd_t cpl_rd = '0;
+  rx_cpl_rd_t cpl_rd = '0;
   logic [DataWidth-1:0] cpl_data;
   logic [1:0] cam_inuse;
   err_report_t err;
@@ -88,6 +88,12 @@ module tb_rx;
   logic [RxCplCountWidth-1:0] cpl_pops_seen = '0;
   logic cpl_hold = 1'b0;
   logic [PortIdxWidth-1:0] cpl_hold_port = '0;
+  logic [MaxPorts-1:0] cpl_hold_ports;
+  logic [MaxPorts-1:0] cpl_pass_ports;
+  logic [RxCplCountWidth-1:0] cpl_pops_before;  // pops seen up to the cycle before
+
+  assign cpl_hold_ports = cpl_hold ? (MaxPorts'(1) << cpl_hold_port) : '0;
+  assign cpl_pass_ports = MaxPorts'(1) << cpl_hold_port;
   logic cpl_passable;
   logic cpl_passing = 1'b0;  // pops leave out of order, the count follows the releases
   logic div_valid;
@@ -145,8 +151,8 @@ module tb_rx;
       .busy_to_o       (busy_to),
       .busy_o          (rx_busy),
       .cpl_count_o     (cpl_count),
-      .cpl_hold_i      (cpl_hold),
-      .cpl_hold_port_i (cpl_hold_port),
+      .cpl_hold_ports_i(cpl_hold_ports),
+      .cpl_pass_ports_i(cpl_pass_ports),
       .cpl_head_keep_i (issue_busy[ClassCpl]),
       .cpl_passable_o  (cpl_passable),
       .cycles_i        (time_count),
@@ -155,16 +161,19 @@ module tb_rx;
       .ptm_rx_o        (ptm_rx)
   );
 
-  // Completion queue counts: pops follow pop_i a cycle later, and every
-  // committed completion has been popped once the queues drain
+  // Completion queue counts: while completions leave in order, the oldest
+  // index follows pop_i two cycles later, and every committed completion has
+  // left once the queues drain
   always @(posedge clk) begin
     if (!rst_n) begin
       cpl_pops_seen <= '0;
+      cpl_pops_before <= '0;
     end else begin
-      if (!cpl_passing && (cpl_count.popped != cpl_pops_seen)) begin
-        fail($sformatf("completion pop count %0d, %0d pops seen", cpl_count.popped, cpl_pops_seen));
+      if (!cpl_passing && (cpl_count.oldest != cpl_pops_before)) begin
+        fail($sformatf("oldest completion index %0d, %0d pops seen", cpl_count.oldest, cpl_pops_before));
       end
-      cpl_pops_seen <= cpl_passing ? cpl_count.popped : cpl_pops_seen + RxCplCountWidth'(pop[ClassCpl]);
+      cpl_pops_seen <= cpl_passing ? cpl_count.oldest : cpl_pops_seen + RxCplCountWidth'(pop[ClassCpl]);
+      cpl_pops_before <= cpl_passing ? cpl_count.oldest : cpl_pops_seen;
     end
   end
 
@@ -750,7 +759,7 @@ module tb_rx;
             if (cls == ClassPosted) begin
               p_rd = '{en: 1'b1, addr: entry.data_ptr + RxDataPtrWidth'(beat)};
             end else begin
-              cpl_rd = '{en: 1'b1, addr: entry.data_ptr + RxDataPtrWidth'(beat)};
+              cpl_rd = '{en: 1'b1, follow: (beat != 0), addr: entry.data_ptr};
             end
             @(negedge clk);
             p_rd   = '0;
@@ -954,9 +963,9 @@ module tb_rx;
     if (head_valid != '0) begin
       fail($sformatf("%s: heads left valid %b", where, head_valid));
     end
-    if (cpl_count.committed != cpl_count.popped) begin
+    if (cpl_count.committed != cpl_count.oldest) begin
       fail($sformatf("%s: %0d completions committed, %0d popped (modulo %0d)", where,
-                     cpl_count.committed, cpl_count.popped, 2 * RxCplHdrs));
+                     cpl_count.committed, cpl_count.oldest, 2 * RxCplHdrs));
     end
     check_credit_balance(where);
     $display("%s: done at cycle %0d", where, cycle);
@@ -1397,7 +1406,7 @@ module tb_rx;
     class_hold = 3'b100;
     repeat (4) @(negedge clk);
     cpl_passing = 1'b1;
-    popped_before = cpl_count.popped;
+    popped_before = cpl_count.oldest;
     parked = cpl_hdr(dev_rid(PortIndex), dev_rid(HoldPort), 8'h60, 16);
     held = cpl_hdr(dev_rid(PortIndex), dev_rid(HoldPort), 8'h61, 4);
     passing[0] = cpl_hdr(dev_rid(PortIndex), cpu_requester, 8'h62, 4);
@@ -1436,9 +1445,9 @@ module tb_rx;
       fail($sformatf("only completions for port %0d wait: head valid %0d header %h, others %0d",
                      HoldPort, head_valid[ClassCpl], head[ClassCpl].hdr, cpl_passable));
     end
-    if (cpl_count.popped != popped_before) begin
+    if (cpl_count.oldest != popped_before) begin
       fail($sformatf("pop count moved from %0d to %0d past a parked completion", popped_before,
-                     cpl_count.popped));
+                     cpl_count.oldest));
     end
 
     // The parked completion and the one behind it leave in order
@@ -1447,15 +1456,15 @@ module tb_rx;
     @(negedge clk);
     pop_cpl_head(parked, popped_before, "parked completion");
     repeat (6) @(negedge clk);
-    if (cpl_count.popped != popped_before + RxCplCountWidth'(3)) begin
+    if (cpl_count.oldest != popped_before + RxCplCountWidth'(3)) begin
       fail($sformatf("pop count %0d after the parked completion left, expected %0d",
-                     cpl_count.popped, popped_before + RxCplCountWidth'(3)));
+                     cpl_count.oldest, popped_before + RxCplCountWidth'(3)));
     end
     pop_cpl_head(held, popped_before + 3, "completion behind the parked one");
     repeat (6) @(negedge clk);
-    if (cpl_count.popped != popped_before + RxCplCountWidth'(6)) begin
+    if (cpl_count.oldest != popped_before + RxCplCountWidth'(6)) begin
       fail($sformatf("pop count %0d after every completion left, expected %0d",
-                     cpl_count.popped, popped_before + RxCplCountWidth'(6)));
+                     cpl_count.oldest, popped_before + RxCplCountWidth'(6)));
     end
     cpl_passing = 1'b0;
     class_hold = '0;
