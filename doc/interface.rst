@@ -198,6 +198,9 @@ starts a new 32-byte beat. With N headers and D data credits the worst case
 needs (D + N) / 2 beats, which is exactly the buffer size for both classes.
 
 Credits of a queued TLP are released when it leaves the receive queue.
+Completions leave their queue in any order and release their credits as
+they leave, apart from the header credits held back as "Ports without
+credits" states.
 Credits of every TLP consumed without being queued (a dropped TLP, a
 message handled on receipt, or the payload of a non-posted request that is
 answered with UR) are released at its last beat. A TLP that arrives beyond
@@ -493,7 +496,9 @@ When port q is contained:
   that its route pipeline took before the first drained cycle), every peer
   write of another port routed to q while q was normal has reached q's
   egress queues and been discarded, q's posted TLPs committed before the
-  trigger have been issued, and q's egress queues are empty.
+  trigger have been issued, and q's egress queues are empty. q's receive
+  completion queue must also have every completion header credit back,
+  which can take up to 256 cycles after its last completion left.
   There is no fixed drain time.
 * Software releases a drained port and ``link_disable_o[q]`` drops in the
   next cycle. If ``link_up_i[q]`` is high when the release is written, the
@@ -732,16 +737,20 @@ Below, p is any other port, and a TLP of p is one that p received.
          completion of p to one of q's requesters that waits for room in
          q's completion queue. These include every later completion with
          its transaction ID and every later completion of the same read.
-       * Every later completion of p while p's receive completion queue is
-         full (32 completions or 4 KB of payload), counting the completions
-         for q that wait and those that passed them, because p returns
-         completion credits in arrival order.
-       * Every later completion of p, while p holds one such completion
-         for q and another completion of p waits for room at a second port
-         that is stuck at the same time, until that second port is not
-         normal.
+       * Every later completion of p while the completions of p that wait
+         for q, and for other ports stuck at the same time, fill p's
+         receive completion queue (32 completions or 128 beats of
+         payload). Completions that pass them return their credits as
+         they leave, so they count only while they are queued.
+       * Every later completion of p once 254 completions of p have been
+         committed since the oldest completion of p that waits for q. The
+         queue numbers its completions modulo 256, and it holds back
+         completion header credits before a number could be in use twice.
+         No credit is held back before 224 have been committed.
      - Posted and non-posted TLPs of every port, q included. Other
-       completions received by p. CPU requests to every port.
+       completions received by p, also while another port is stuck at
+       the same time and p holds completions for it. CPU requests to
+       every port.
 
 In every case the CAM commit status can stay busy until q is not normal,
 because TLPs routed under the old table wait in the receive queues, and a
