@@ -108,14 +108,14 @@ popped or dropped by a flush. A completion that waited in a receive queue
 while its requester port was not normal reaches the issue logic marked as
 stale (``rx_entry_t.stale``) and is dropped as unexpected without a check.
 
-``cal_rx`` counts the completions its port commits to and releases from its
-completion queue and gives both counts to ``cal_drd`` on ``cpl_count``
-(``rx_cpl_count_t``, modulo twice the queue depth). Slots are released in
-commit order, also when completions pass a parked one. A completion is in the
+``cal_rx`` gives ``cal_drd`` two commit indices of its completion queue on
+``cpl_count`` (``rx_cpl_count_t``, modulo 256): the count of commits, and
+the index of the oldest completion still queued, which steps by one a cycle
+as completions leave in any order. A completion is in the
 commit count two cycles after its last beat at ``link_rx_i``, so a
 quarantine record reads its target's counts two cycles after the tick that
 ends its period. If the queue is not empty then, the record keeps the
-commit count and is held until the release count reaches it. Each peer
+commit count and is held until the oldest index reaches it. Each peer
 check carries the completion's commit index (``peer_cpl_chk_t.seq``). The
 slot update stage refuses a completion that matches a live record, or a
 held record whose kept count is above the completion's commit index, so

@@ -18,8 +18,12 @@ File                                  Contents
 ``rtl/rx/cal_rx_hdrq.sv``             header queue of the posted and non-posted
                                       classes, entries in register files, with the
                                       peer target compare of the non-posted queue
-``rtl/rx/cal_rx_cplq.sv``             completion queue, with the pass of a parked
-                                      completion and the stale requester marks
+``rtl/rx/cal_rx_cplq.sv``             completion queue, whose entries leave in any
+                                      order, with the pass of parked completions,
+                                      the commit indices and the stale requester
+                                      marks
+``rtl/rx/cal_rx_beat_list.sv``        linked free list of the completion payload
+                                      beats
 ``rtl/rx/cal_rx_syn.sv``              UR completion requests and their queue
 ``rtl/rx/cal_rx_credit.sv``           credit counters and the credit return
 ``rtl/rx/cal_rx.sv``                  input register, checks, route order and its header
@@ -330,23 +334,48 @@ relaxed: a completion passes completions with other transaction IDs, and
 the completions of one split read and of one transaction ID keep their
 order, because they all go to the same requester port.
 
-The queue keeps its circular slots and its circular data RAM. A pop no
-longer frees its slot. It sets the slot's left bit, and a release pointer
-frees the oldest slot once it has left, one a cycle, returning the slot's
-header credit and the payload credits kept for it since its sop. A
-completion that passed a waiting one therefore returns its credits only
-when the waiting one has left. The partner can send at most the rest of
-the queue (32 headers and 128 beats, less the waiting completions) past it.
+A completion leaves its queue in any order and frees what it holds at its
+pop, so completions that pass a waiting one return their credits at once:
 
-The head is the first slot from the release pointer that is committed and
-not left. While the issue logic holds a port (``hold_i`` and
-``hold_port_i``), routed peer entries for that port are skipped. The pick is
-registered, and the head slot moves only at a pop or while the head is not
-valid, so the fence snapshot and the peer check always see one entry. The
-body and route register files are read at the next head slot, with a bypass
-for a write to that slot in the same cycle. ``passable_o`` tells the issue
-logic, one cycle late, that a routed entry that is not for the held port
-waits.
+* Slots. A TLP takes the lowest free slot at its start beat and keeps it to
+  its commit or cancel. A small ring of slot numbers in arrival order gives
+  the route pipeline its next slot to take.
+* Payload beats. The 128 beats of the completion RAM form a linked list
+  (``cal_rx_beat_list``, 7-bit links in flops). A TLP takes beats from the
+  head of the free list as its data beats arrive, so its own beats are
+  linked in order. A cancelled TLP puts its beats back ahead of the head,
+  and a completion that leaves appends its beats behind the tail, both in
+  one cycle. When the list runs empty, the tail register keeps the last beat
+  taken, so the next beats appended are linked behind it. The issue logic
+  reads the first beat of a completion at its data pointer and every later
+  beat by following the link of the beat read before (``rx_cpl_rd_t``).
+* Credits. The payload credits return at the pop. The header credit
+  returns at the pop too, unless the commit index guard below holds it
+  back.
+
+The head is the oldest committed entry by an age matrix (a bit per pair of
+slots, written at each commit), past the routed peer entries whose
+requester port the issue logic holds (``hold_ports_i``). An entry committed
+in the same cycle is the youngest and is picked only when nothing else can
+be. The pick is registered, and the head slot moves only at a pop or while
+the head is not valid, so the fence snapshot and the peer check always see
+one entry. The body and route register files are read at the next head
+slot, with a bypass for a write to that slot in the same cycle.
+``passable_o`` tells the issue logic, one cycle late, that a routed entry
+waits that is not for a port of ``pass_ports_i`` (the held ports and the
+port of the completion in service).
+
+Each entry keeps its commit index, the commit count at its commit, modulo
+256. The oldest index (``cpl_count.oldest``) steps up by one a cycle while
+the entry it names has left, so it passes every index in turn and trails
+the queue by a few cycles. The indices in use, from the oldest to the last
+one that the partner's header credits allow, must stay below 256. A header
+credit that would break this is held back and returned once the oldest
+index has moved on. Nothing is held back while completions leave in about
+their arrival order. A completion that waits for a port without room keeps
+the oldest index, so the guard takes effect after about 224 completions
+have passed it. The port is not drained until the oldest index has caught
+up and every held credit is back, so its next initial credits are exact.
 
 The issue logic parks a peer completion that the push engine hands back.
 It keeps the peer check's accept and the requester port, asks the queue to
@@ -356,13 +385,11 @@ and the next head for that port is the parked completion, which goes
 straight back to the push engine without a second check. The engine hands
 a completion back while a posted or non-posted TLP or a passable
 completion waits, so a parked completion alone keeps its offer until its
-queue takes it. One completion is parked at a time. A second peer
-completion that is handed back while one is parked is offered again from
-the head, as before the park, so a port with two requester ports out of
-room holds its later completions until the second of them is contained. A
-parked completion stays parked until its start beat is taken, so a
-hand-back after it was offered again parks it once more without a new
-slot reference.
+queue takes it. One completion is parked per requester port, each with
+its own retry count, so two requester ports out of room hold only their
+own completions. A parked completion stays parked until its start beat is
+taken, so a hand-back after it was offered again parks it once more
+without a new slot reference.
 
 Reordering peer completions touches three other mechanisms, each of which
 we checked:
@@ -370,19 +397,21 @@ we checked:
 * The egress side gives each peer completion of an ingress port the slot
   reference at the head of that port's reference FIFO, filled in peer check
   order. A parked completion takes its reference out of the FIFO into a
-  register of its port (``ing_cpl_park_i``) and gets it back at its start
-  beat, which the egress side tells by its requester port. Every other
+  register of its port and requester port (``ing_cpl_park_i``) and gets it
+  back at its start beat, which the egress side tells by its requester
+  port. Every other
   completion of the port is checked and started in the same order, so the
   FIFO order holds for them. At a park the FIFO holds exactly the parked
   completion's reference, which ``egr_park_one`` asserts.
 * The read unit's held quarantine records compared the pop count with the
   commit count kept at the quarantine's end, which says whether the head was
   committed before that end only while completions leave in order. Each
-  head now carries its commit index (``cpl_seq``, the release count plus its
-  distance from the release pointer), the peer check passes it on, and a
+  head now carries its commit index (``cpl_seq``), the peer check passes it
+  on, and a
   held record refuses a completion whose index lies before the kept count.
-  The pop count is the release count, so a held record still ends only once
-  every completion committed before its end has left.
+  The oldest index reaches the kept count only once every completion
+  committed before it has left, and it steps by one, so the record's end
+  test is an equality.
 * Stale marks and posted stamps are kept per entry and read at the head,
   so they hold in any order. The parked completion is not checked again, so
   a stale mark that it gets while parked is not read, and the egress side

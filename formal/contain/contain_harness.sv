@@ -19,8 +19,8 @@ module contain_harness
     input logic                        tx_stall_i,
     input logic                        release_i,
     input logic                        busy_i,
-    input logic                        cpl_hold_i,
-    input logic         [PortIdxWidth-1:0] cpl_hold_port_i,
+    input logic         [MaxPorts-1:0] cpl_hold_ports_i,
+    input logic         [MaxPorts-1:0] cpl_pass_ports_i,
     input logic                        cpl_head_keep_i
 );
 
@@ -86,8 +86,8 @@ module contain_harness
       .np_held_i       (np_held_i),
       .np_head_doom_o  (np_head_doom),
       .np_head_skip_o  (np_head_skip),
-      .cpl_hold_i      (cpl_hold_i),
-      .cpl_hold_port_i (cpl_hold_port_i),
+      .cpl_hold_ports_i(cpl_hold_ports_i),
+      .cpl_pass_ports_i(cpl_pass_ports_i),
       .cpl_head_keep_i (cpl_head_keep_i),
       .cpl_passable_o  (cpl_passable),
       .busy_to_o       (busy_to),
