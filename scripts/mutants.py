@@ -450,6 +450,8 @@ def draw(args):
         for path in sorted(listing.split()):
             if not path.endswith(".sv") or generated(git_show(args.rev, path)):
                 continue
+            if args.files and path not in args.files:
+                continue
             test = test_of(path)
             if path not in test_files(test):
                 print("not in its unit test, left out: %s (dv/unit/%s)" % (path, test))
@@ -833,6 +835,8 @@ def main():
     draw_args.add_argument("--add", action="store_true")
     draw_args.add_argument("--since", default="",
                            help="draw only from lines added or changed since this commit")
+    draw_args.add_argument("--file", dest="files", action="append", default=[],
+                           help="draw only from this file of the units, may be repeated")
     draw_args.add_argument("--class", dest="klass", default="both", choices=("both",) + CLASSES)
     draw_args.add_argument("units", nargs="+")
 
