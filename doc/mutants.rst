@@ -23,7 +23,11 @@ keep every id used once. A draw over the lines added or changed for the PTM
 root then added ``m37`` to ``m46``, five in control logic and five in data
 logic (see The draw for the PTM root), so the table held 41 rows, 20 of
 them in control logic. ``m45`` has left it since (see The draw for the PTM
-root), so it holds 40 rows, 19 of them in control logic. It is committed as drawn, before any run. Afterwards only the ``status`` column
+root), so it held 40 rows, 19 of them in control logic. A draw over the
+lines that the rewrite of the receive completion queue added then added
+``m47`` to ``m54``, four in control logic and four in data logic (see The
+draw for the completion queue), so the table holds 48 rows, 23 of them in
+control logic. It is committed as drawn, before any run. Afterwards only the ``status`` column
 changes, when a survivor is proved equivalent or waived. A row leaves the
 table only when its mutant does not build or its line is gone from the RTL. A
 later draw only adds rows, with new ids. When a line moves unchanged into
@@ -485,6 +489,135 @@ miter with PDR proves the outputs of ``cal_ptm`` equal from reset at the
 small build's two ports (``--parameter Build=BuildSmall``), and the row is
 now equivalent (see Equivalence proofs).
 
+The draw for the completion queue
+---------------------------------
+
+The eight rows ``m47`` to ``m54`` were drawn from commit ``529afb8`` over the
+lines that the rewrite of the receive completion queue added or changed in
+``cal_rx_cplq.sv`` and the new ``cal_rx_beat_list.sv``, with the table's
+seed. ``245051a`` is the last commit before the rewrite::
+
+    python3 scripts/mutants.py draw --add --seed calamine-rc-mutants-1 \
+      --rev 529afb8 --since 245051a --file rtl/rx/cal_rx_cplq.sv \
+      --file rtl/rx/cal_rx_beat_list.sv --count 8 rx
+
+``--file`` keeps a draw to the named files of its units. Without it the few
+lines that the rewrite changed in ``cal_rx.sv`` and ``cal_rx_credit.sv``
+would have been candidates too. ``dv/unit/rx/files.f`` did not list
+``cal_rx_beat_list.sv`` after the rewrite, so the rx test did not compile
+and the draw would have left the file out. It was added to the list before
+the draw. The candidate lines and drawn rows were:
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - control lines
+     - data lines
+     - rows
+   * - ``cal_rx_cplq.sv``
+     - 53
+     - 55
+     - ``m50`` to ``m54``
+   * - ``cal_rx_beat_list.sv``
+     - 29
+     - 27
+     - ``m47`` to ``m49``
+
+The table was committed before the first run. The rows were run with ``m25``
+(``scripts/mutants.py run --jobs 1 --rev 141aace --ids m25 m47 ... m54``).
+The unchanged rx test fails at that commit, so every row failed as
+``baseline-fails``. The assertion ``cplq_route_order_fits`` of
+``cal_rx_cplq`` fires in ``test_cpl_pass``. When the route pipeline takes a
+completion in the cycle that it starts, the take pointer is one ahead of
+the arrival pointer until the commit, and their difference wraps.
+
+To see what the bench catches, the same rows were run on a copy of the tree
+of ``141aace`` under ``build/``, in which the assertion adds
+``current_taken_q`` to the difference. There the rx test passed unchanged
+with seeds 1 and 2, and the rows gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - outcome on the copy
+   * - ``m25``
+     - posted payload write pointer set to zero
+     - killed
+   * - ``m47``
+     - reset value of the first beat of the TLP in reception set to 1
+     - survived, and proved equivalent (below)
+   * - ``m48``
+     - reset value of the free list's tail set to beat 0
+     - killed
+   * - ``m49``
+     - take of a free beat inverted
+     - killed
+   * - ``m50``
+     - open write slot kept for one cycle after the start only
+     - survived
+   * - ``m51``
+     - take of the TLP in reception inverted
+     - survived
+   * - ``m52``
+     - oldest commit index output set to all ones
+     - killed
+   * - ``m53``
+     - indices in use counted from zero instead of the oldest index
+     - killed
+   * - ``m54``
+     - indices in use cut to six bits in the header credit guard
+     - survived
+
+These outcomes are not those of a committed tree, and every row stays to be
+run again once the rx test passes unchanged.
+
+``m47`` (``cal_rx_beat_list.sv`` line 58, reset value of ``first_q`` set to 1)
+  ``first_q`` is read only when a cancel gives the beats of the TLP in
+  reception back, which needs ``taken_q``. The first take after reset, or
+  after a commit or cancel, loads ``first_q`` as it sets ``taken_q``, so the
+  reset value never reaches an output. ``prove --sequential m47`` proves the
+  outputs of ``cal_rx_beat_list`` equal from reset at its full 128 beats,
+  and the row is equivalent.
+
+``m50`` (``cal_rx_cplq.sv`` line 107, ``open_q`` term dropped)
+  The slot of the TLP in reception is held only in the cycle after its start.
+  From its third beat on, the write slot falls back to the lowest free slot,
+  so the commit or cancel lands on another slot. Every completion of
+  ``tb_rx`` has at most 16 dwords, which is two beats, so it commits while
+  the slot is still held. A completion of 17 dwords or more shows it. On a
+  trial copy of the bench, with the parked completion of
+  ``test_cpl_pass`` lengthened to 24 dwords, the assertion
+  ``cplq_commit_live`` killed the mutant, and the unchanged test passed.
+
+``m51`` (``cal_rx_cplq.sv`` line 155, ``take_current`` inverted)
+  The queue then reports nearly every cancelled completion as taken by the
+  route pipeline. It differs only for a completion that is cancelled before
+  the route pipeline took it. ``cal_rx`` then keeps its entry in the arrival
+  order and the take pointer jumps to the arrival pointer. The bench cancels
+  no completion after it has taken a slot (its one malformed completion is a
+  single beat, which gets no slot), so the cancel path of the queue is never
+  used. A completion of two beats whose length field is larger than its
+  payload, sent while the route pipeline waits for a CAM grant, shows it. On
+  a trial copy of the bench that sends such a completion behind a window
+  write with the CAM grants held off, the assertion ``cplq_take_live``
+  killed the mutant, and the unchanged test passed.
+
+``m54`` (``cal_rx_cplq.sv`` line 591, cast width ``CountWidth + 2`` to ``CountWidth - 2``)
+  The indices in use from the oldest one are cut to six bits before the
+  guard adds the header credits at the partner, so the guard never
+  withholds a header credit. The original withholds one once the indices in
+  use and the partner's credits would reach 255. With one completion parked,
+  that takes about 224 completions passing it, and ``test_cpl_pass`` passes
+  four. A test that parks a peer completion for a held port and passes 230
+  or more completions behind it, with the header credits taken as the queue
+  returns them, shows it. The original stops returning header credits near
+  the 224th completion and returns them when the parked one leaves. The
+  mutant keeps returning them, and a partner that keeps sending commits a
+  completion onto the parked one's index. No trial of this was run.
+
 Equivalence proofs
 ------------------
 
@@ -546,9 +679,16 @@ which ``dv/unit/ptm`` kills, were run through ``prove --sequential``, ``m44``
 with the arguments of ``m43``. All three failed with a counterexample, the
 trials at the first or second cycle and ``m44`` at the fourth.
 
+``m47`` was proved with ``prove --rev 141aace --jobs 1 --sequential m47``,
+one job, while other work held the load at about 10 on 8 cores. The outputs
+of ``cal_rx_beat_list`` at its full 128 beats are equal
+(``DONE (PASS, rc=0)``) in 119 s of wall clock (116 s CPU), and PDR closed
+the proof at its fourth frame. Row ``m48``, which the bench kills, failed
+the same method with a counterexample at its first step.
+
 The proofs are not part of CI. ``make mutants`` counts a surviving row as
 resolved only when its ``status`` reads ``equivalent: <proof>``, which is the
-case for ``m04``, ``m33``, ``m36`` and ``m43``. ``m27`` has since left the
+case for ``m04``, ``m33``, ``m36``, ``m43`` and ``m47``. ``m27`` has since left the
 table. No row is waived.
 
 What was run
@@ -614,6 +754,31 @@ What was run
   failed as ``baseline-fails``. Again with ``--run-timeout 1800``: the outb
   test passed unchanged (run 613 s wall, 339 s CPU), and ``m36`` survived
   (run 381 s wall, 285 s CPU) and passed as equivalent.
+- After the rewrite of the receive completion queue changed ``cal_drd.sv``,
+  ``cal_order_ingress.sv`` and ``cal_rx.sv``, the ``old`` text of every row
+  on those files (``m01``, ``m02``, ``m10``, ``m11``, ``m25`` and ``m32``)
+  was looked up. Each is still exactly once in its file, so no row left.
+  The line of ``m25`` moved from 632 to 623 in the rewrite (it was drawn on
+  558), and the runner finds its text there and reports the new line. Its
+  ``line`` column stays as drawn. The lines of the other five did not move.
+- ``draw --add ... --count 8 rx`` at ``529afb8``: rows ``m47`` to ``m54``,
+  committed before they were run (see The draw for the completion queue).
+- ``run --jobs 1 --rev 141aace --ids m25 m47 m48 m49 m50 m51 m52 m53 m54``:
+  the unchanged rx test failed by the assertion ``cplq_route_order_fits``,
+  so all nine rows failed as ``baseline-fails``.
+- The same run on a copy of that tree with the assertion corrected: the rx
+  test passed unchanged, ``m25``, ``m48``, ``m49``, ``m52`` and ``m53``
+  killed, ``m47``, ``m50``, ``m51`` and ``m54`` survived.
+- Trial copies of the bench under ``build/``, on the same corrected tree,
+  each with the rx test run unchanged first (it passed every time). With the
+  parked completion of ``test_cpl_pass`` at 24 dwords, ``run --ids m50 m51
+  m54`` killed ``m50``, and ``m51`` and ``m54`` survived. With a malformed
+  one-beat completion sent straight after a good one as well, ``m51`` still
+  survived, because such a completion gets no slot. With a malformed two-beat
+  completion sent behind a window write while the CAM grants were held off,
+  ``m51`` was killed. The trial benches are not in the repository.
+- ``prove --sequential m47`` at ``141aace``: equivalent. ``prove
+  --sequential m48``: not equivalent, as it must be.
 - ``make mutants`` runs every row in ``make ci``.
 
 .. [#absent] This commit is not in this repository's history, so its tree
