@@ -648,11 +648,27 @@ that covers it.
        order. Each completion carries its commit index into the peer
        check, and a held quarantine record (R6-3, R6-6) refuses a
        completion whose index is below its kept count, because the head
-       is no longer the oldest completion. Credits return in arrival
-       order, so at most the rest of A's queue (32 completions, 4 KB)
-       passes, and one completion is parked at a time. The read channel
-       hold was fixed by the staged read-out (R6-14). A peer read of A to
-       a port without non-posted room is parked (R6-17).
+       is no longer the oldest completion. The read channel hold was fixed
+       by the staged read-out (R6-14). A peer read of A to a port without
+       non-posted room is parked (R6-17).
+
+       Credits still returned in arrival order, so once the completions
+       for the stuck port and those that passed them filled A's queue (32
+       completions, 4 KB), A's later completions waited until containment.
+       The queue now frees a slot, its payload beats and its credits at
+       the pop, in any order. Slots come from a free mask and the head from
+       an age matrix. Payload beats are a linked free list
+       (``cal_rx_beat_list``): a TLP takes beats from its head, a cancelled
+       TLP puts them back ahead of it, a completion that leaves appends its
+       chain behind the tail, and the issue logic reads every beat after
+       the first by following the link. The commit index is 8 bits, and
+       the oldest index that the quarantine records wait for steps by one
+       a cycle. A completion held for a stuck port keeps its index, so the
+       queue holds back a header credit rather than let an index be used
+       twice. This takes effect only after about 224 completions have
+       passed it. What A's queue still holds until containment is what a
+       finite queue cannot avoid, a queue full of completions for stuck
+       ports.
      - ``tb_order`` unit test (a peer write, a peer read and a host read
        behind a completion to a full port leave within 200 cycles, failing
        on the old RTL); ``tb_rx`` phase of completions for the CPU and for
@@ -668,7 +684,16 @@ that covers it.
        ``cplq_held_in_order``, ``cplq_hold_skips``, ``ingress_park_one``,
        ``ingress_park_port``, ``ingress_parked_skipped``,
        ``ingress_resume_parked``, ``egr_park_one``, ``egr_park_offered``
-       and ``rx_cpl_seq_queued``
+       and ``rx_cpl_seq_queued``. For the release in any order:
+       ``test_stuck_credits`` small seed 2 and large seed 3 (known before,
+       failing on the RTL with release in arrival order), the ``tb_rx``
+       phases of completions passing a parked one, assertions
+       ``cplq_pass_only_held``, ``cplq_held_in_order``,
+       ``cplq_indices_fit``, ``cplq_index_queued``,
+       ``beats_take_free`` and ``beats_empty_count``, and the containment
+       proof, which reads the new queue as a cut point.
+       ``test_cpl_stuck_dest`` stays known, because its completions for the
+       stuck port fill the queue by themselves
    * - R6-13
      - Found by ``test_stuck_credits`` (large build, second simulator).
        In the round that withholds every class, a port's device gets
