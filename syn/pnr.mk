@@ -41,8 +41,8 @@ PNR_HOLD_BUFFER_PERCENT_order_ingress := 60
 # cal_rx and the egress side of cal_order are past the router's size in one
 # piece, so each distinct sub-module is laid out alone at the parameters it
 # has in the small build. The glue of the parent modules is not laid out.
-PNR_UNITS += rx_parse rx_hdrq_posted rx_hdrq_np rx_cplq rx_syn rx_credit \
-  rx_order_hdr rx_posted_data rx_cpl_data \
+PNR_UNITS += rx_parse rx_hdrq_posted rx_hdrq_np rx_cplq rx_beat_list rx_syn \
+  rx_credit rx_order_hdr rx_posted_data rx_cpl_data \
   egress_port egress_queue16 egress_queue8 egress_refs
 
 PNR_TOP_rx_parse := cal_rx_parse
@@ -58,6 +58,10 @@ PNR_MACROS_rx_hdrq_np := fakeregfile_32x46
 PNR_TOP_rx_cplq := cal_rx_cplq
 PNR_PARAMETERS_rx_cplq := Depth=32
 PNR_MACROS_rx_cplq := fakeregfile_32x46
+
+# Free list of the completion payload beats, its links in flops
+PNR_TOP_rx_beat_list := cal_rx_beat_list
+PNR_PARAMETERS_rx_beat_list := Beats=128
 
 PNR_TOP_rx_syn := cal_rx_syn
 PNR_PARAMETERS_rx_syn := PortIndex=0 Depth=32
@@ -293,8 +297,8 @@ PNR_SPLIT_PARAMETERS_outb := Build=1
 # replace their module layouts in make pnr, which stay as targets of their
 # own. The posted payload RAM stays in make pnr, because the reduced cal_rx
 # holds smaller RAMs than the build's.
-PNR_PART_UNITS := rx_parse rx_hdrq_posted rx_hdrq_np rx_cplq rx_syn rx_credit \
-  rx_order_hdr rx_cpl_data \
+PNR_PART_UNITS := rx_parse rx_hdrq_posted rx_hdrq_np rx_cplq rx_beat_list rx_syn \
+  rx_credit rx_order_hdr rx_cpl_data \
   egress_port egress_queue16 egress_queue8 egress_refs \
   drd_slots drd_chan drd_pending drd_xbar outb_port outb_rd outb_wr
 PNR_UNITS := $(filter-out $(PNR_PART_UNITS),$(PNR_UNITS)) rx order_egress
