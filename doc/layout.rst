@@ -689,7 +689,9 @@ and that of ``cal_order_egress`` on ``d418b62``. The figures of
      - Not laid out
    * - ``cal_rx``, ``Build=1``, ``PortIndex=0`` (``make pnr-split-rx``)
      - 60,026
-     - The three class header queues (``cal_rx_hdrq``), the synthesized
+     - The posted and non-posted header queues (``cal_rx_hdrq``), the
+       completion queue (``cal_rx_cplq``), the free list of the completion
+       payload beats (``cal_rx_beat_list``), the synthesized
        completions (``cal_rx_syn``), the credit counters
        (``cal_rx_credit``), the header RAM of the route order
        (``cal_ram_1r1w_stream``), the posted and completion payload RAMs
@@ -2231,6 +2233,86 @@ to the RTL (exit 0).
      - 31,002
      - +95.2 / +24.0 ps
      - +905.4 / +12.6 ps
+
+Completion queue with out-of-order release on commit ``d953b3d``
+----------------------------------------------------------------
+
+The completion queue ``cal_rx_cplq`` now frees its slot, its header credit
+and its payload beats as each entry leaves, in any order. It keeps the
+commit order in an age matrix, gives each new TLP a free slot and numbers
+its commits, and it holds back header credits before a commit number could
+be in use twice. The payload beats of the completions come from a linked
+free list, ``cal_rx_beat_list`` in ``cal_rx``, which keeps 128 links of 7
+bits in flops and walks them on a read. We laid out both modules at the small build's parameters, the queue
+with ``Depth=32`` and the list with ``Beats=128`` (``make
+pnr-check-rx_beat_list``, a new target with the default settings and no
+macros).
+
+Both ran on commit ``d953b3d``, whose RTL is that of ``d7d978f``, on two
+cores (``PNR_CORES=2 SYNTH_THREADS=2`` and two proof threads), one after
+the other, on a machine loaded to 4 to 6 by other work. Each routed every
+net with no router violation, met setup and hold at both corners, and its
+routed netlist was proved equal to its RTL from any power-up state (``make
+pnr-eq-<unit>``). The wall time covers the unit synthesis, the layout and
+the proof, and the proof time is that of a second run of ``make
+pnr-eq-<unit>`` on the same layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Wall time
+     - Target
+   * - ``cal_rx_cplq``, ``Depth=32``, four ``fakeregfile_32x46``
+     - 21,085
+     - 30,620
+     - +754.0
+     - +55.3
+     - +1,234.3
+     - +14.1
+     - 0
+     - 0
+     - exit 0, 15 s
+     - 193 s
+     - ``make pnr-check-rx_cplq``
+   * - ``cal_rx_beat_list``, ``Beats=128``
+     - 4,765
+     - 5,293
+     - +1,409.3
+     - +76.6
+     - +1,534.3
+     - +23.0
+     - 0
+     - 0
+     - exit 0, 7 s
+     - 103 s
+     - ``make pnr-check-rx_beat_list``
+
+Slacks are in ps. Against its row of the release candidate the queue grew
+from 12,543 to 21,085 synthesized cells (5,002 of them registers) and from
+16,631 to 30,620 routed cells, and its WC setup slack rose from +747.9 ps to
++754.0 ps. At the clock tree 6,044 ends missed hold, and hold repair stopped
+at its default cap of buffers (4,956) with the worst end still 210 ps
+short, at a bypass register of the route RAM (``route_bypass_q``). The
+repair after global routing met hold with 2,447 more buffers. Read with
+``make pnr-paths-rx_cplq``, the worst WC setup path runs from
+``wb_valid_i`` through the next head pick into the read register of the
+route RAM, which is built from flops (``u_route.gen_flops.rdata_q[59]``).
+It has 36 cells, 13 of them hold buffers that take 468 ps. The worst WC setup path of
+the beat list (``make pnr-paths-rx_beat_list``) runs from ``take_i`` to
+``last_beat_o[1]`` through six cells, one of them a hold buffer.
+
+The whole ``cal_rx`` at reduced sizes (``make pnr-rx``), which now holds
+the beat list with 64 beats, was not laid out again on this RTL.
 
 Known issues
 ------------
