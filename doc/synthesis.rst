@@ -338,6 +338,52 @@ The worst path of the large build now runs from a landed queue pointer of a
 read channel into the read slot table (``u_drd.u_slots.slot_q``). The
 netlist of ``c34cfcd`` passed ``make gatesim`` (smoke and reset tests).
 
+Completion queue with out-of-order release on commit ``d0b10ae``
+----------------------------------------------------------------
+
+Commit ``aac722d`` lets the receive completion queue (``cal_rx_cplq``) free
+its slots, header credits and payload beats in any order, and adds the
+linked free list of completion payload beats (``cal_rx_beat_list``) to
+``cal_rx``. The small build ran on commit ``d0b10ae``, whose RTL is that of
+``d7d978f``, alone on two threads, on a machine loaded to about 7 by other
+work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (commit)
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+     - Worst setup slack
+     - Failing endpoints
+     - Wall time
+     - Make target
+   * - Small (``d0b10ae``)
+     - 538,773
+     - 125,094
+     - 106,544
+     - 116 (72 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 28
+       ``fakeregfile_32x46``), 25,790 um\ :sup:`2`
+     - +183.6 ps
+     - 0
+     - 176 s
+     - ``make synth BUILDS=small SYNTH_THREADS=2``
+
+The small build meets the clock with no failing endpoint, and the synthesis
+estimate of the layout gives +418 ps. Against commit ``c34cfcd`` it has
+28,405 more cells and 61 ps less slack. The worst path runs from the park
+pointer of ingress port 1 (``u_park.ptr_q``) into the park's next pick
+(``u_park.pick_q``) in 35 cells, of which two inverters in a row drive 81
+and 82 loads and take 627 ps. The park's own file
+(``rtl/order/cal_order_issue_park.sv``) did not change after commit
+``c34cfcd``, and we did not trace why this path lost slack. Of the 200 worst endpoints (+183.6 to +384.6 ps), 176
+are egress class queue heads, 16 are read registers of the route RAM of
+the receive completion queue (``u_cplq.u_route.gen_flops.rdata_q``, from
++343.5 ps) and 8 are park picks. No endpoint of the beat list is among
+them.
+
 Early pass on commit ``bb269b2``
 --------------------------------
 
