@@ -338,15 +338,15 @@ The worst path of the large build now runs from a landed queue pointer of a
 read channel into the read slot table (``u_drd.u_slots.slot_q``). The
 netlist of ``c34cfcd`` passed ``make gatesim`` (smoke and reset tests).
 
-Completion queue with out-of-order release on commit ``d0b10ae``
-----------------------------------------------------------------
+Completion queue with out-of-order release
+------------------------------------------
 
 Commit ``aac722d`` lets the receive completion queue (``cal_rx_cplq``) free
 its slots, header credits and payload beats in any order, and adds the
 linked free list of completion payload beats (``cal_rx_beat_list``) to
-``cal_rx``. The small build ran on commit ``d0b10ae``, whose RTL is that of
-``d7d978f``, alone on two threads, on a machine loaded to about 7 by other
-work.
+``cal_rx``. The small build ran on commit ``d0b10ae`` and the large build
+on ``13b668e``, both with the RTL of ``d7d978f``, one after the other on
+two threads each, on a machine loaded to 7 to 10 by other work.
 
 .. list-table::
    :header-rows: 1
@@ -370,19 +370,43 @@ work.
      - 0
      - 176 s
      - ``make synth BUILDS=small SYNTH_THREADS=2``
+   * - Large (``13b668e``)
+     - 2,668,135
+     - 519,913
+     - 490,995
+     - 458 (320 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``, 112
+       ``fakeregfile_32x46``), 103,253 um\ :sup:`2`
+     - +26.2 ps
+     - 0
+     - 1,392 s
+     - ``make synth BUILDS=large SYNTH_THREADS=2``
 
 The small build meets the clock with no failing endpoint, and the synthesis
 estimate of the layout gives +418 ps. Against commit ``c34cfcd`` it has
 28,405 more cells and 61 ps less slack. The worst path runs from the park
 pointer of ingress port 1 (``u_park.ptr_q``) into the park's next pick
-(``u_park.pick_q``) in 35 cells, of which two inverters in a row drive 81
+(``u_park.pick_q``) in 34 cells, of which two inverters in a row drive 81
 and 82 loads and take 627 ps. The park's own file
 (``rtl/order/cal_order_issue_park.sv``) did not change after commit
-``c34cfcd``, and we did not trace why this path lost slack. Of the 200 worst endpoints (+183.6 to +384.6 ps), 176
-are egress class queue heads, 16 are read registers of the route RAM of
-the receive completion queue (``u_cplq.u_route.gen_flops.rdata_q``, from
-+343.5 ps) and 8 are park picks. No endpoint of the beat list is among
-them.
+``c34cfcd``, and we did not trace why this path lost slack. Of the 200 worst
+endpoints (+183.6 to +384.6 ps), 176 are egress class queue heads, 16 are
+read registers of the route RAM of the receive completion queue
+(``u_cplq.u_route.gen_flops.rdata_q``, from +343.5 ps) and 8 are park picks.
+No endpoint of the beat list is among them.
+
+The large build also meets the clock with no failing endpoint, by +26.2 ps,
+and the synthesis estimate of the layout gives +280 ps. Against commit
+``57ffc80`` it has 134,912 more cells and 62 ps less slack. The worst path
+now runs from the head slot of the receive completion queue of port 4
+(``u_cplq.head_slot_q``) through the next head pick into the read register
+of its route RAM (``u_cplq.u_route.gen_flops.rdata_q``) in 59 cells. The
+route RAM read registers of all eight completion queues are reached with
+less than +100 ps, that of port 0 from the read pointer of its posted header
+queue. Of the 200 worst endpoints (+26.2 to +139.8 ps), 119 are in the read
+slot table (``u_drd.u_slots.slot_q``), 72 are route RAM read registers of
+the completion queues and 9 are free flags of the read crossbar stages. The
+large build took 23 minutes, three times its earlier wall time, on the
+loaded machine (1,919 s of CPU time, 7.8 GB).
 
 Early pass on commit ``bb269b2``
 --------------------------------
