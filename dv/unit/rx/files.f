@@ -17,6 +17,7 @@ rtl/cdiv/cal_cdiv_chan_rem.sv
 rtl/cdiv/cal_cdiv_chan.sv
 rtl/rx/cal_rx_parse.sv
 rtl/rx/cal_rx_hdrq.sv
+rtl/rx/cal_rx_beat_list.sv
 rtl/rx/cal_rx_cplq.sv
 rtl/rx/cal_rx_syn.sv
 rtl/rx/cal_rx_credit.sv
