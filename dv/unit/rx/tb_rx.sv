@@ -92,8 +92,14 @@ module tb_rx;
   logic [MaxPorts-1:0] cpl_pass_ports;
   logic [RxCplCountWidth-1:0] cpl_pops_before;  // pops seen up to the cycle before
 
-  assign cpl_hold_ports = cpl_hold ? (MaxPorts'(1) << cpl_hold_port) : '0;
-  assign cpl_pass_ports = MaxPorts'(1) << cpl_hold_port;
+  // With cpl_mask_mode set, the out-of-order phases drive both masks directly
+  logic cpl_mask_mode = 1'b0;
+  logic [MaxPorts-1:0] cpl_hold_mask = '0;
+  logic [MaxPorts-1:0] cpl_pass_mask = '0;
+
+  assign cpl_hold_ports = cpl_mask_mode ? cpl_hold_mask :
+      cpl_hold ? (MaxPorts'(1) << cpl_hold_port) : '0;
+  assign cpl_pass_ports = cpl_mask_mode ? cpl_pass_mask : MaxPorts'(1) << cpl_hold_port;
   logic cpl_passable;
   logic cpl_passing = 1'b0;  // pops leave out of order, the count follows the releases
   logic div_valid;
@@ -455,6 +461,7 @@ module tb_rx;
     int posted_before;
     logic expect_skip;
     logic expect_stale;
+    int cpl_seq;  // commit index of a completion, not reduced
     logic [31:0] payload[$];
   endclass
 
@@ -464,6 +471,8 @@ module tb_rx;
   tlp_hdr_t exp_syn[$];
   tlp_hdr_t exp_doom[$];  // answered out of order, for a port that left normal
   int posted_commits = 0;
+  int cpl_commits = 0;  // completions sent to be committed
+  int cpl_consumed = 0;  // completion header credits the partner spent
   int errors_seen = 0;
   int pops_seen = 0;
   int syn_seen = 0;
@@ -512,6 +521,76 @@ module tb_rx;
   int used_ph, used_pd, used_nph, used_cplh, used_cpld;
   int inits_seen = 0;
 
+  // COMPLETION COMMIT INDICES
+  // The commit count and the oldest index are followed without reduction: each
+  // moves by at most one a cycle. The oldest index never passes a completion
+  // that is still queued, and the indices in use never reach the index range.
+  // While cpl_guard_check is set, every completion the partner may still send
+  // (those in reception and those its header credits allow) is counted too,
+  // because the queue must hold back header credits before any of them could
+  // take an index still in use.
+  int cpl_committed_unb = 0;
+  int cpl_oldest_unb = 0;
+  int cpl_in_use_max = 0;
+  int cpl_potential_max = 0;
+  logic cpl_guard_check = 1'b0;
+  int guard_base_consumed = 0;  // cpl_consumed when the guard check began
+  int guard_base_committed = 0;  // cpl_committed_unb then
+  logic [RxCplCountWidth-1:0] cpl_committed_prev = '0;
+  logic [RxCplCountWidth-1:0] cpl_oldest_prev = '0;
+
+  function automatic void check_cpl_indices();
+    logic [RxCplCountWidth-1:0] committed_step;
+    logic [RxCplCountWidth-1:0] oldest_step;
+    int first_queued;
+    int in_use;
+    committed_step = cpl_count.committed - cpl_committed_prev;
+    oldest_step = cpl_count.oldest - cpl_oldest_prev;
+    cpl_committed_prev = cpl_count.committed;
+    cpl_oldest_prev = cpl_count.oldest;
+    if (committed_step > 1 || oldest_step > 1) begin
+      fail($sformatf("completion indices stepped by %0d (committed) and %0d (oldest) in a cycle",
+                     committed_step, oldest_step));
+    end
+    cpl_committed_unb += int'(committed_step);
+    cpl_oldest_unb += int'(oldest_step);
+    in_use = cpl_committed_unb - cpl_oldest_unb;
+    if (in_use > cpl_in_use_max) begin
+      cpl_in_use_max = in_use;
+    end
+    if (in_use < 0 || in_use >= 2 ** RxCplCountWidth) begin
+      fail($sformatf("%0d completion indices in use (oldest %0d, committed %0d), range %0d",
+                     in_use, cpl_oldest_unb, cpl_committed_unb, 2 ** RxCplCountWidth));
+    end
+    first_queued = (expected[ClassCpl].size() != 0) ? expected[ClassCpl][0].cpl_seq : cpl_commits;
+    if (cpl_oldest_unb > first_queued) begin
+      fail($sformatf("oldest completion index %0d passed completion %0d, which is still queued",
+                     cpl_oldest_unb, first_queued));
+    end
+    if (cpl_guard_check) begin
+      int pending;
+      int potential;
+      pending = (cpl_consumed - guard_base_consumed) - (cpl_committed_unb - guard_base_committed);
+      potential = in_use + pending + (limit_cplh - used_cplh);
+      if (potential > cpl_potential_max) begin
+        cpl_potential_max = potential;
+      end
+      if (potential > 2 ** RxCplCountWidth - 1) begin
+        fail($sformatf({"cycle %0d: %0d completion indices in use (oldest %0d), %0d completions in ",
+                        "reception and %0d header credits at the partner: %0d indices could be in ",
+                        "use, more than %0d"}, cycle, in_use, cpl_oldest_unb, pending,
+                       limit_cplh - used_cplh, potential, 2 ** RxCplCountWidth - 1));
+      end
+    end
+  endfunction
+
+  task automatic begin_guard_check();
+    guard_base_consumed = cpl_consumed;
+    guard_base_committed = cpl_committed_unb;
+    cpl_potential_max = 0;
+    cpl_guard_check = 1'b1;
+  endtask
+
   always @(negedge clk) begin
     if (fc_return.init) begin
       inits_seen++;
@@ -536,6 +615,9 @@ module tb_rx;
       limit_nph += int'(fc_return.count.nph);
       limit_cplh += int'(fc_return.count.cplh);
       limit_cpld += int'(fc_return.count.cpld);
+    end
+    if (rst_n) begin
+      check_cpl_indices();
     end
   end
 
@@ -610,6 +692,9 @@ module tb_rx;
         @(negedge clk);
       end
       consume(cls, data_credits);
+      if (cls == ClassCpl) begin
+        cpl_consumed++;
+      end
     end
     beats = (dwords + 7) / 8;
     if (beats == 0) begin
@@ -660,8 +745,12 @@ module tb_rx;
     item.posted_before = posted_commits;
     item.expect_skip = 1'b0;
     item.expect_stale = 1'b0;
+    item.cpl_seq = cpl_commits;
     if (class_of(hdr) == ClassPosted) begin
       posted_commits++;
+    end
+    if (class_of(hdr) == ClassCpl) begin
+      cpl_commits++;
     end
     expected[class_of(hdr)].push_back(item);
     send(hdr, payload, gap);
@@ -834,6 +923,283 @@ module tb_rx;
     end
   end
 
+  // OUT-OF-ORDER COMPLETION ISSUE
+  // While cpl_ooo is set (and class_hold[ClassCpl] keeps the in-order model
+  // away), the process below serves the completion head whatever entry it is.
+  // It finds the entry among the expected completions, checks its header,
+  // route, commit index and payload (the first beat read at data_ptr, every
+  // later one with follow set and a random address), and that every older
+  // completion still queued is a peer completion for a port held since the
+  // last pop (and still in the pass mask) and for another requester port than
+  // the head's. Between serves it may draw new hold and pass masks from
+  // cpl_mask_ports.
+  logic cpl_ooo = 1'b0;
+  int cpl_ooo_percent = 50;  // chance that a valid head is served in a cycle
+  int cpl_mask_percent = 0;  // chance that the masks change in a cycle
+  logic [MaxPorts-1:0] cpl_mask_ports = '0;
+  int cpl_read_gap = 2;  // idle cycles between beat reads, at most
+  logic [MaxPorts-1:0] hold_seen = '0;  // ports held since the last completion pop
+  int cpl_served = 0;
+  int cpl_passed_pops = 0;  // pops of a completion that passed an older one
+  int cpl_pop_credits = 0;  // data credits of the completion popped in this cycle
+
+  always @(posedge clk) begin
+    if (pop[ClassCpl]) begin
+      hold_seen <= cpl_hold_ports;
+    end else begin
+      hold_seen <= hold_seen | cpl_hold_ports;
+    end
+  end
+
+  function automatic int hdr_data_credits(tlp_hdr_t hdr);
+    return hdr[0][30] ? ((((hdr[0][9:0] == 0) ? 1024 : int'(hdr[0][9:0])) + 3) / 4) : 0;
+  endfunction
+
+  function automatic string cpl_name(exp_tlp item);
+    if (item.route.dest == RoutePeer) begin
+      return $sformatf("completion %0d for port %0d", item.cpl_seq, item.route.egress_port);
+    end
+    return $sformatf("completion %0d (route %0d)", item.cpl_seq, item.route.dest);
+  endfunction
+
+  // Reads the payload of a completion at the head and checks every dword
+  task automatic read_cpl_payload(exp_tlp item, logic [RxDataPtrWidth-1:0] data_ptr);
+    int beats;
+    beats = (item.payload.size() + 7) / 8;
+    for (int beat = 0; beat < beats; beat++) begin
+      cpl_rd.en = 1'b1;
+      cpl_rd.follow = (beat != 0);
+      cpl_rd.addr = (beat == 0) ? data_ptr : RxDataPtrWidth'($urandom());
+      @(negedge clk);
+      cpl_rd = '0;
+      for (int lane = 0; lane < 8; lane++) begin
+        int index;
+        index = beat * 8 + lane;
+        if (index < item.payload.size() && cpl_data[32*lane+:32] != item.payload[index]) begin
+          fail($sformatf("%s, header %h: dword %0d is %h, expected %h", cpl_name(item), item.hdr,
+                         index, cpl_data[32*lane+:32], item.payload[index]));
+        end
+      end
+      repeat ($urandom_range(cpl_read_gap)) @(negedge clk);
+    end
+  endtask
+
+  // Checks the head and reads its payload, keeping it. Returns its place
+  // among the expected completions.
+  task automatic check_cpl_head(output int index, output exp_tlp item);
+    rx_entry_t entry;
+    logic [MaxPorts-1:0] passed;
+    if (!head_valid[ClassCpl]) begin
+      fail("completion head served while not valid");
+    end
+    issue_busy[ClassCpl] = 1'b1;
+    entry = head[ClassCpl];
+    index = -1;
+    foreach (expected[ClassCpl][i]) begin
+      if (index < 0 && expected[ClassCpl][i].hdr == entry.hdr) begin
+        index = i;
+      end
+    end
+    if (index < 0) begin
+      fail($sformatf("completion head %h not expected", entry.hdr));
+    end
+    item = expected[ClassCpl][index];
+    check_route(item, entry.route);
+    if (entry.stale != item.expect_stale) begin
+      fail($sformatf("%s: stale flag %0d", cpl_name(item), entry.stale));
+    end
+    if (int'(entry.p_stamp) != item.stamp ||
+        entry.posted_clear != (posted_pops >= item.posted_before)) begin
+      fail($sformatf("%s: order stamp %0d clear %0d, expected %0d behind %0d posted", cpl_name(item),
+                     entry.p_stamp, entry.posted_clear, item.stamp, item.posted_before));
+    end
+    if (entry.cpl_seq != RxCplCountWidth'(item.cpl_seq)) begin
+      fail($sformatf("%s: commit index %0d, expected %0d", cpl_name(item), entry.cpl_seq,
+                     RxCplCountWidth'(item.cpl_seq)));
+    end
+    if (item.route.dest == RoutePeer && cpl_hold_ports[item.route.egress_port]) begin
+      fail($sformatf("%s offered while its port is held (%b)", cpl_name(item), cpl_hold_ports));
+    end
+    passed = hold_seen | cpl_hold_ports;
+    for (int i = 0; i < index; i++) begin
+      exp_tlp older;
+      older = expected[ClassCpl][i];
+      if (older.route.dest != RoutePeer || !passed[older.route.egress_port] ||
+          !cpl_pass_ports[older.route.egress_port]) begin
+        fail($sformatf("%s passed %s, with ports %b held since the last pop", cpl_name(item),
+                       cpl_name(older), passed));
+      end
+      if (item.route.dest == RoutePeer && older.route.egress_port == item.route.egress_port) begin
+        fail($sformatf("%s passed %s for the same requester port", cpl_name(item),
+                       cpl_name(older)));
+      end
+    end
+    read_cpl_payload(item, entry.data_ptr);
+  endtask
+
+  // Pops the head checked by check_cpl_head, in the cycle after this falling edge
+  task automatic pop_checked_cpl(int index, exp_tlp item);
+    if (index > 0) begin
+      cpl_passed_pops++;
+    end
+    expected[ClassCpl].delete(index);
+    cpl_pop_credits = hdr_data_credits(item.hdr);
+    pop[ClassCpl] = 1'b1;
+    @(negedge clk);
+    pop[ClassCpl] = 1'b0;
+    issue_busy[ClassCpl] = 1'b0;
+    pops_seen++;
+    cpl_served++;
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && cpl_ooo) begin
+        if ($urandom_range(99) < cpl_mask_percent) begin
+          logic [MaxPorts-1:0] hold;
+          // A head kept since it passed completions for a port may still pop
+          // when that port is no longer held, so the ports held since the last
+          // pop stay in the pass mask
+          hold = MaxPorts'($urandom()) & cpl_mask_ports;
+          cpl_pass_mask = hold | (MaxPorts'($urandom()) & cpl_mask_ports) | hold_seen |
+              cpl_hold_mask;
+          cpl_hold_mask = hold;
+        end else if (head_valid[ClassCpl] && ($urandom_range(99) < cpl_ooo_percent)) begin
+          int index;
+          exp_tlp item;
+          check_cpl_head(index, item);
+          pop_checked_cpl(index, item);
+        end
+      end
+    end
+  end
+
+  // Starts and ends an out-of-order phase: the in-order model leaves the
+  // completion queue, and the oldest index is no longer held to the pops
+  task automatic begin_cpl_ooo(int percent);
+    class_hold[ClassCpl] = 1'b1;
+    cpl_passing = 1'b1;
+    cpl_mask_mode = 1'b1;
+    cpl_hold_mask = '0;
+    cpl_pass_mask = '0;
+    cpl_mask_percent = 0;
+    cpl_ooo_percent = percent;
+    cpl_ooo = 1'b1;
+  endtask
+
+  // The pass mask keeps the ports held so far until every completion has left,
+  // because a head that passed their completions may still pop.
+  task automatic end_cpl_ooo(string where);
+    int waited;
+    cpl_mask_percent = 0;
+    cpl_hold_mask = '0;
+    cpl_ooo_percent = 100;
+    waited = 0;
+    while (expected[ClassCpl].size() != 0 || issue_busy[ClassCpl]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 20000) begin
+        fail($sformatf("%s: %0d completions did not leave", where, expected[ClassCpl].size()));
+      end
+    end
+    cpl_ooo = 1'b0;
+    cpl_pass_mask = '0;
+    cpl_mask_mode = 1'b0;
+    drain(where);
+    cpl_passing = 1'b0;
+    class_hold[ClassCpl] = 1'b0;
+  endtask
+
+  // COMPLETION CREDIT RETURN
+  // While cpl_credit_strict is set, the only completion credits returned are
+  // those of pops (no completion is dropped at its last beat): the data
+  // credits of a pop come back in the cycle after it, and its header credit
+  // then too or later, one a cycle. The header credits held back are counted
+  // and compared with the queue's own count.
+  logic cpl_credit_strict = 1'b0;
+  logic cpl_pop_d = 1'b0;
+  int cpl_pop_credits_d = 0;
+  int cplh_withheld = 0;
+  int cplh_withheld_max = 0;
+  int cplh_withheld_pops = 0;
+  int cplh_first_withheld_in_use = -1;  // indices in use at the first header credit held back
+
+  always @(posedge clk) begin
+    cpl_pop_d <= pop[ClassCpl];
+    cpl_pop_credits_d <= pop[ClassCpl] ? cpl_pop_credits : 0;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && cpl_credit_strict && !fc_return.init) begin
+      if (int'(fc_return.count.cpld) != cpl_pop_credits_d) begin
+        fail($sformatf("cycle %0d: %0d completion data credits returned, expected %0d", cycle,
+                       fc_return.count.cpld, cpl_pop_credits_d));
+      end
+      if (fc_return.count.cplh > 8'd1) begin
+        fail($sformatf("cycle %0d: %0d completion header credits returned in a cycle", cycle,
+                       fc_return.count.cplh));
+      end
+      if (cpl_pop_d && fc_return.count.cplh == 8'd0) begin
+        if (cplh_withheld_pops == 0) begin
+          cplh_first_withheld_in_use = int'(RxCplCountWidth'(cpl_count.committed - cpl_count.oldest));
+        end
+        cplh_withheld++;
+        cplh_withheld_pops++;
+      end else if (!cpl_pop_d && fc_return.count.cplh == 8'd1) begin
+        if (cplh_withheld == 0) begin
+          fail($sformatf("cycle %0d: completion header credit returned with none held back", cycle));
+        end
+        cplh_withheld--;
+      end
+      if (cplh_withheld > cplh_withheld_max) begin
+        cplh_withheld_max = cplh_withheld;
+      end
+      if (cplh_withheld != int'(u_rx.gen_class[ClassCpl].gen_cpl.u_cplq.withheld_q)) begin
+        fail($sformatf("cycle %0d: %0d header credits held back by the returns, %0d by the queue",
+                       cycle, cplh_withheld, u_rx.gen_class[ClassCpl].gen_cpl.u_cplq.withheld_q));
+      end
+    end
+  end
+
+  // The unit stays busy while completion indices are in use or header
+  // credits are held back
+  always @(negedge clk) begin
+    if (rst_n && !rx_busy && (cpl_count.committed != cpl_count.oldest ||
+                              (cpl_credit_strict && cplh_withheld != 0))) begin
+      fail($sformatf("cycle %0d: receive unit not busy with completion indices %0d to %0d in use, %0d header credits held back",
+                     cycle, cpl_count.oldest, cpl_count.committed, cplh_withheld));
+    end
+  end
+
+  // PAYLOAD BEAT LIST
+  // The free list is watched through its own counters
+  int beats_empty_cycles = 0;
+  int beats_give_back_free = 0;  // cancelled beats put back while other beats are freed
+  int beats_give_back_empty = 0;  // cancelled beats put back into an empty list
+  int beats_take_free = 0;  // a beat taken while beats are freed
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_rx.u_cpl_beats.empty_q) begin
+        beats_empty_cycles++;
+      end
+      if (u_rx.u_cpl_beats.give_back && u_rx.u_cpl_beats.free_i) begin
+        beats_give_back_free++;
+      end
+      if (u_rx.u_cpl_beats.give_back && u_rx.u_cpl_beats.empty_q) begin
+        beats_give_back_empty++;
+      end
+      if (u_rx.u_cpl_beats.take_i && u_rx.u_cpl_beats.free_i) begin
+        beats_take_free++;
+      end
+    end
+  end
+
+  function automatic int beats_free();
+    return int'(u_rx.u_cpl_beats.free_count);
+  endfunction
+
   // ERROR AND COMPLETION MONITORS
   always @(negedge clk) begin
     if (rst_n && err.valid) begin
@@ -963,11 +1329,25 @@ module tb_rx;
     if (head_valid != '0) begin
       fail($sformatf("%s: heads left valid %b", where, head_valid));
     end
+    // Completions leave in any order, and the oldest index steps by one a
+    // cycle past the indices that left, so it may trail the last pop
+    waited = 0;
+    while (cpl_count.committed != cpl_count.oldest && waited < 2 ** RxCplCountWidth + 8) begin
+      @(negedge clk);
+      waited++;
+    end
     if (cpl_count.committed != cpl_count.oldest) begin
-      fail($sformatf("%s: %0d completions committed, %0d popped (modulo %0d)", where,
-                     cpl_count.committed, cpl_count.oldest, 2 * RxCplHdrs));
+      fail($sformatf("%s: %0d completions committed, oldest index %0d (modulo %0d)", where,
+                     cpl_count.committed, cpl_count.oldest, 2 ** RxCplCountWidth));
+    end
+    if (cpl_committed_unb != cpl_commits) begin
+      fail($sformatf("%s: %0d completions committed, %0d sent to be committed", where,
+                     cpl_committed_unb, cpl_commits));
     end
     check_credit_balance(where);
+    if (rx_busy) begin
+      fail($sformatf("%s: receive unit busy with its queues empty", where));
+    end
     $display("%s: done at cycle %0d", where, cycle);
   endtask
 
@@ -1393,8 +1773,9 @@ module tb_rx;
   // A peer completion for port 5 at the head is parked. The completions for
   // the CPU and for port 6 pass it in their own order, while the later one for
   // port 5 waits behind it. The pops of the passing completions do not move
-  // the pop count, each head carries its commit index, and the header and
-  // payload credits of every completion are back once all have left.
+  // the oldest index, each head carries its commit index, the passing
+  // completions return their header and payload credits at their pops, and
+  // the credits of every completion are back once all have left.
   task automatic test_cpl_pass();
     localparam int unsigned HoldPort = 5;
     logic [15:0] cpu_requester;
@@ -1446,8 +1827,13 @@ module tb_rx;
                      HoldPort, head_valid[ClassCpl], head[ClassCpl].hdr, cpl_passable));
     end
     if (cpl_count.oldest != popped_before) begin
-      fail($sformatf("pop count moved from %0d to %0d past a parked completion", popped_before,
+      fail($sformatf("oldest index moved from %0d to %0d past a parked completion", popped_before,
                      cpl_count.oldest));
+    end
+    // Only the two completions for port 5 hold credits: 16 and 4 dwords
+    if (limit_cplh - used_cplh != InitCplh - 2 || limit_cpld - used_cpld != InitCpld - 5) begin
+      fail($sformatf("partner completion credits %0d and %0d after four passed, expected %0d and %0d",
+                     limit_cplh - used_cplh, limit_cpld - used_cpld, InitCplh - 2, InitCpld - 5));
     end
 
     // The parked completion and the one behind it leave in order
@@ -1457,13 +1843,13 @@ module tb_rx;
     pop_cpl_head(parked, popped_before, "parked completion");
     repeat (6) @(negedge clk);
     if (cpl_count.oldest != popped_before + RxCplCountWidth'(3)) begin
-      fail($sformatf("pop count %0d after the parked completion left, expected %0d",
+      fail($sformatf("oldest index %0d after the parked completion left, expected %0d",
                      cpl_count.oldest, popped_before + RxCplCountWidth'(3)));
     end
     pop_cpl_head(held, popped_before + 3, "completion behind the parked one");
     repeat (6) @(negedge clk);
     if (cpl_count.oldest != popped_before + RxCplCountWidth'(6)) begin
-      fail($sformatf("pop count %0d after every completion left, expected %0d",
+      fail($sformatf("oldest index %0d after every completion left, expected %0d",
                      cpl_count.oldest, popped_before + RxCplCountWidth'(6)));
     end
     cpl_passing = 1'b0;
@@ -2009,6 +2395,592 @@ module tb_rx;
     $display("link down edge: beats in X - 1 taken, in X and X + 1 dropped");
   endtask
 
+  // OUT-OF-ORDER COMPLETIONS
+  localparam logic [MaxPorts-1:0] PeerPorts = MaxPorts'({NumPorts{1'b1}}) & ~(MaxPorts'(1) << PortIndex);
+  int cpl_uid = 0;
+
+  // Requester of a completion: -1 is the CPU, -2 a requester no port has
+  // (dropped as unexpected), 0 and up a peer port. The completer ID field
+  // numbers the completions, so that each header is unique.
+  function automatic tlp_hdr_t ooo_cpl_hdr(int requester, int dwords);
+    logic [15:0] rid;
+    tlp_hdr_t hdr;
+    if (requester == -1) begin
+      rid = {8'h00, 5'(PortIndex), 3'd0};
+    end else if (requester == -2) begin
+      rid = dev_rid(PortIndex, 1);
+    end else begin
+      rid = dev_rid(requester, $urandom_range(3));
+    end
+    hdr = cpl_hdr(16'(cpl_uid), rid, 8'(cpl_uid), dwords);
+    cpl_uid++;
+    return hdr;
+  endfunction
+
+  function automatic int pick_requester();
+    int roll;
+    int peers[$];
+    for (int port = 0; port < NumPorts; port++) begin
+      if (port != PortIndex) begin
+        peers.push_back(port);
+      end
+    end
+    roll = $urandom_range(99);
+    if (roll < 15) begin
+      return -1;
+    end
+    if (roll < 20) begin
+      return -2;
+    end
+    return peers[$urandom_range(peers.size() - 1)];
+  endfunction
+
+  function automatic int random_cpl_dwords();
+    int roll;
+    roll = $urandom_range(99);
+    if (roll < 15) begin
+      return 0;
+    end
+    if (roll < 50) begin
+      return $urandom_range(1, 8);
+    end
+    if (roll < 85) begin
+      return $urandom_range(9, 64);
+    end
+    return $urandom_range(65, 128);
+  endfunction
+
+  task automatic send_ooo_cpl(int requester, int dwords, int gap = 0);
+    random_payload(payload, dwords);
+    send_good(ooo_cpl_hdr(requester, dwords), payload, gap);
+  endtask
+
+  // Waits until every completion sent has been committed
+  task automatic wait_cpl_commits(string where);
+    int waited;
+    waited = 0;
+    while (cpl_committed_unb != cpl_commits) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail($sformatf("%s: %0d completions committed of %0d", where, cpl_committed_unb,
+                       cpl_commits));
+      end
+    end
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic check_head_is(tlp_hdr_t hdr, string where);
+    if (!head_valid[ClassCpl] || head[ClassCpl].hdr != hdr) begin
+      fail($sformatf("%s: completion head valid %0d header %h, expected %h", where,
+                     head_valid[ClassCpl], head[ClassCpl].hdr, hdr));
+    end
+  endtask
+
+  // 1. Random completions for the CPU, for peer ports and unexpected ones,
+  // served as they come to the head while random hold masks change
+  task automatic test_cpl_ooo_random(int count);
+    int passed_before;
+    int served_before;
+    passed_before = cpl_passed_pops;
+    served_before = cpl_served;
+    begin_cpl_ooo(40);
+    cpl_credit_strict = 1'b1;
+    begin_guard_check();
+    cpl_mask_ports = PeerPorts;
+    cpl_mask_percent = 4;
+    for (int i = 0; i < count; i++) begin
+      if (i % 50 == 0) begin
+        cpl_ooo_percent = $urandom_range(10, 90);
+        cpl_read_gap = $urandom_range(2);
+      end
+      send_ooo_cpl(pick_requester(), random_cpl_dwords(), ($urandom_range(3) == 0) ?
+                   $urandom_range(1, 4) : 0);
+    end
+    end_cpl_ooo("random completions leaving out of order");
+    if (cplh_withheld != 0) begin
+      fail($sformatf("%0d completion header credits still held back", cplh_withheld));
+    end
+    $display("out of order: %0d completions served, %0d passed an older one, %0d indices in use at most, %0d header credits held back",
+             cpl_served - served_before, cpl_passed_pops - passed_before, cpl_in_use_max,
+             cplh_withheld_pops);
+    if (cpl_passed_pops == passed_before) begin
+      fail("no completion passed an older one");
+    end
+    cpl_credit_strict = 1'b0;
+    cpl_guard_check = 1'b0;
+    cpl_read_gap = 2;
+  endtask
+
+  // 2. A completion for port 5 is parked at the head and its port held.
+  // More completions than the queue holds pass it, and another one for port 5
+  // waits behind it. The passing ones return their credits at their pops, so
+  // the partner keeps sending, while the oldest index stays at the parked one.
+  task automatic test_cpl_pass_many(int count);
+    localparam int HoldPort = 5;
+    tlp_hdr_t parked_hdr;
+    exp_tlp parked;
+    exp_tlp follower;
+    int served_before;
+    int waited;
+    int credits_left;
+    logic passable_seen;
+    served_before = cpl_served;
+    begin_cpl_ooo(0);
+    cpl_credit_strict = 1'b1;
+    begin_guard_check();
+    cpl_pass_mask = MaxPorts'(1) << HoldPort;
+    random_payload(payload, 16);
+    parked_hdr = ooo_cpl_hdr(HoldPort, 16);
+    send_good(parked_hdr, payload);
+    parked = expected[ClassCpl][$];
+    repeat (20) @(negedge clk);
+    check_head_is(parked_hdr, "parked completion");
+    if (cpl_passable) begin
+      fail("completions passable with only one for a port that is not passable");
+    end
+    cpl_hold_mask = MaxPorts'(1) << HoldPort;
+    @(negedge clk);
+    if (head_valid[ClassCpl]) begin
+      fail("parked completion offered while its port is held");
+    end
+    cpl_ooo_percent = 60;
+    passable_seen = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      int requester;
+      requester = (i % 4 == 0) ? -1 : (i % 4 == 1) ? 3 : (i % 4 == 2) ? 6 : 0;
+      send_ooo_cpl(requester, $urandom_range(1, 64));
+      if (i == count / 2) begin
+        send_ooo_cpl(HoldPort, 8);
+        follower = expected[ClassCpl][$];
+      end
+      passable_seen |= cpl_passable;
+    end
+    waited = 0;
+    while (expected[ClassCpl].size() != 2 || issue_busy[ClassCpl]) begin
+      @(negedge clk);
+      passable_seen |= cpl_passable;
+      waited++;
+      if (waited > 5000) begin
+        fail($sformatf("%0d completions left that could pass the parked one",
+                       expected[ClassCpl].size() - 2));
+      end
+    end
+    repeat (10) @(negedge clk);
+    if (!passable_seen) begin
+      fail("completions waiting behind the parked one never passable");
+    end
+    if (head_valid[ClassCpl] || cpl_passable) begin
+      fail($sformatf("only completions for port %0d left: head valid %0d header %h, passable %0d",
+                     HoldPort, head_valid[ClassCpl], head[ClassCpl].hdr, cpl_passable));
+    end
+    if (expected[ClassCpl][0] != parked || expected[ClassCpl][1] != follower) begin
+      fail("the completions left are not the parked one and the one behind it");
+    end
+    if (cpl_served - served_before != count) begin
+      fail($sformatf("%0d completions passed, %0d sent", cpl_served - served_before, count));
+    end
+    if (cpl_count.oldest != RxCplCountWidth'(parked.cpl_seq) ||
+        cpl_count.committed != RxCplCountWidth'(parked.cpl_seq + count + 2)) begin
+      fail($sformatf("oldest index %0d committed %0d, expected %0d and %0d", cpl_count.oldest,
+                     cpl_count.committed, RxCplCountWidth'(parked.cpl_seq),
+                     RxCplCountWidth'(parked.cpl_seq + count + 2)));
+    end
+    credits_left = InitCpld - hdr_data_credits(parked.hdr) - hdr_data_credits(follower.hdr);
+    if (limit_cplh - used_cplh != InitCplh - 2 || limit_cpld - used_cpld != credits_left) begin
+      fail($sformatf("partner completion credits %0d and %0d with two parked, expected %0d and %0d",
+                     limit_cplh - used_cplh, limit_cpld - used_cpld, InitCplh - 2, credits_left));
+    end
+    if (cplh_withheld_pops != 0) begin
+      fail($sformatf("%0d header credits held back with %0d completions past the parked one",
+                     cplh_withheld_pops, count + 1));
+    end
+    // The parked completion and the one behind it leave in order
+    cpl_hold_mask = '0;
+    end_cpl_ooo("completions passing a parked one, more than the queue holds");
+    $display("%0d completions passed one parked for port %0d, %0d indices in use at most",
+             count, HoldPort, cpl_in_use_max);
+    cpl_credit_strict = 1'b0;
+    cpl_guard_check = 1'b0;
+  endtask
+
+  // Sends count completions whose data credits are odd and add up to credits,
+  // so that they take (credits + count) / 2 payload beats
+  task automatic send_odd_fill(int count, int credits, int first_requester = -3);
+    int share[$];
+    for (int i = 0; i < count; i++) begin
+      share.push_back(1);
+    end
+    for (int step = 0; step < (credits - count) / 2; step++) begin
+      int pick;
+      pick = $urandom_range(count - 1);
+      while (share[pick] > 29) begin
+        pick = (pick + 1) % count;
+      end
+      share[pick] += 2;
+    end
+    for (int i = 0; i < count; i++) begin
+      send_ooo_cpl((i == 0 && first_requester != -3) ? first_requester : pick_requester(),
+                   4 * share[i] - $urandom_range(3));
+    end
+  endtask
+
+  // 3. The payload beats run out: 32 completions with odd data credits that
+  // add up to the advertised 224 take all 128 beats. They leave in random
+  // order while more completions refill the list, and the list is filled again
+  // after it was scrambled.
+  task automatic test_cpl_beats_full(int count);
+    int empty_before;
+    int passed_before;
+    int take_free_before;
+    take_free_before = beats_take_free;
+    empty_before = beats_empty_cycles;
+    passed_before = cpl_passed_pops;
+    begin_cpl_ooo(0);
+    cpl_credit_strict = 1'b1;
+    begin_guard_check();
+    cpl_mask_ports = PeerPorts;
+    for (int round = 0; round < 2; round++) begin
+      int waited;
+      if (beats_free() != RxCplBeats || u_rx.u_cpl_beats.empty_q) begin
+        fail($sformatf("fill %0d: %0d payload beats free before, empty %0d", round, beats_free(),
+                       u_rx.u_cpl_beats.empty_q));
+      end
+      send_odd_fill(InitCplh, InitCpld);
+      wait_cpl_commits("payload beats filled");
+      if (beats_free() != 0 || !u_rx.u_cpl_beats.empty_q) begin
+        fail($sformatf("fill %0d: %0d payload beats free with 224 credits in 32 completions, empty %0d",
+                       round, beats_free(), u_rx.u_cpl_beats.empty_q));
+      end
+      if (limit_cplh - used_cplh != 0 || limit_cpld - used_cpld != 0) begin
+        fail($sformatf("partner completion credits %0d and %0d with the queue full",
+                       limit_cplh - used_cplh, limit_cpld - used_cpld));
+      end
+      cpl_mask_percent = 10;
+      cpl_ooo_percent = 50;
+      if (round == 0) begin
+        // Mostly seven data credits in four beats, so that the partner's
+        // credits, as they come back, fill the list to its last beat again
+        for (int i = 0; i < count; i++) begin
+          int dwords;
+          dwords = random_cpl_dwords();
+          if ($urandom_range(9) < 7) begin
+            dwords = 28 - $urandom_range(3);
+          end else if (dwords > 4) begin
+            dwords = 4 * ((((dwords + 3) / 4) - 1) | 1) - $urandom_range(3);
+          end
+          send_ooo_cpl(pick_requester(), dwords);
+        end
+      end
+      waited = 0;
+      while (expected[ClassCpl].size() != 0 || issue_busy[ClassCpl]) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 20000) begin
+          fail($sformatf("%0d completions did not leave the full queue", expected[ClassCpl].size()));
+        end
+      end
+      cpl_mask_percent = 0;
+      cpl_hold_mask = '0;
+      cpl_pass_mask = '0;
+      cpl_ooo_percent = 0;
+      drain($sformatf("payload beats full, fill %0d", round));
+    end
+    end_cpl_ooo("payload beat list run empty and refilled");
+    if (beats_free() != RxCplBeats) begin
+      fail($sformatf("%0d payload beats free with the queue empty", beats_free()));
+    end
+    $display("payload beat list empty for %0d cycles, a beat taken while others were freed %0d times, %0d completions passed an older one",
+             beats_empty_cycles - empty_before, beats_take_free - take_free_before,
+             cpl_passed_pops - passed_before);
+    if (beats_take_free == take_free_before) begin
+      fail("no payload beat taken while others were freed");
+    end
+    cpl_credit_strict = 1'b0;
+    cpl_guard_check = 1'b0;
+  endtask
+
+  // 4. A completion of four beats is cut while the payload beat list has only
+  // its four beats free, or one more: by a length error at its last beat (one
+  // beat long or two short) or by a port flush in its third beat. The head is
+  // popped, and its beats freed, one cycle before the cut, in its cycle or one
+  // after. The completions after it take the beats put back and keep their
+  // payload.
+  task automatic cancel_near_empty(int kind, int extra, int offset);
+    string where;
+    tlp_hdr_t cut_hdr;
+    int cut_beat;
+    int first_index;
+    exp_tlp first;
+    where = $sformatf("%s, %0d beats free, pop %0d cycles from the cut",
+                      (kind == 0) ? "long completion" : (kind == 1) ? "short completion" :
+                      "flush", 4 + extra, offset);
+    begin_cpl_ooo(0);
+    cpl_mask_ports = PeerPorts;
+    // 31 completions, the first for the CPU so that it heads the queue
+    for (int i = 0; i < InitCplh - 1; i++) begin
+      send_ooo_cpl((i == 0) ? -1 : pick_requester(), (i == InitCplh - 2) ? 28 - 8 * extra : 28);
+    end
+    wait_cpl_commits(where);
+    if (beats_free() != 4 + extra) begin
+      fail($sformatf("%s: %0d payload beats free", where, beats_free()));
+    end
+    check_cpl_head(first_index, first);
+    if (first_index != 0) begin
+      fail($sformatf("%s: the head is not the oldest completion", where));
+    end
+    cut_hdr = ooo_cpl_hdr(pick_requester(), 28);
+    cut_beat = (kind == 0) ? 4 : 2;
+    fork
+      begin
+        if (kind == 0) begin
+          random_payload(payload, 36);
+          send_bad(cut_hdr, payload, ErrMalformed, 36);
+        end else if (kind == 1) begin
+          random_payload(payload, 20);
+          send_bad(cut_hdr, payload, ErrMalformed, 20);
+        end else begin
+          random_payload(payload, 28);
+          send(cut_hdr, payload, 0);
+        end
+      end
+      begin
+        repeat (cut_beat + 1 + offset) @(negedge clk);
+        pop_checked_cpl(first_index, first);
+      end
+      if (kind == 2) begin
+        repeat (cut_beat + 1) @(negedge clk);
+        ctl = '{state: PortContained, flush: 1'b1};
+        @(negedge clk);
+        ctl = '{state: PortContained, flush: 1'b0};
+      end
+    join
+    if (kind != 2) begin
+      // Two completions take the beats put back and the freed ones
+      repeat (4) @(negedge clk);
+      send_ooo_cpl(pick_requester(), 28);
+      send_ooo_cpl(pick_requester(), 28 - $urandom_range(3));
+      wait_cpl_commits(where);
+      if (beats_free() != extra) begin
+        fail($sformatf("%s: %0d payload beats free after the refill, expected %0d", where,
+                       beats_free(), extra));
+      end
+      cpl_mask_percent = 10;
+      cpl_ooo_percent = 50;
+      end_cpl_ooo(where);
+    end else begin
+      int waited;
+      // The contained port's completions leave, then it drains before the link is up again
+      cpl_mask_percent = 10;
+      cpl_ooo_percent = 50;
+      waited = 0;
+      while (expected[ClassCpl].size() != 0 || issue_busy[ClassCpl] || rx_busy) begin
+        @(negedge clk);
+        waited++;
+        if (waited > 5000) begin
+          fail($sformatf("%s: %0d completions left, busy %0d", where, expected[ClassCpl].size(),
+                         rx_busy));
+        end
+      end
+      if (beats_free() != RxCplBeats) begin
+        fail($sformatf("%s: %0d payload beats free after the flush", where, beats_free()));
+      end
+      link_up = 1'b0;
+      ctl = '{state: PortDown, flush: 1'b0};
+      repeat (10) @(negedge clk);
+      ctl = '{state: PortNormal, flush: 1'b0};
+      repeat (5) @(negedge clk);
+      link_up = 1'b1;
+      repeat (5) @(negedge clk);
+      // Later completions over the beats of the list after the flush
+      for (int i = 0; i < 40; i++) begin
+        send_ooo_cpl(pick_requester(), random_cpl_dwords());
+      end
+      end_cpl_ooo(where);
+    end
+    if (beats_free() != RxCplBeats) begin
+      fail($sformatf("%s: %0d payload beats free at the end", where, beats_free()));
+    end
+  endtask
+
+  task automatic test_cpl_cancel_near_empty();
+    int inits_before;
+    int back_free_before;
+    int back_empty_before;
+    inits_before = inits_seen;
+    back_free_before = beats_give_back_free;
+    back_empty_before = beats_give_back_empty;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int extra = 0; extra < 2; extra++) begin
+        for (int offset = -1; offset <= 1; offset++) begin
+          cancel_near_empty(kind, extra, offset);
+        end
+      end
+    end
+    if (inits_seen - inits_before != 6) begin
+      fail($sformatf("credits advertised %0d times for 6 flushes", inits_seen - inits_before));
+    end
+    $display("cancelled beats put back while others were freed %0d times, into an empty list %0d times",
+             beats_give_back_free - back_free_before, beats_give_back_empty - back_empty_before);
+    if (beats_give_back_free == back_free_before || beats_give_back_empty == back_empty_before) begin
+      fail("cancelled beats never put back while others were freed, or into an empty list");
+    end
+  endtask
+
+  // 5. A completion for port 5 is parked and its port held while more
+  // completions pass it than the commit indices count. The queue holds back
+  // header credits before an index could be in use twice, so the partner
+  // stops with 255 indices in use. Data credits all come back. Once the parked
+  // one leaves, the oldest index moves on, every header credit returns and the
+  // rest follow. With fast pops and gaps between the completions the queue
+  // stays nearly empty, so header credits are held back from about 225
+  // indices on while the partner still sends, also completions of several
+  // beats.
+  task automatic test_cpl_credit_guard(int count, int min_dwords, int max_dwords, int gap,
+                                       int percent);
+    localparam int HoldPort = 5;
+    tlp_hdr_t parked_hdr;
+    exp_tlp parked;
+    logic sender_done;
+    int last_pop_cycle;
+    int idle_cycle;
+    string where;
+    where = $sformatf("header credits held back, completions of %0d to %0d dwords, gap %0d",
+                      min_dwords, max_dwords, gap);
+    begin_cpl_ooo(0);
+    cpl_credit_strict = 1'b1;
+    begin_guard_check();
+    cplh_withheld_pops = 0;
+    cplh_withheld_max = 0;
+    cplh_first_withheld_in_use = -1;
+    cpl_pass_mask = MaxPorts'(1) << HoldPort;
+    random_payload(payload, 8);
+    parked_hdr = ooo_cpl_hdr(HoldPort, 8);
+    send_good(parked_hdr, payload);
+    parked = expected[ClassCpl][$];
+    repeat (20) @(negedge clk);
+    check_head_is(parked_hdr, where);
+    cpl_hold_mask = MaxPorts'(1) << HoldPort;
+    cpl_ooo_percent = percent;
+    cpl_read_gap = (percent == 100) ? 0 : 2;
+    sender_done = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < count; i++) begin
+          int requester;
+          requester = (i % 3 == 0) ? -1 : (i % 3 == 1) ? 3 : 6;
+          send_ooo_cpl(requester, $urandom_range(min_dwords, max_dwords), gap);
+        end
+        sender_done = 1'b1;
+      end
+      begin
+        int stalled;
+        int in_use;
+        stalled = 0;
+        while (!sender_done && stalled < 100) begin
+          @(negedge clk);
+          if (limit_cplh - used_cplh == 0 && !head_valid[ClassCpl] && !issue_busy[ClassCpl]) begin
+            stalled++;
+          end else begin
+            stalled = 0;
+          end
+        end
+        if (sender_done) begin
+          fail($sformatf("%s: %0d completions passed the parked one without the partner stopping",
+                         where, count));
+        end
+        in_use = int'(RxCplCountWidth'(cpl_count.committed - cpl_count.oldest));
+        $display("%s: partner stopped at cycle %0d with %0d indices in use, %0d header credits held back, the first with %0d in use",
+                 where, cycle, in_use, cplh_withheld, cplh_first_withheld_in_use);
+        if (cpl_count.oldest != RxCplCountWidth'(parked.cpl_seq) ||
+            expected[ClassCpl][0] != parked) begin
+          fail($sformatf("%s: oldest index %0d, parked completion %0d", where, cpl_count.oldest,
+                         parked.cpl_seq));
+        end
+        if (in_use != 2 ** RxCplCountWidth - 1 || cplh_withheld != InitCplh - 1) begin
+          fail($sformatf("%s: partner stopped with %0d indices in use and %0d header credits held back, expected %0d and %0d",
+                         where, in_use, cplh_withheld, 2 ** RxCplCountWidth - 1, InitCplh - 1));
+        end
+        if (cplh_first_withheld_in_use < InitCplh * 7) begin
+          fail($sformatf("%s: first header credit held back with %0d indices in use", where,
+                         cplh_first_withheld_in_use));
+        end
+        if (limit_cpld - used_cpld != InitCpld - hdr_data_credits(parked_hdr)) begin
+          fail($sformatf("%s: %0d data credits at the partner, expected %0d", where,
+                         limit_cpld - used_cpld, InitCpld - hdr_data_credits(parked_hdr)));
+        end
+        // The parked completion leaves
+        cpl_hold_mask = '0;
+      end
+    join
+    cpl_hold_mask = '0;
+    end_cpl_ooo(where);
+    if (cplh_withheld != 0 || cplh_withheld_pops == 0) begin
+      fail($sformatf("%s: %0d header credits held back of %0d", where, cplh_withheld,
+                     cplh_withheld_pops));
+    end
+    $display("%s: %0d header credits held back in all, %0d at most, %0d indices could be in use at most",
+             where, cplh_withheld_pops, cplh_withheld_max, cpl_potential_max);
+    cpl_credit_strict = 1'b0;
+    cpl_guard_check = 1'b0;
+    cpl_read_gap = 2;
+  endtask
+
+  // The unit stays busy after the parked completion left, until the oldest
+  // index has caught up and every header credit is back
+  task automatic test_cpl_guard_busy();
+    localparam int HoldPort = 5;
+    tlp_hdr_t parked_hdr;
+    int pop_cycle;
+    int caught_up;
+    int idle;
+    begin_cpl_ooo(0);
+    cpl_credit_strict = 1'b1;
+    begin_guard_check();
+    cpl_pass_mask = MaxPorts'(1) << HoldPort;
+    random_payload(payload, 4);
+    parked_hdr = ooo_cpl_hdr(HoldPort, 4);
+    send_good(parked_hdr, payload);
+    repeat (20) @(negedge clk);
+    cpl_hold_mask = MaxPorts'(1) << HoldPort;
+    cpl_ooo_percent = 100;
+    for (int i = 0; i < 240; i++) begin
+      send_ooo_cpl(-1, 0);
+    end
+    while (expected[ClassCpl].size() != 1 || issue_busy[ClassCpl]) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    if (cplh_withheld == 0) begin
+      fail("no header credit held back with 240 completions past a parked one");
+    end
+    cpl_hold_mask = '0;
+    while (expected[ClassCpl].size() != 0 || issue_busy[ClassCpl]) begin
+      @(negedge clk);
+    end
+    pop_cycle = cycle;
+    caught_up = -1;
+    idle = -1;
+    while (idle < 0 && int'(cycle) - pop_cycle < 400) begin
+      @(negedge clk);
+      if (caught_up < 0 && cpl_count.committed == cpl_count.oldest) begin
+        caught_up = cycle - pop_cycle;
+      end
+      if (!rx_busy) begin
+        idle = cycle - pop_cycle;
+      end
+    end
+    $display("parked completion left %0d completions behind: indices caught up after %0d cycles, unit idle after %0d",
+             240, caught_up, idle);
+    if (idle < 0 || caught_up < 200 || cplh_withheld != 0) begin
+      fail($sformatf("after the parked completion left: indices caught up after %0d cycles, idle after %0d, %0d header credits held back",
+                     caught_up, idle, cplh_withheld));
+    end
+    end_cpl_ooo("busy until the indices caught up");
+    cpl_credit_strict = 1'b0;
+    cpl_guard_check = 1'b0;
+  endtask
+
   // MAIN
   int seed;
 
@@ -2051,6 +3023,14 @@ module tb_rx;
     test_ur_completion_fields();
     test_ptm();
     test_link_down_edge();
+    test_cpl_ooo_random(400);
+    test_cpl_pass_many(80);
+    test_cpl_beats_full(150);
+    test_cpl_cancel_near_empty();
+    test_cpl_guard_busy();
+    test_cpl_credit_guard(300, 1, 8, 0, 70);
+    test_cpl_credit_guard(300, 1, 64, 0, 70);
+    test_cpl_credit_guard(300, 9, 16, 3, 100);
 
     $display("pops %0d, error reports %0d, completion requests %0d, CAM lookups %0d", pops_seen,
              errors_seen, syn_seen, lookups);
