@@ -995,7 +995,7 @@ module tb_rx;
     issue_busy[ClassCpl] = 1'b1;
     entry = head[ClassCpl];
     index = -1;
-    foreach (expected[ClassCpl][i]) begin
+    for (int i = 0; i < expected[ClassCpl].size(); i++) begin
       if (index < 0 && expected[ClassCpl][i].hdr == entry.hdr) begin
         index = i;
       end
@@ -2625,6 +2625,36 @@ module tb_rx;
     end
   endtask
 
+  // A completion for a held port reaches the head before its route is known,
+  // because the earlier one for that port is passed. When the hold ends in
+  // cycle k after its last beat, before, at or after its write-back, the
+  // earlier completion must still leave first.
+  task automatic test_cpl_hold_edge();
+    localparam int HoldPort = 5;
+    for (int k = 0; k <= 8; k++) begin
+      begin_cpl_ooo(0);
+      cpl_pass_mask = MaxPorts'(1) << HoldPort;
+      cpl_hold_mask = MaxPorts'(1) << HoldPort;
+      send_ooo_cpl(HoldPort, 4);
+      repeat (20) @(negedge clk);
+      if (head_valid[ClassCpl]) begin
+        fail("completion for a held port offered");
+      end
+      fork
+        send_ooo_cpl(HoldPort, 4);
+        if (k == 0) begin
+          cpl_hold_mask = '0;
+        end else begin
+          repeat (k) @(posedge clk);
+          cpl_hold_mask <= '0;
+        end
+      join
+      cpl_ooo_percent = 100;
+      end_cpl_ooo($sformatf("hold ended in cycle %0d after the last beat of a second completion for its port",
+                            k));
+    end
+  endtask
+
   // 3. The payload beats run out: 32 completions with odd data credits that
   // add up to the advertised 224 take all 128 beats. They leave in random
   // order while more completions refill the list, and the list is filled again
@@ -3025,6 +3055,7 @@ module tb_rx;
     test_link_down_edge();
     test_cpl_ooo_random(400);
     test_cpl_pass_many(80);
+    test_cpl_hold_edge();
     test_cpl_beats_full(150);
     test_cpl_cancel_near_empty();
     test_cpl_guard_busy();
