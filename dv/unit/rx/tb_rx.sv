@@ -2872,8 +2872,6 @@ module tb_rx;
     tlp_hdr_t parked_hdr;
     exp_tlp parked;
     logic sender_done;
-    int last_pop_cycle;
-    int idle_cycle;
     string where;
     where = $sformatf("header credits held back, completions of %0d to %0d dwords, gap %0d",
                       min_dwords, max_dwords, gap);
