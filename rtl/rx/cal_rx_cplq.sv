@@ -574,22 +574,24 @@ module cal_rx_cplq
   // port without credits keeps its index, so the guard takes effect only after
   // about Indices - 2 x Depth completions have passed it.
   logic [CreditWidth-1:0] withheld_q;
-  logic [CreditWidth-1:0] live_count;
+  logic [CreditWidth-1:0] queued_count;
   logic [CountWidth:0] in_use;
   logic [CountWidth+1:0] span;
   logic credit_back;
 
   always_comb begin
-    live_count = '0;
+    queued_count = '0;
     for (int slot = 0; slot < Depth; slot++) begin
-      live_count = live_count + CreditWidth'(live_q[slot]);
+      queued_count = queued_count + CreditWidth'(committed_q[slot]);
     end
   end
 
-  // Credits at the partner, at most Depth less the live slots and the withheld credits
+  // A TLP in reception has no index yet, so its header credit counts as one
+  // still at the partner. The credits there and in reception are Depth less
+  // the committed slots and the withheld credits.
   assign in_use = {1'b0, committed_count_q - oldest_q};
   assign span = (CountWidth + 2)'(in_use) + (CountWidth + 2)'(Depth) -
-      (CountWidth + 2)'(live_count) - (CountWidth + 2)'(withheld_q);
+      (CountWidth + 2)'(queued_count) - (CountWidth + 2)'(withheld_q);
   assign credit_back = (pop_i || (withheld_q != '0)) && (span < (CountWidth + 2)'(Indices - 1));
   assign release_hdr_o = credit_back;
 
@@ -653,7 +655,7 @@ module cal_rx_cplq
               32'((SlotWidth + 1)'(arrival_write_q + 1'b1 - arrival_take_q)) <= Depth + 1)
   // The indices from the oldest one to the last that the partner's credits allow fit the range
   `CAL_ASSERT(cplq_indices_fit, 32'(span) <= Indices)
-  `CAL_ASSERT(cplq_withheld_bound, 32'(withheld_q) + 32'(live_count) <= Depth)
+  `CAL_ASSERT(cplq_withheld_bound, 32'(withheld_q) + 32'(queued_count) <= Depth)
   `CAL_COVER(cplq_cover_pass, pop_i && (older_than_head != '0))
   `CAL_COVER(cplq_cover_withhold, pop_i && !credit_back)
 
