@@ -876,6 +876,24 @@ that covers it.
        ``test_egress_stall_enable`` (limit written from zero under a
        1,000-cycle wait, both builds), which does not reach the saturated
        24-bit count
+   * - R6-19
+     - Found by the ``tb_rx`` header credit guard phase, on the first RTL
+       of the completion queue that releases in any order. A completion of
+       two or more beats holds a slot from its first beat but takes its
+       commit index only at its last. The guard counted its slot as
+       committed, so while it was in reception the guard saw one index too
+       few in use and could return a held header credit. Once the partner
+       used every credit, the commit count wrapped onto the oldest index
+       with a completion still parked, so a quarantine record could take a
+       new completion for one committed before its end.
+     - high
+     - The guard counts committed slots only, so the header credit of a
+       completion in reception counts as one still at the partner. The
+       release candidate was rebuilt with the fix before its regression.
+     - ``tb_rx`` header credit guard phase (single-beat, mixed 1 to 64
+       dwords, and two-beat completions with the queue nearly empty, both
+       simulators), which fails on the RTL before the fix; assertion
+       ``cplq_indices_fit``
 
 PTM root
 --------
