@@ -1262,10 +1262,13 @@ ASAP7 cell models, timing checks off, in the second simulator:
   error, interrupts) is unknown in any cycle from the fifth cycle of reset to
   64 cycles after its release.
 
-Both passed on the netlist of the release candidate, commit ``8f1fbaf``
-(511,222 cells), where ``make gatesim`` took 4.5 s for the two tests with
-their builds. They passed before on the netlists of commits ``cb16612``
-(482,914 cells) and ``b108827`` (463,883 cells). On commit
+Both passed on the netlist of commit ``c697663`` (538,773 cells, from
+``make synth BUILDS=small SYNTH_THREADS=2``), where ``make gatesim`` took
+15 s for the two tests with their builds (9 s the smoke test, 6 s the reset
+test). Both passed before on the netlist of the release candidate, commit
+``8f1fbaf`` (511,222 cells), where ``make gatesim`` took 4.5 s, and on
+the netlists of commits ``cb16612`` (482,914 cells) and ``b108827``
+(463,883 cells). On commit
 ``cb16612`` the smoke test took 12 s and the reset test 10 s, each with
 its build. The netlist build leaves out the four top-level tests that read signals inside
 the design (``test_contain_route_read``, ``test_contain_cpl_cut``,
@@ -2312,7 +2315,129 @@ the beat list (``make pnr-paths-rx_beat_list``) runs from ``take_i`` to
 ``last_beat_o[1]`` through six cells, one of them a hold buffer.
 
 The whole ``cal_rx`` at reduced sizes (``make pnr-rx``), which now holds
-the beat list with 64 beats, was not laid out again on this RTL.
+the beat list with 64 beats, was laid out again on commit ``c697663``
+(below).
+
+Release flow on commit ``c697663``
+----------------------------------
+
+Commit ``c697663`` is the release candidate with the completion queue's
+release in any order. Against commit ``c34cfcd`` it rewrites
+``cal_rx_cplq``, adds ``cal_rx_beat_list`` and changes ``cal_rx`` and
+``cal_rx_credit``. The commit index of a completion (``RxCplCountWidth`` in
+``cal_pkg``) grew from 6 to 8 bits, which widens the quarantine records of
+``cal_drd``, and ``cal_order_ingress`` has small port changes in its issue
+and push stages. We laid out and proved the three units that these changes
+reach, each with ``make pnr-check-<unit> PNR_CORES=2 SYNTH_THREADS=2`` and
+two proof threads, one after the other, with the settings of
+``syn/pnr.mk``. The machine was loaded to about 22 to 24 on eight cores by
+other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Wall time
+     - Target
+   * - ``cal_rx``, whole, at reduced sizes
+     - 33,476
+     - 57,658
+     - +423.6
+     - +51.4
+     - +1,065.2
+     - +12.5
+     - 0
+     - 0
+     - exit 0, 34 s
+     - 524 s
+     - ``make pnr-check-rx``
+   * - ``cal_drd``, whole, at reduced sizes
+     - 37,545
+     - 63,644
+     - +247.7
+     - +41.2
+     - +1,004.4
+     - +5.9
+     - 0
+     - 0
+     - exit 0, 110 s
+     - 536 s
+     - ``make pnr-check-drd``
+   * - ``cal_order_ingress``
+     - 19,734
+     - 32,373
+     - +139.3
+     - +24.0
+     - +922.7
+     - +15.4
+     - 0
+     - 0
+     - exit 0, 33 s
+     - 331 s
+     - ``make pnr-check-order_ingress``
+
+Slacks are in ps. Each unit routed every net with no router violation and
+met setup and hold at both corners, with the settings it already had, and
+each routed netlist was proved equal to its RTL (``make pnr-eq-<unit>``,
+``cal_drd`` and ``cal_order_ingress`` with the x of the RTL left open).
+The wall time covers the unit synthesis, the layout and the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - Of it, the proof
+     - CPU time
+     - Largest resident size
+   * - ``make pnr-check-rx``
+     - 524 s
+     - 34 s
+     - 399 s
+     - 0.9 GB
+   * - ``make pnr-check-drd``
+     - 536 s
+     - 110 s
+     - 509 s
+     - 1.4 GB
+   * - ``make pnr-check-order_ingress``
+     - 331 s
+     - 33 s
+     - 229 s
+     - 0.7 GB
+
+The files of ``cal_rx`` and ``cal_drd`` did not change between commits
+``8f1fbaf`` and ``c34cfcd``, so we compare them with the release
+candidate's rows of ``8f1fbaf``. We read the worst WC setup paths with
+``make pnr-paths-<unit>``.
+
+* ``cal_rx`` lost 123.0 ps at WC setup (+546.6 to +423.6 ps) and grew from
+  51,901 to 57,658 routed cells. Its worst path runs from the input
+  ``route_wb_i`` to the output ``head_o`` in 35 cells, 27 of them hold
+  buffers that take 884 ps, so it carries both port budgets.
+* ``cal_drd`` lost 209.2 ps (+456.9 to +247.7 ps) and grew by 1,059 routed
+  cells. Its worst path runs from ``rd_req_i`` into the slot table
+  (``u_slots.slot_q``) in 58 cells, 36 of them hold buffers that take
+  1,394 ps.
+* ``cal_order_ingress`` gained 44.1 ps against its row of commit
+  ``c34cfcd`` (+95.2 to +139.3 ps) and has 1,371 more routed cells. Its
+  worst path runs from ``head_i`` to ``pop_o``, as on commit ``8f1fbaf``,
+  in 42 cells, 15 of them hold buffers that take 471 ps.
+
+In ``cal_rx`` and ``cal_drd`` the hold buffers behind the input take more
+of the worst path than its logic does (see the known issue on hold buffers
+below). The paths of the release candidate's layouts of ``cal_rx`` and
+``cal_drd`` were not read, so we cannot say how much of each loss is the
+new logic and how much is hold repair.
 
 Known issues
 ------------

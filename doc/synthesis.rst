@@ -408,6 +408,12 @@ the completion queues and 9 are free flags of the read crossbar stages. The
 large build took 23 minutes, three times its earlier wall time, on the
 loaded machine (1,919 s of CPU time, 7.8 GB).
 
+The small build ran again on commit ``c697663``, whose RTL differs from
+that of ``d7d978f`` only in an assertion, and gave the figures of its row
+above (538,773 cells, +183.6 ps). It took 262 s (240 s of CPU time,
+1.6 GB) on two threads, on a machine loaded to about 23 by other work. Its
+netlist passed ``make gatesim`` (smoke and reset tests).
+
 Early pass on commit ``bb269b2``
 --------------------------------
 
