@@ -2385,6 +2385,15 @@ other work.
      - 331 s
      - ``make pnr-check-order_ingress``
 
+Commit ``54a0fb9``, the release commit, changes only ``cal_rx_cplq`` against
+``c697663`` (the header credit guard counts committed slots, R6-19), so
+``cal_drd`` and ``cal_order_ingress`` above stand for it. ``cal_rx`` was laid
+out again on it with ``make pnr-check-rx PNR_CORES=2 SYNTH_THREADS=2`` and
+two proof threads: 59,468 routed cells, WC setup +274.7 ps and hold
++53.4 ps, BC setup +1,026.7 ps and hold +12.9 ps, no DRC violation, no
+unrouted net, and the routed netlist proved equal to its RTL (exit 0). The
+machine was loaded to about 6 to 10.
+
 Slacks are in ps. Each unit routed every net with no router violation and
 met setup and hold at both corners, with the settings it already had, and
 each routed netlist was proved equal to its RTL (``make pnr-eq-<unit>``,
