@@ -497,6 +497,9 @@ module tb_top
       "test_contain_tag_reuse": return 1'b1;
       "test_cpu_np_stuck": return 1'b1;
       "test_stuck_posted_hold": return 1'b1;
+      "test_cpl_stuck_many_pass": return 1'b1;
+      "test_cpl_two_stuck": return 1'b1;
+      "test_cpl_stuck_hold_back": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -635,5 +638,11 @@ module tb_top
   `CAL_TEST_PROCESS(test_cpu_np_stuck)
   `include "test_stuck_posted_hold.svh"
   `CAL_TEST_PROCESS(test_stuck_posted_hold)
+  `include "test_cpl_stuck_many_pass.svh"
+  `CAL_TEST_PROCESS(test_cpl_stuck_many_pass)
+  `include "test_cpl_two_stuck.svh"
+  `CAL_TEST_PROCESS(test_cpl_two_stuck)
+  `include "test_cpl_stuck_hold_back.svh"
+  `CAL_TEST_PROCESS(test_cpl_stuck_hold_back)
 
 endmodule
