@@ -763,6 +763,70 @@ Tests
        (R6-12). On the RTL before the R6-12 hand-back the host reads also
        waited, 1,644 cycles in the small build.
      - R6-12
+   * - ``test_cpl_stuck_many_pass``
+     - Both builds, ``EGRESS_STALL_LIMIT`` of 2,000. Port 0's partner
+       withholds completion credits and port 0's device sends three
+       512-byte peer reads to port 1, whose device answers in 64-byte
+       completions, so 16 fill port 0's egress completion queue and 8
+       wait at port 1. Then, in ten rounds 60 cycles apart, port 1's
+       device answers six one-beat CPU reads of port 1 a round (small
+       build), or four CPU reads and two 64-byte peer reads of port 2
+       (large build). The 60 completions are almost twice what port 1's
+       receive completion queue holds.
+     - Port 1 holds exactly 8 completion header and 32 data credits once
+       the completions for port 0 have settled. Before port 0 is
+       contained by the egress stall, each CPU read is answered once with
+       OKAY and the device's data within 720 cycles of its handshake, and
+       each completion for port 2 starts within 720 cycles of its read.
+       Port 0 drains and is released, every credit comes back, and the
+       error log holds the egress stall only. Known in both builds: the
+       completion queue's assertion ``cplq_route_order_fits`` fires at
+       port 1's first completion. With that stop ignored the test passes
+       in both simulators. On the RTL that returns completion credits in
+       arrival order it fails from the 25th CPU read on (small build,
+       second simulator).
+     - R6-12
+   * - ``test_cpl_two_stuck``
+     - Large build only, because it needs two stuck ports, a healthy one
+       and a third. ``EGRESS_STALL_LIMIT`` of 3,000. The partners of
+       ports 0 and 2 withhold completion credits, and each of their
+       devices sends three 512-byte peer reads to port 1, so that 8
+       completions of 64 bytes for each wait at port 1. In six rounds 60
+       cycles apart the CPU sends three one-beat reads to port 1's device
+       and port 3's device two 64-byte peer reads of port 1. Port 2's
+       partner then grants credits again, 1,200 cycles after the hold and
+       before port 2's own stall limit, and six more rounds follow, each
+       also with a 64-byte peer read of port 1 by port 2.
+     - Port 1 holds 16 completion header and 64 data credits once the
+       completions for both stuck ports have settled. Before port 0 is
+       contained, each CPU read is answered once with OKAY and the
+       device's data within 720 cycles of its handshake, and each
+       completion for port 3, and for port 2's later reads, starts within
+       720 cycles of its read. None of port 2's 1,536 bytes of completions
+       from the first reads leaves before its credits come back, and every
+       one leaves within 360 cycles of that. Port 2 is never contained.
+       Port 0 drains and is released, and every credit comes back. Known:
+       port 1's completions that arrive after the ones waiting for port 2
+       wait with them until port 2's credits return, and the assertion of
+       ``test_cpl_stuck_many_pass`` fires first.
+     - R6-12
+   * - ``test_cpl_stuck_hold_back``
+     - Both builds, ``EGRESS_STALL_LIMIT`` of 6,000. As in
+       ``test_cpl_stuck_many_pass``, 8 completions for port 0 wait at port
+       1. The CPU then sends 280 one-beat reads to port 1's device, with at
+       most 12 open (24 in the large build), so that port 1 takes more
+       than 254 completions after the oldest one waiting unless it holds
+       back completion header credits.
+     - No more than 254 and no fewer than 224 completions are committed at
+       port 1 after the oldest one waiting for port 0 before its
+       containment. Before the 224th of them is committed, the header
+       credit of every completion that has left (its last R beat) is back
+       at the partner within 8 cycles. Some credit is held back after
+       that, and the test prints after how many completions. Every read
+       is answered once with OKAY and the device's data, port 0 drains
+       and is released, and every credit comes back. Known in both builds
+       for the assertion of ``test_cpl_stuck_many_pass``.
+     - R6-12
    * - ``test_cpu_np_stuck``
      - ``EGRESS_STALL_LIMIT`` of 3,000. The last port's partner grants no
        non-posted credits. The CPU sends it nine one-beat MMIO reads, a
