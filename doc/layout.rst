@@ -2296,6 +2296,19 @@ pnr-eq-<unit>`` on the same layout.
      - exit 0, 7 s
      - 103 s
      - ``make pnr-check-rx_beat_list``
+   * - ``cal_rx_cplq``, ``Depth=32``, four ``fakeregfile_32x46``, commit
+       ``54a0fb9``
+     - 21,023
+     - 31,447
+     - +437.9
+     - +56.2
+     - +1,091.3
+     - +14.7
+     - 0
+     - 0
+     - exit 0, 40 s
+     - 392 s
+     - ``make pnr-check-rx_cplq PNR_CORES=2``
 
 Slacks are in ps. Against its row of the release candidate the queue grew
 from 12,543 to 21,085 synthesized cells (5,002 of them registers) and from
@@ -2310,6 +2323,33 @@ route RAM, which is built from flops (``u_route.gen_flops.rdata_q[59]``).
 It has 36 cells, 13 of them hold buffers that take 468 ps. The worst WC setup path of
 the beat list (``make pnr-paths-rx_beat_list``) runs from ``take_i`` to
 ``last_beat_o[1]`` through six cells, one of them a hold buffer.
+
+Commit ``54a0fb9`` changes one line of the queue's logic. Its header
+credit guard now counts the committed slots (``queued_count``) instead of
+the live ones, because a TLP in reception holds a slot but no index yet. We
+laid the queue out again on that commit with the same target and settings
+(``SYNTH_THREADS=2`` and two proof threads), on a machine loaded to 17 to 23
+by other work. It routed every net with no router violation, met setup and
+hold at both corners and was proved equal to its RTL from any power-up
+state. The third row above gives its figures.
+
+* Synthesis gave 62 cells fewer (21,023), with the same 5,002 registers.
+  The layout has 827 routed cells more (31,447).
+* At the clock tree 6,031 ends missed hold. Hold repair again stopped at its
+  default cap (4,949 buffers), with the worst end 223 ps short at the last
+  pointer register (``last_ptr_q[33]``). The repair after global routing met
+  hold with 3,330 more buffers, against 2,447 before.
+* The WC setup slack fell from +754.0 ps to +437.9 ps. The worst path now
+  starts at ``wb_route_i[8]`` and runs through the next head pick into a
+  read register of the same route RAM (``u_route.gen_flops.rdata_q[46]``).
+  It has 51 cells, 30 of them hold buffers that take 969 ps, against 13
+  buffers and 468 ps before. The guard drives only ``release_hdr_o`` and
+  the withheld count, so it is not on this path, and the slack was lost to
+  the added hold buffers.
+* The BC setup slack fell from +1,234.3 ps to +1,091.3 ps, at the output
+  ``head_o[8]``. Both hold slacks are within 1 ps of the earlier run.
+* The wall time doubled to 392 s on the busier machine. The proof took
+  40 s in a second run of ``make pnr-eq-rx_cplq``.
 
 The whole ``cal_rx`` at reduced sizes (``make pnr-rx``), which now holds
 the beat list with 64 beats, was not laid out again on this RTL.

@@ -380,6 +380,26 @@ two threads each, on a machine loaded to 7 to 10 by other work.
      - 0
      - 1,392 s
      - ``make synth BUILDS=large SYNTH_THREADS=2``
+   * - Small (``54a0fb9``)
+     - 535,840
+     - 125,094
+     - 106,363
+     - 116 (72 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 28
+       ``fakeregfile_32x46``), 25,790 um\ :sup:`2`
+     - +267.6 ps
+     - 0
+     - 205 s
+     - ``make synth BUILDS=small SYNTH_THREADS=2``
+   * - Large (``54a0fb9``)
+     - 2,644,532
+     - 516,361
+     - 488,529
+     - 458 (320 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``, 112
+       ``fakeregfile_32x46``), 103,253 um\ :sup:`2`
+     - -224.6 ps
+     - 57
+     - 1,168 s
+     - ``make synth BUILDS=large SYNTH_THREADS=2``
 
 The small build meets the clock with no failing endpoint, and the synthesis
 estimate of the layout gives +418 ps. Against commit ``c34cfcd`` it has
@@ -407,6 +427,59 @@ slot table (``u_drd.u_slots.slot_q``), 72 are route RAM read registers of
 the completion queues and 9 are free flags of the read crossbar stages. The
 large build took 23 minutes, three times its earlier wall time, on the
 loaded machine (1,919 s of CPU time, 7.8 GB).
+
+Commit ``54a0fb9`` changes one line of logic against these runs. The
+header credit guard of ``cal_rx_cplq`` now sums the committed slots
+(``queued_count``) instead of the live ones. Both builds ran on that commit,
+small first, on two threads each, on a machine loaded to 6 to 23 by other
+work. The last two rows above give their figures.
+
+The small build meets the clock with no failing endpoint, and the synthesis
+estimate of the layout gives +417 ps. Against ``d0b10ae`` it has 2,933
+cells fewer, the same registers and 84 ps more slack. The worst path is
+again the park's next pick, now of ingress port 0, from its park pointer
+(``u_park.ptr_q``) through 32 gates, of which two inverters in a row drive
+71 loads each and take 555 ps. Of the 200 worst endpoints (+267.6 to
++421.8 ps), 157 are egress class queue heads, 13 are read registers of the
+route RAMs of the receive completion queues (9 of port 0 from +335.2 ps and
+4 of port 1 from +410.2 ps, each from the read pointer of its port's posted
+header queue), 8 are park picks and 22 are in the CPU path, the transmit
+unit, a read channel and the time divider.
+
+The large build misses the clock by 224.6 ps with 57 failing endpoints,
+while the synthesis estimate of the layout still gives +124 ps. The worst
+path starts at the head slot of the receive completion queue of port 1
+(``gen_port[1].u_rx.gen_class[2].gen_cpl.u_cplq.head_slot_q[3]``) and ends
+at the read register of its route RAM
+(``gen_port[1].u_rx.gen_class[2].gen_cpl.u_cplq.u_route.gen_flops.rdata_q[1]``),
+through 59 gates. The same path, of port 4, was the worst on ``13b668e``
+with +26.2 ps. Inverters on it drive 57, 17 and 25 loads and take 186, 160
+and 160 ps.
+Every failing endpoint lies in a completion queue of ports 0 to 5:
+
+* 53 are read registers of the route RAM, the worst of each port at
+  -224.6 ps (port 1), -197.0 ps (4), -184.0 ps (3), -157.1 ps (0),
+  -120.2 ps (5) and -21.1 ps (2);
+* 4 are the bypass selects of the route and body RAMs
+  (``route_bypass_sel_q``, ``body_bypass_sel_q``) of ports 1, 3 and 4, the
+  worst at -66.7 ps.
+
+The paths start at the queue's own head slot (ports 1 and 4), at the read
+pointer of the posted header queue (ports 0 and 3), at the port encoder of
+the peer CAM (``u_p2pcam.enc_port_q``, port 5) and at the head of the route
+unit (port 2). The changed sum feeds only the header credit return
+(``release_hdr_o``, registered in ``cal_rx_credit``) and the withheld count,
+both through registers, so it is on none of these paths. The RTL of the
+head pick did not change, and synthesis built it 251 ps slower this time.
+We did not trace why. Against ``13b668e`` the large build has 23,603 cells
+and 3,552 registers fewer. Of its 200 worst endpoints (-224.6 to
++125.2 ps), 197 are in ``cal_rx``: 72 route RAM read registers, 76 read
+address pins of the header body macros of the completion queues (from
++20.7 ps), 18 head slots, 10 bypass selects and one passed flag of those
+queues, 9 heads of the completion beat list, 9 credit counters and 2
+registers of the route stage of a posted header queue. The other 3 are in
+the read slot table (``u_drd.u_slots.slot_q``, from +107.6 ps). The large
+build took 19.5 minutes (1,796 s of CPU time, a peak of 7.4 GiB).
 
 Early pass on commit ``bb269b2``
 --------------------------------
@@ -938,6 +1011,11 @@ Known issues
   ``cal_drd_chan``. On the release candidate (commit ``8f1fbaf``), which
   registers the block releases, both builds meet the clock (``Release
   candidate on commit 8f1fbaf``).
+* The large build of commit ``54a0fb9`` misses the clock by 224.6 ps with
+  57 failing endpoints, all in the receive completion queues of ports 0 to
+  5, on paths through the next head pick into the read registers of the
+  route RAM and the bypass selects (``Completion queue with out-of-order
+  release``). The small build meets the clock.
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
