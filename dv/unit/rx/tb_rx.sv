@@ -3009,6 +3009,121 @@ module tb_rx;
     cpl_guard_check = 1'b0;
   endtask
 
+  // CUT COMPLETION WATCH
+  // The route pipeline's take of the watched completion is seen on the route
+  // request, and its cut on the error report. The queue must report the cut
+  // as taken when the take came before it or in its cycle, and no take may
+  // follow the cut.
+  tlp_hdr_t cut_hdr = '0;
+  logic cut_watch = 1'b0;
+  int cut_take_cycle = -1;
+  int cut_cancel_cycle = -1;
+
+  always @(negedge clk) begin
+    if (rst_n && cut_watch) begin
+      if (route_valid && route_ready && route_req.cls == ClassCpl && route_req.hdr == cut_hdr) begin
+        if (cut_take_cycle >= 0 || cut_cancel_cycle >= 0) begin
+          fail($sformatf("cycle %0d: route pipeline took cut completion %h again or after its cut",
+                         cycle, cut_hdr));
+        end
+        cut_take_cycle = int'(cycle);
+      end
+      if (err.valid && err.hdr == cut_hdr) begin
+        cut_cancel_cycle = int'(cycle);
+        if (!u_rx.class_cancel[ClassCpl]) begin
+          fail($sformatf("cycle %0d: cut completion %h reported but not cancelled", cycle, cut_hdr));
+        end
+        if (u_rx.cancel_taken != (cut_take_cycle >= 0)) begin
+          fail($sformatf("cycle %0d: cut completion %h reported taken %0d, route take in cycle %0d",
+                         cycle, cut_hdr, u_rx.cancel_taken, cut_take_cycle));
+        end
+      end
+    end
+  end
+
+  // 6. A completion of two or three beats takes a slot and is cut by a length
+  // error at its last beat. A window write ahead of it waits for its CAM
+  // grant, so the route pipeline has not taken the cut completion, even with
+  // an older completion waiting too, or takes it in its reception once the
+  // grant comes. Without the write it is taken at its first beat. Two good
+  // completions follow and keep their route, order and payload. The grant
+  // comes grant_delay rising edges after the first beat is driven, or after
+  // the good completions for -1. take_beat is the beat in whose cycle the take
+  // is expected, or -1 for none.
+  task automatic cut_around_take(int index, logic write_ahead, int older, int beats, int grant_delay,
+                                 int take_beat);
+    string where;
+    int first_cycle;
+    where = $sformatf("completion of %0d beats cut, %s, %0d older", beats, !write_ahead ?
+                      "no write ahead" : (grant_delay < 0) ? "write ahead without grant" :
+                      $sformatf("write granted at beat %0d", grant_delay - 1), older);
+    begin_cpl_ooo(50);
+    if (write_ahead) begin
+      gnt_percent = 0;
+      payload.delete();
+      payload.push_back($urandom());
+      send_good(mem_hdr(1'b1, {32'h0, mem_base(3), 20'h40000} + 64'(index * 32'h1000), 1,
+                        dev_rid(PortIndex)), payload, 0, 1'b1);
+    end
+    for (int i = 0; i < older; i++) begin
+      send_ooo_cpl(pick_requester(), random_cpl_dwords());
+    end
+    repeat (4) @(negedge clk);
+    if (write_ahead && !cam_req.valid) begin
+      fail($sformatf("%s: no CAM request waits for the write", where));
+    end
+
+    // Cut completion
+    cut_hdr = ooo_cpl_hdr(pick_requester(), 8 * beats);
+    cut_take_cycle = -1;
+    cut_cancel_cycle = -1;
+    cut_watch = 1'b1;
+    random_payload(payload, 8 * beats - 4);
+    first_cycle = int'(cycle) + 1;
+    fork
+      send_bad(cut_hdr, payload, ErrMalformed);
+      if (grant_delay > 0) begin
+        repeat (grant_delay) @(posedge clk);
+        gnt_percent = 100;
+      end
+    join
+    repeat (2) @(negedge clk);
+    if (cut_cancel_cycle - first_cycle != beats - 1) begin
+      fail($sformatf("%s: cut in cycle %0d of its reception", where, cut_cancel_cycle - first_cycle));
+    end
+    if ((take_beat < 0) ? (cut_take_cycle >= 0) : (cut_take_cycle - first_cycle != take_beat)) begin
+      fail($sformatf("%s: taken in cycle %0d of its reception, expected %0d (-1 for none)", where,
+                     (cut_take_cycle < 0) ? -1 : cut_take_cycle - first_cycle, take_beat));
+    end
+
+    // Good completions behind it
+    send_ooo_cpl(pick_requester(), random_cpl_dwords());
+    send_ooo_cpl(pick_requester(), random_cpl_dwords());
+    if (write_ahead && grant_delay < 0) begin
+      repeat (4) @(negedge clk);
+      if (int'(u_rx.order_count_q) != 3 + older) begin
+        fail($sformatf("%s: %0d headers wait for the route pipeline, expected %0d", where,
+                       u_rx.order_count_q, 3 + older));
+      end
+      gnt_percent = 100;
+    end
+    end_cpl_ooo(where);
+    cut_watch = 1'b0;
+  endtask
+
+  task automatic test_cpl_cut_around_take();
+    cut_around_take(0, 1'b1, 0, 2, -1, -1);
+    cut_around_take(1, 1'b1, 0, 3, -1, -1);
+    cut_around_take(2, 1'b1, 1, 2, -1, -1);
+    cut_around_take(3, 1'b1, 1, 3, -1, -1);
+    cut_around_take(4, 1'b1, 0, 2, 2, -1);
+    cut_around_take(5, 1'b0, 0, 2, -1, 0);
+    cut_around_take(6, 1'b0, 1, 3, -1, 0);
+    cut_around_take(7, 1'b1, 0, 3, 1, 1);
+    cut_around_take(8, 1'b1, 0, 3, 2, 2);
+    gnt_percent = 70;
+  endtask
+
   // MAIN
   int seed;
 
@@ -3056,6 +3171,7 @@ module tb_rx;
     test_cpl_hold_edge();
     test_cpl_beats_full(150);
     test_cpl_cancel_near_empty();
+    test_cpl_cut_around_take();
     test_cpl_guard_busy();
     test_cpl_credit_guard(300, 1, 8, 0, 70);
     test_cpl_credit_guard(300, 1, 64, 0, 70);
