@@ -850,9 +850,14 @@ module tb_rx;
             end else begin
               cpl_rd = '{en: 1'b1, follow: (beat != 0), addr: entry.data_ptr};
             end
+            // Clear only this class's read port, since the out-of-order
+            // completion reader may have set the other one at this edge
             @(negedge clk);
-            p_rd   = '0;
-            cpl_rd = '0;
+            if (cls == ClassPosted) begin
+              p_rd = '0;
+            end else begin
+              cpl_rd = '0;
+            end
             @(negedge clk);
             for (int lane = 0; lane < 8; lane++) begin
               int index;
