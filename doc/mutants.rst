@@ -596,14 +596,30 @@ run again once the rx test passes unchanged.
   The queue then reports nearly every cancelled completion as taken by the
   route pipeline. It differs only for a completion that is cancelled before
   the route pipeline took it. ``cal_rx`` then keeps its entry in the arrival
-  order and the take pointer jumps to the arrival pointer. The bench cancels
-  no completion after it has taken a slot (its one malformed completion is a
-  single beat, which gets no slot), so the cancel path of the queue is never
-  used. A completion of two beats whose length field is larger than its
+  order and the take pointer jumps to the arrival pointer. When the rows were
+  run, the bench cancelled no completion after it had taken a slot (its one
+  malformed completion was a single beat, which gets no slot), so the cancel
+  path of the queue was not used. A completion of two beats whose length field is larger than its
   payload, sent while the route pipeline waits for a CAM grant, shows it. On
   a trial copy of the bench that sends such a completion behind a window
   write with the CAM grants held off, the assertion ``cplq_take_live``
   killed the mutant, and the unchanged test passed.
+
+  The phase ``test_cpl_cut_around_take`` of ``tb_rx`` now kills it. Each of
+  its nine cases cuts a completion of two or three beats by a length error
+  at its last beat, after the completion took a slot. In five cases the
+  route pipeline has not taken it, because a window write ahead of it waits
+  for a CAM grant that is held off or comes in the cut cycle, in two of them
+  with an older completion waiting as well. In the other four it is taken at
+  its first beat (no write ahead), in its reception or in the cut cycle. A
+  monitor compares the queue's taken report at the cut with the take seen on
+  the route request, and fails on any take of the completion after its cut.
+  Two good completions follow each cut and are checked for route, order and
+  payload. With the mutant the first case fails, because its cut completion
+  is reported taken although the route pipeline never took it. On a trial
+  copy without that comparison and without the phase's count of the headers
+  waiting for the route pipeline, the route pipeline took the cut completion
+  after its cut and the run failed there too.
 
 ``m54`` (``cal_rx_cplq.sv`` line 591, cast width ``CountWidth + 2`` to ``CountWidth - 2``)
   The indices in use from the oldest one are cut to six bits before the
@@ -616,7 +632,12 @@ run again once the rx test passes unchanged.
   returns them, shows it. The original stops returning header credits near
   the 224th completion and returns them when the parked one leaves. The
   mutant keeps returning them, and a partner that keeps sending commits a
-  completion onto the parked one's index. No trial of this was run.
+  completion onto the parked one's index. No trial of this was run then.
+
+  The phase ``test_cpl_guard_busy``, added to ``tb_rx`` after these runs,
+  parks one completion and passes 240 behind it. It kills the mutant by the
+  guard check of the bench's index monitor, which finds that 256 indices
+  could be in use with the partner's header credits counted.
 
 Equivalence proofs
 ------------------
@@ -777,6 +798,12 @@ What was run
   survived, because such a completion gets no slot. With a malformed two-beat
   completion sent behind a window write while the CAM grants were held off,
   ``m51`` was killed. The trial benches are not in the repository.
+- ``run --jobs 1 --ids m51 m54 rx`` on the tree of ``104bb98``, which holds
+  ``test_cpl_cut_around_take``: the rx test passed unchanged, ``m51`` was
+  killed by the new phase and ``m54`` in ``test_cpl_guard_busy``. At that
+  commit the rx test passed with seeds 1 and 2 in Verilator and in the
+  second simulator. The trial copy without the phase's two internal checks
+  (``m51`` applied, seeds 1 and 2 in Verilator) is not in the repository.
 - ``prove --sequential m47`` at ``141aace``: equivalent. ``prove
   --sequential m48``: not equivalent, as it must be.
 - ``make mutants`` runs every row in ``make ci``.
