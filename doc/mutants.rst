@@ -571,8 +571,14 @@ with seeds 1 and 2, and the rows gave:
      - indices in use cut to six bits in the header credit guard
      - survived
 
-These outcomes are not those of a committed tree, and every row stays to be
-run again once the rx test passes unchanged.
+These outcomes are not those of a committed tree. The rows were then run on
+the committed tree of ``54a0fb9``, whose ``tb_rx`` holds the phases of the
+release in any order and the assertion fix
+(``scripts/mutants.py run --jobs 1 --rev 54a0fb9 --ids m25 m47 ... m54 rx``).
+The baseline passed, and every row was killed but ``m47``, which is
+equivalent (below), and ``m51``, which survived and is killed by a phase
+added afterwards (below). ``m50`` and ``m54`` were killed there by the new
+phases of longer completions and of the header credit guard.
 
 ``m47`` (``cal_rx_beat_list.sv`` line 58, reset value of ``first_q`` set to 1)
   ``first_q`` is read only when a cancel gives the beats of the TLP in
@@ -587,7 +593,8 @@ run again once the rx test passes unchanged.
   From its third beat on, the write slot falls back to the lowest free slot,
   so the commit or cancel lands on another slot. Every completion of
   ``tb_rx`` has at most 16 dwords, which is two beats, so it commits while
-  the slot is still held. A completion of 17 dwords or more shows it. On a
+  the slot is still held. A completion of 17 dwords or more shows it, and
+  the phases added for the release in any order send such completions. On a
   trial copy of the bench, with the parked completion of
   ``test_cpl_pass`` lengthened to 24 dwords, the assertion
   ``cplq_commit_live`` killed the mutant, and the unchanged test passed.
