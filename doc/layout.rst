@@ -1262,7 +1262,9 @@ ASAP7 cell models, timing checks off, in the second simulator:
   error, interrupts) is unknown in any cycle from the fifth cycle of reset to
   64 cycles after its release.
 
-Both passed on the netlist of commit ``c697663`` (538,773 cells, from
+Both passed on the netlist of commit ``54a0fb9``, the release commit
+(535,840 cells, from ``make synth BUILDS=small SYNTH_THREADS=2``). Both
+passed before on the netlist of commit ``c697663`` (538,773 cells, from
 ``make synth BUILDS=small SYNTH_THREADS=2``), where ``make gatesim`` took
 15 s for the two tests with their builds (9 s the smoke test, 6 s the reset
 test). Both passed before on the netlist of the release candidate, commit
