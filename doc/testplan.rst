@@ -779,12 +779,10 @@ Tests
        OKAY and the device's data within 720 cycles of its handshake, and
        each completion for port 2 starts within 720 cycles of its read.
        Port 0 drains and is released, every credit comes back, and the
-       error log holds the egress stall only. Known in both builds: the
-       completion queue's assertion ``cplq_route_order_fits`` fires at
-       port 1's first completion. With that stop ignored the test passes
-       in both simulators. On the RTL that returns completion credits in
-       arrival order it fails from the 25th CPU read on (small build,
-       second simulator).
+       error log holds the egress stall only. Passes in both builds in
+       Verilator and in the small build in the second simulator. On the
+       RTL that returns completion credits in arrival order it fails from
+       the 25th CPU read on (small build, second simulator).
      - R6-12
    * - ``test_cpl_two_stuck``
      - Large build only, because it needs two stuck ports, a healthy one
@@ -806,9 +804,9 @@ Tests
        from the first reads leaves before its credits come back, and every
        one leaves within 360 cycles of that. Port 2 is never contained.
        Port 0 drains and is released, and every credit comes back. Known:
-       port 1's completions that arrive after the ones waiting for port 2
-       wait with them until port 2's credits return, and the assertion of
-       ``test_cpl_stuck_many_pass`` fires first.
+       port 1 parks one completion at a time, so its completions that
+       arrive after the ones waiting for port 2 wait with them until port
+       2's credits return.
      - R6-12
    * - ``test_cpl_stuck_hold_back``
      - Both builds, ``EGRESS_STALL_LIMIT`` of 6,000. As in
@@ -824,8 +822,10 @@ Tests
        at the partner within 8 cycles. Some credit is held back after
        that, and the test prints after how many completions. Every read
        is answered once with OKAY and the device's data, port 0 drains
-       and is released, and every credit comes back. Known in both builds
-       for the assertion of ``test_cpl_stuck_many_pass``.
+       and is released, and every credit comes back. Passes in both builds
+       in Verilator (first credit held back after 235 completions in the
+       small build and 236 in the large) and in the small build in the
+       second simulator.
      - R6-12
    * - ``test_cpu_np_stuck``
      - ``EGRESS_STALL_LIMIT`` of 3,000. The last port's partner grants no
