@@ -134,9 +134,10 @@ module cal_order_egress
   // that is flushed drops the accepted completions it has not started to push,
   // so its references are cleared, and a completion it still pushes afterwards
   // arrives without one. Such an orphan belongs to a read that the flush closed.
-  // A completion that its port parks takes its reference out of the FIFO, and
-  // gets it back at its start beat, which is the port's only completion start
-  // for that requester port while it is parked.
+  // A completion that its port parks takes its reference out of the FIFO into
+  // the park register of its requester port, and gets it back at its start
+  // beat, which is the port's only completion start for that requester port
+  // while it is parked. A port parks at most one completion per requester port.
   peer_ref_t [NumPorts-1:0] ref_head;
   peer_ref_t [NumPorts-1:0] start_ref;
   logic [NumPorts-1:0] use_parked;
@@ -150,32 +151,45 @@ module cal_order_egress
 
   for (genvar source = 0; source < NumPorts; source++) begin : gen_refs
     logic [$clog2(RefDepth+1)-1:0] ref_count;
-    logic parked_q;
-    logic [PortIdxWidth-1:0] parked_port_q;
-    peer_ref_t parked_ref_q;
+    logic [NumPorts-1:0] dest;  // the offered beat's egress port, one-hot
+    logic [NumPorts-1:0] parked_q;  // by requester port
+    peer_ref_t [NumPorts-1:0] parked_ref_q;
+    peer_ref_t parked_ref;  // of the offered beat's egress port
+
+    always_comb begin
+      parked_ref = '0;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        dest[port] = (ing_push_i[source].dest_port == PortIdxWidth'(port));
+        if (dest[port]) begin
+          parked_ref = parked_ref_q[port];
+        end
+      end
+    end
 
     assign ref_push[source] = peer_rsp_valid_i[source] && peer_rsp_i[source].accept;
     assign cpl_start[source] = ing_push_valid_i[source] && ing_push_ready_o[source] &&
         ing_push_i[source].sop && (ing_push_i[source].cls == ClassCpl);
-    assign use_parked[source] = parked_q && (ing_push_i[source].dest_port == parked_port_q);
+    assign use_parked[source] = (parked_q & dest) != '0;
     assign ref_pop[source] = (cpl_start[source] && !use_parked[source] && !ref_empty[source]) ||
         ing_cpl_park_i[source];
-    assign start_ref[source] = use_parked[source] ? parked_ref_q : ref_head[source];
+    assign start_ref[source] = use_parked[source] ? parked_ref : ref_head[source];
 
-    // PARKED REFERENCE
+    // PARKED REFERENCES
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        parked_q <= 1'b0;
-        parked_port_q <= '0;
+        parked_q <= '0;
         parked_ref_q <= '0;
       end else if (ctl_i[source].flush) begin
-        parked_q <= 1'b0;
-      end else if (ing_cpl_park_i[source]) begin
-        parked_q <= 1'b1;
-        parked_port_q <= ing_push_i[source].dest_port;
-        parked_ref_q <= ref_head[source];
-      end else if (cpl_start[source] && use_parked[source]) begin
-        parked_q <= 1'b0;
+        parked_q <= '0;
+      end else begin
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          if (ing_cpl_park_i[source] && dest[port]) begin
+            parked_q[port] <= 1'b1;
+            parked_ref_q[port] <= ref_head[source];
+          end else if (cpl_start[source] && use_parked[source] && dest[port]) begin
+            parked_q[port] <= 1'b0;
+          end
+        end
       end
     end
 
@@ -202,13 +216,19 @@ module cal_order_egress
 
     `CAL_ASSERT(egr_ref_no_overflow, ref_push[source] |-> !ref_full[source] || ctl_i[source].flush)
     `CAL_ASSERT(egr_ref_accepted, ref_push[source] |-> peer_rsp_i[source].peer.valid)
-    // A port parks one completion at a time, whose start beat is on offer and
-    // whose reference is the only one in the FIFO
-    `CAL_ASSERT(egr_park_one,
-                ing_cpl_park_i[source] && !ctl_i[source].flush |-> !parked_q && (ref_count == 1))
+    // A port parks one completion per requester port, whose start beat is on
+    // offer and whose reference is the only one in the FIFO, because the
+    // completions parked before it took theirs out
+    `CAL_ASSERT(
+        egr_park_one,
+        ing_cpl_park_i[source] && !ctl_i[source].flush |-> !use_parked[source] && (ref_count == 1))
     `CAL_ASSERT(egr_park_offered,
                 ing_cpl_park_i[source] |-> ing_push_valid_i[source] && ing_push_i[source].sop &&
                 (ing_push_i[source].cls == ClassCpl) && !ing_push_ready_o[source])
+    // A parked reference is a live one
+    for (genvar port = 0; port < NumPorts; port++) begin : gen_parked
+      `CAL_ASSERT(egr_parked_valid, parked_q[port] |-> parked_ref_q[port].valid)
+    end
   end
 
   always_comb begin

@@ -786,7 +786,8 @@ module cal_order_ingress
   logic cpl_busy;
 
   cal_order_issue_cpl #(
-      .PortIndex(PortIndex)
+      .PortIndex(PortIndex),
+      .NumPorts (NumPorts)
   ) u_cpl (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),

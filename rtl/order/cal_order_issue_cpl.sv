@@ -4,7 +4,8 @@
 module cal_order_issue_cpl
   import cal_pkg::*;
 #(
-    parameter int unsigned PortIndex = 0
+    parameter int unsigned PortIndex = 0,
+    parameter int unsigned NumPorts  = MaxPorts
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -67,10 +68,15 @@ module cal_order_issue_cpl
   logic cpl_stale;
   logic cpl_refused;
   logic cpl_resume;
-  logic parked_q;  // its slot reference waits in the egress side's park register
-  logic resumed_q;  // the parked completion is served from the head again
-  logic [PortIdxWidth-1:0] parked_port_q;
-  logic [RetryWidth-1:0] retry_q;
+  logic [NumPorts-1:0] cpl_port;  // the head's requester port, one-hot
+  logic [NumPorts-1:0] parked_q;  // by requester port, a slot reference waits in the egress side's park
+  logic resumed_q;  // the parked completion of the served port is served from the head again
+  logic [PortIdxWidth-1:0] served_port_q;  // requester port of the head in service
+  logic [NumPorts-1:0] served;  // served_port_q, one-hot
+  logic [NumPorts-1:0][RetryWidth-1:0] retry_q;  // by requester port, cycles since its hand-back
+  logic [NumPorts-1:0] drop_pass_q;  // ports parked when the port began to drop its queue
+  logic [NumPorts-1:0] hold;
+  logic [NumPorts-1:0] pass;
 
   assign cpl_head = head_i;
   assign cpl_stamp_ok = cpl_head.posted_clear;
@@ -83,50 +89,72 @@ module cal_order_issue_cpl
   assign cpl_stale = (cpl_head.route.dest == RoutePeer) && cpl_head.stale;
   assign cpl_refused = !cpl_routed || cpl_stale;
 
-  // PARKED PEER COMPLETION
+  // PARKED PEER COMPLETIONS
   // A peer completion that the push engine hands back keeps its peer check's
   // accept, and the queue skips the completions for its requester port, so
   // every other completion passes it. Its requester port's completions keep
   // their order, so the next head for that port is the parked one, and it goes
   // straight back to the engine even when it has turned stale since, because
-  // the egress side holds its slot reference. One completion is parked at a
-  // time. A second one handed back meanwhile is offered again from the head.
-  // The parked completion stays parked until its start beat is taken, so a
-  // hand-back after its resume parks it again without a new reference.
-  // The held port is registered in every idle cycle, so that the queue's pick
-  // never waits for the head's route. It stays while a completion is parked and
-  // while the port drops its queue, so that the queue's order checks hold.
-  assign cpl_resume = parked_q && !resumed_q && head_valid_i && (cpl_head.route.dest == RoutePeer) &&
-      (cpl_head.route.egress_port == parked_port_q) && !drop_i;
-  assign park_o = engine_withdraw_i && !parked_q && !drop_i;
-  assign hold_ports_o = (parked_q && !resumed_q && (retry_q != '0) && passable_i && !drop_i) ?
-      (MaxPorts'(1) << parked_port_q) : '0;
-  assign pass_ports_o = MaxPorts'(1) << parked_port_q;
+  // the egress side holds its slot reference. One completion is parked per
+  // requester port, so a completion for a second port without room is parked
+  // too, and each port holds back only its own completions. A hand-back of a
+  // completion whose port has one parked is that parked completion itself.
+  // Each parked completion is offered again RetryCycles after its own
+  // hand-back, or at once when nothing else waits to pass it. It stays parked
+  // until its start beat is taken, so a hand-back after its resume parks it
+  // again without a new reference.
+  // The served port is registered in every idle cycle, so that the queue's
+  // pick never waits for the head's route. Its completions do not count as
+  // passable, so that a lone completion is not handed back. It stays while the
+  // port drops its queue, and so do the ports parked when the drop began, so
+  // that the queue's order checks hold.
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      cpl_port[port] = (cpl_head.route.egress_port == PortIdxWidth'(port));
+      served[port] = (served_port_q == PortIdxWidth'(port));
+      hold[port] = parked_q[port] && !(resumed_q && served[port]) && (retry_q[port] != '0) &&
+          passable_i && !drop_i;
+    end
+  end
+
+  assign cpl_resume = ((parked_q & cpl_port) != '0) && !resumed_q && head_valid_i &&
+      (cpl_head.route.dest == RoutePeer) && !drop_i;
+  assign park_o = engine_withdraw_i && ((parked_q & served) == '0) && !drop_i;
+  assign hold_ports_o = MaxPorts'(hold);
+  assign pass = parked_q | drop_pass_q | served;
+  assign pass_ports_o = MaxPorts'(pass);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      parked_q <= 1'b0;
+      parked_q <= '0;
       resumed_q <= 1'b0;
-      parked_port_q <= '0;
+      served_port_q <= '0;
       retry_q <= '0;
+      drop_pass_q <= '0;
     end else begin
-      if (engine_withdraw_i) begin
-        retry_q <= RetryWidth'(RetryCycles);
-      end else if (retry_q != '0) begin
-        retry_q <= retry_q - 1'b1;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        if (engine_withdraw_i && served[port]) begin
+          retry_q[port] <= RetryWidth'(RetryCycles);
+        end else if (retry_q[port] != '0) begin
+          retry_q[port] <= retry_q[port] - 1'b1;
+        end
       end
-      if (drop_i || (resumed_q && pop_o)) begin
-        parked_q  <= 1'b0;
+      if (drop_i) begin
+        parked_q  <= '0;
+        resumed_q <= 1'b0;
+      end else if (resumed_q && pop_o) begin
+        parked_q  <= parked_q & ~served;
         resumed_q <= 1'b0;
       end else if (park_o) begin
-        parked_q <= 1'b1;
+        parked_q <= parked_q | served;
       end else if ((cpl_state_q == CplIdle) && cpl_resume) begin
         resumed_q <= 1'b1;
       end else if (resumed_q && engine_withdraw_i) begin
         resumed_q <= 1'b0;
       end
-      if (!parked_q && !drop_i && (cpl_state_q == CplIdle) && head_valid_i) begin
-        parked_port_q <= cpl_head.route.egress_port;
+      drop_pass_q <= drop_i ? (drop_pass_q | parked_q) : '0;
+      if (!drop_i && (cpl_state_q == CplIdle) && head_valid_i) begin
+        served_port_q <= cpl_head.route.egress_port;
       end
     end
   end
@@ -241,26 +269,52 @@ module cal_order_issue_cpl
   `CAL_ASSERT(
       ingress_withdraw_streamed,
       engine_withdraw_i |-> (cpl_state_q == CplStream) && (cpl_head.route.dest == RoutePeer) && !pop_o)
-  `CAL_ASSERT(ingress_park_one, park_o |-> !parked_q)
+  // A completion is parked at its first hand-back only. A hand-back of a
+  // completion whose port has one parked is that parked completion's own.
+  `CAL_ASSERT(
+      ingress_park_one,
+      park_o |-> !resumed_q && ((parked_q & cpl_port) == '0) && (cpl_head.route.dest == RoutePeer))
+  `CAL_ASSERT(ingress_park_per_port,
+              engine_withdraw_i && !drop_i && ((parked_q & served) != '0) |-> resumed_q)
   `CAL_ASSERT(ingress_resumed_busy, resumed_q |-> (cpl_state_q != CplIdle))
-  `CAL_ASSERT(ingress_park_port, park_o |-> (parked_port_q == cpl_head.route.egress_port))
+  `CAL_ASSERT(ingress_resumed_parked, resumed_q |-> ((parked_q & served) != '0))
+  `CAL_ASSERT(ingress_park_port,
+              engine_withdraw_i |-> (served_port_q == cpl_head.route.egress_port))
   `CAL_ASSERT(
       ingress_parked_skipped,
-      parked_q && head_valid_i && (cpl_state_q == CplCheck) |-> !((cpl_head.route.dest == RoutePeer) && (cpl_head.route.egress_port == parked_port_q)))
+      head_valid_i && (cpl_state_q == CplCheck) && (cpl_head.route.dest == RoutePeer) |-> ((parked_q & cpl_port) == '0))
+  // The completion in service is never held, and only parked ports are
+  `CAL_ASSERT(
+      ingress_served_not_held,
+      head_valid_i && (cpl_state_q != CplIdle) && (cpl_head.route.dest == RoutePeer) |-> ((hold & cpl_port) == '0))
+  `CAL_ASSERT(ingress_hold_parked, (hold & ~parked_q) == '0)
   `CAL_ASSERT(ingress_no_engine_while_parked_peer,
               engine_req_o && (cpl_state_q == CplIdle) |-> (cpl_head.route.dest == RouteCpu))
 `ifndef SYNTHESIS
-  // The peer head after a hand-back is the parked completion itself
-  logic [31:0] parked_dw2_q;
+  // The peer head for a parked port is that port's parked completion itself
+  logic [NumPorts-1:0][31:0] parked_dw2_q;
 
   always_ff @(posedge clk_i) begin
-    if (park_o) begin
-      parked_dw2_q <= cpl_head.hdr[2];
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (park_o && served[port]) begin
+        parked_dw2_q[port] <= cpl_head.hdr[2];
+      end
     end
   end
 
+  function automatic logic [31:0] parked_dw2(logic [NumPorts-1:0] port_onehot);
+    logic [31:0] dw2;
+    dw2 = '0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      if (port_onehot[port]) begin
+        dw2 = parked_dw2_q[port];
+      end
+    end
+    return dw2;
+  endfunction
+
   `CAL_ASSERT(ingress_resume_parked,
-              (cpl_state_q == CplIdle) && cpl_resume |-> (cpl_head.hdr[2] == parked_dw2_q))
+              (cpl_state_q == CplIdle) && cpl_resume |-> (cpl_head.hdr[2] == parked_dw2(cpl_port)))
 `endif
   `CAL_ASSERT(ingress_stale_not_checked,
               (cpl_state_q == CplIdle) && head_valid_i && cpl_stale |=> (cpl_state_q != CplCheck))
