@@ -647,7 +647,11 @@ module cal_rx_cplq
   `CAL_ASSERT(cplq_wb_live, wb_valid_i |-> live_q[wb_slot_i] && !routed_q[wb_slot_i])
   `CAL_ASSERT_KNOWN(cplq_head_known, head_o.hdr, head_valid_o)
   `CAL_ASSERT(cplq_credits_fit, alloc_i |-> (alloc_credits_i <= 12'd256))
-  `CAL_ASSERT(cplq_route_order_fits, (arrival_write_q - arrival_take_q) <= (SlotWidth + 1)'(Depth))
+  // A take of the slot in reception moves the take pointer one past the write
+  // pointer until that slot's commit or cancel
+  `CAL_ASSERT(
+      cplq_route_order_fits,
+      current_taken_q ? (arrival_take_q == arrival_write_q + 1'b1) : ((arrival_write_q - arrival_take_q) <= (SlotWidth + 1)'(Depth)))
   // The indices from the oldest one to the last that the partner's credits allow fit the range
   `CAL_ASSERT(cplq_indices_fit, 32'(span) <= Indices)
   `CAL_ASSERT(cplq_withheld_bound, 32'(withheld_q) + 32'(live_count) <= Depth)
