@@ -217,6 +217,7 @@ module cal_order_ingress
   logic posted_stream;
   logic engine_others_wait;
   logic engine_withdraw;
+  logic cpl_others_parked;
   logic np_use_park;
   logic np_others_wait;
   logic park_offer_valid;
@@ -312,12 +313,12 @@ module cal_order_ingress
   );
 
   // A peer completion whose queue has no room is handed back while a posted or
-  // non-posted TLP waits for the engine, or a completion for another place waits
-  // in the queue, because each may pass it. A port that left normal hands it back
-  // at once, so that it is dropped. Peer reads follow the rule of the non-posted
-  // handler below.
+  // non-posted TLP waits for the engine, a completion for another place waits
+  // in the queue, or one for another requester port is parked, because each may
+  // pass it. A port that left normal hands it back at once, so that it is
+  // dropped. Peer reads follow the rule of the non-posted handler below.
   assign engine_others_wait = (owner_q == OwnerNp) ? np_others_wait
-      : (p_engine_req || np_engine_req || drop_mode || cpl_pass_i);
+      : (p_engine_req || np_engine_req || drop_mode || cpl_pass_i || cpl_others_parked);
 
   // A peer write has completed for the fences once its last beat is queued
   always_comb begin
@@ -814,6 +815,7 @@ module cal_order_ingress
       .passable_i        (cpl_pass_i),
       .hold_ports_o      (cpl_hold_ports_o),
       .pass_ports_o      (cpl_pass_ports_o),
+      .others_parked_o   (cpl_others_parked),
       .park_o            (cpl_park_o)
   );
 

@@ -35,6 +35,7 @@ module cal_order_issue_cpl
     input logic passable_i,  // a completion for another place waits
     output logic [MaxPorts-1:0] hold_ports_o,  // the queue skips completions for these ports
     output logic [MaxPorts-1:0] pass_ports_o,  // completions for these ports are not passable
+    output logic others_parked_o,  // a completion for another requester port is parked
     output logic park_o  // a checked completion is parked
 );
 
@@ -77,6 +78,7 @@ module cal_order_issue_cpl
   logic [NumPorts-1:0] drop_pass_q;  // ports parked when the port began to drop its queue
   logic [NumPorts-1:0] hold;
   logic [NumPorts-1:0] pass;
+  logic [NumPorts-1:0] others;  // by port, a completion for another requester port is parked
 
   assign cpl_head = head_i;
   assign cpl_stamp_ok = cpl_head.posted_clear;
@@ -102,7 +104,12 @@ module cal_order_issue_cpl
   // Each parked completion is offered again RetryCycles after its own
   // hand-back, or at once when nothing else waits to pass it. It stays parked
   // until its start beat is taken, so a hand-back after its resume parks it
-  // again without a new reference.
+  // again without a new reference. The completions parked for other ports
+  // count as waiting, like a passable completion: the engine hands the served
+  // completion back for them, and the hold of a parked port stays while
+  // another port has one parked. So when only completions for stuck ports are
+  // left, the parked ones are offered in turn, and one whose port has room
+  // again does not wait behind another's offer.
   // The served port is registered in every idle cycle, so that the queue's
   // pick never waits for the head's route. Its completions do not count as
   // passable, so that a lone completion is not handed back. It stays while the
@@ -112,14 +119,16 @@ module cal_order_issue_cpl
     for (int unsigned port = 0; port < NumPorts; port++) begin
       cpl_port[port] = (cpl_head.route.egress_port == PortIdxWidth'(port));
       served[port] = (served_port_q == PortIdxWidth'(port));
+      others[port] = (parked_q & ~(NumPorts'(1) << port)) != '0;
       hold[port] = parked_q[port] && !(resumed_q && served[port]) && (retry_q[port] != '0) &&
-          passable_i && !drop_i;
+          (passable_i || others[port]) && !drop_i;
     end
   end
 
   assign cpl_resume = ((parked_q & cpl_port) != '0) && !resumed_q && head_valid_i &&
       (cpl_head.route.dest == RoutePeer) && !drop_i;
   assign park_o = engine_withdraw_i && ((parked_q & served) == '0) && !drop_i;
+  assign others_parked_o = (parked_q & ~served) != '0;
   assign hold_ports_o = MaxPorts'(hold);
   assign pass = parked_q | drop_pass_q | served;
   assign pass_ports_o = MaxPorts'(pass);
