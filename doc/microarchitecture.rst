@@ -307,12 +307,20 @@ and each of these holds ends at the same cycle.
      - every completion that p received
      - A completion of p to q's requester that the push engine hands back
        is parked, and every later completion of p passes it, except p's
-       completions for q, which keep their order behind it. Slots and
-       credits are released in arrival order, so once the completions for
-       q and those that passed fill the queue (32 completions or 4 KB),
-       p's partner has no completion credits left. One completion is parked at a
-       time, so a second one that waits for room at another stuck port
-       holds p's later completions.
+       completions for q, which keep their order behind it. p parks one
+       completion per requester port, so a completion of p that waits for
+       room at a second stuck port r is parked too, and holds only p's
+       completions for r. Each parked completion is offered again 32 cycles
+       after its own hand-back, or at once when nothing else waits, and the
+       engine hands it back while anything else of p waits, a completion
+       parked for another port included, so a port that has room again
+       takes its completions without waiting for another's containment.
+       Completions that pass return their slot and credits as they leave,
+       so once the completions for the stuck ports fill the queue (32
+       completions or 4 KB), p's partner has no completion credits left.
+       Header credits are also held back once 254 completions of p have
+       been committed since the oldest one that waits (the queue numbers
+       its completions modulo 256).
      - until contained
    * - CPU push register (``cal_outb``)
      - every CPU TLP
