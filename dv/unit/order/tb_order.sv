@@ -21,6 +21,9 @@ module tb_order;
   localparam int unsigned DelayWrites = 160;
   localparam int unsigned ReadDelay = 300;
   localparam int unsigned OneBeatRun = 32;  // one-dword peer writes pushed back to back
+  localparam int unsigned ParkPortQ = 6;  // requester ports without completion room
+  localparam int unsigned ParkPortR = 5;
+  localparam int unsigned ParkWait = 400;
   localparam logic [AddrWidth-1:PageShift] MsiBase = 36'h0_FEE0_0;
 
   // CLOCK, RESET, WATCHDOG
@@ -99,14 +102,14 @@ module tb_order;
   logic push_full;
   logic push_take;
   egr_beat_t push;
-  int signed full_port;  // egress port whose completion queue has no room, -1 for none
+  logic [NumPorts-1:0] cpl_full;  // egress ports whose completion queue has no room
   int signed np_full_port;  // egress port whose non-posted queue has no room, -1 for none
   logic open_all;  // the read slots take every peer read
 
   // A start beat for a full queue is never taken. A port that left normal
   // takes every beat and discards it.
   assign push_full = push_valid && push.sop && !port_down[push.dest_port[$clog2(NumPorts)-1:0]]
-      && (((push.cls == ClassCpl) && (int'(push.dest_port) == full_port))
+      && (((push.cls == ClassCpl) && cpl_full[push.dest_port[$clog2(NumPorts)-1:0]])
       || ((push.cls == ClassNonPosted) && (int'(push.dest_port) == np_full_port)));
   assign push_take = push_ready && !push_full;
   err_report_t err;
@@ -120,13 +123,10 @@ module tb_order;
   logic np_held;
   logic ingress_busy;
   logic [NumPorts-1:0] ingress_busy_to;
-  // The queue model keeps its completions in order, so none waits to pass
-  logic cpl_pass = 1'b0;
-  // Read by the completion queue only, which this bench does not hold
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Completion queue model, below
+  logic cpl_pass;
   logic [MaxPorts-1:0] cpl_hold_ports;
   logic [MaxPorts-1:0] cpl_pass_ports;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic cpl_keep;
   logic cpl_park;
   intx_update_t intx;
@@ -459,13 +459,52 @@ module tb_order;
   endtask
 
   // RECEIVE QUEUE MODEL
+  // The posted and non-posted queues offer their entries in arrival order. As
+  // in the receive completion queue, the completion head is the oldest
+  // completion past the peer completions for the held ports. It stays while
+  // it is offered or served, and one picked past completions for a held port
+  // is not offered while it is for such a port too. A queued completion whose
+  // place is not a parked or served port counts as passable one cycle later.
+  int signed cpl_head_id = -1;  // -1 for none
+  logic [MaxPorts-1:0] cpl_passed;  // held ports whose completions the pick passed
+
+  function automatic logic cpl_peer(int unsigned id);
+    return (items[id].kind == KindPeerCpl) || (items[id].kind == KindUnexpCpl);
+  endfunction
+
+  function automatic logic cpl_held(int unsigned id, logic [MaxPorts-1:0] ports);
+    return cpl_peer(id) && ports[items[id].port];
+  endfunction
+
+  // Oldest queued completion past the held ones, and the held ports among the queued ones
+  task automatic cpl_pick(output int signed pick, output logic [MaxPorts-1:0] passed);
+    pick   = -1;
+    passed = '0;
+    foreach (queue_ids[2][index]) begin
+      int unsigned id;
+      id = queue_ids[2][index];
+      if (cpl_held(id, cpl_hold_ports)) begin
+        passed[items[id].port] = 1'b1;
+      end else if (pick < 0) begin
+        pick = int'(id);
+      end
+    end
+  endtask
+
   always_comb begin
-    for (int unsigned cls = 0; cls < 3; cls++) begin
+    for (int unsigned cls = 0; cls < 2; cls++) begin
       head_valid[cls] = (queue_ids[cls].size() > 0);
       head[cls] = head_valid[cls] ? items[queue_ids[cls][0]].entry : '0;
       if (head_valid[cls] && cls != 0) begin
         head[cls].posted_clear = (posted_pops >= items[queue_ids[cls][0]].posted_before);
       end
+    end
+    head_valid[2] = 1'b0;
+    head[2] = '0;
+    if (cpl_head_id >= 0) begin
+      head_valid[2] = !cpl_held(cpl_head_id, cpl_hold_ports | cpl_passed);
+      head[2] = items[cpl_head_id].entry;
+      head[2].posted_clear = (posted_pops >= items[cpl_head_id].posted_before);
     end
     np_doom = head_valid[1] && items[queue_ids[1][0]].doomed;
     np_skip = head_valid[1] && items[queue_ids[1][0]].answered;
@@ -509,7 +548,19 @@ module tb_order;
       cpl_rd_prev <= cpl_rd.follow ? cpl_rd_prev + 1'b1 : cpl_rd.addr;
       cpl_data <= cpl_ram[32'(cpl_rd.follow ? cpl_rd_prev + 1'b1 : cpl_rd.addr)%CplBeats];
     end
-    if (rst_n) begin
+    if (!rst_n) begin
+      cpl_head_id <= -1;
+      cpl_passed <= '0;
+      cpl_pass <= 1'b0;
+    end else begin
+      logic passable;
+      passable = 1'b0;
+      foreach (queue_ids[2][index]) begin
+        if (!cpl_held(queue_ids[2][index], cpl_pass_ports)) begin
+          passable = 1'b1;
+        end
+      end
+      cpl_pass <= passable;
       if (p_rd.en && dwr_rd.en) begin
         fail("posted RAM read in a cycle of a host write read");
       end
@@ -519,7 +570,22 @@ module tb_order;
             fail($sformatf("pop of empty class %0d", cls));
           end else begin
             int unsigned id;
-            id = queue_ids[cls].pop_front();
+            if (cls == 2) begin
+              int signed found;
+              found = -1;
+              foreach (queue_ids[2][index]) begin
+                if (int'(queue_ids[2][index]) == cpl_head_id) found = int'(index);
+              end
+              if (found < 0) begin
+                fail("pop of a completion that is not queued");
+                id = queue_ids[2].pop_front();
+              end else begin
+                id = queue_ids[2][found];
+                queue_ids[2].delete(found);
+              end
+            end else begin
+              id = queue_ids[cls].pop_front();
+            end
             if (cls == 0) begin
               popped_posted.push_back(id);
               posted_pops++;
@@ -544,6 +610,14 @@ module tb_order;
             end
           end
         end
+      end
+      // The completion head moves at a pop, or while none is offered or served
+      if (pop[2] || !(head_valid[2] || cpl_keep)) begin
+        int signed pick;
+        logic [MaxPorts-1:0] passed;
+        cpl_pick(pick, passed);
+        cpl_head_id <= pick;
+        cpl_passed  <= passed;
       end
     end
   end
@@ -707,9 +781,22 @@ module tb_order;
   int unsigned rsp_delay;
   logic rsp_pending;
   logic rsp_accept;
+  int unsigned rsp_id;
+  int signed last_cpl_push[NumPorts];  // latest peer completion pushed to each port, -1 for none
+  int unsigned park_count;  // completions parked by the issue logic
+  logic both_held;  // both full ports' completions were held at once
   int unsigned push_beat;
   int unsigned push_id;
   int unsigned cpu_beat;
+
+  always @(posedge clk) begin
+    if (rst_n && cpl_park) begin
+      park_count++;
+    end
+    if (rst_n && cpl_hold_ports[ParkPortQ] && cpl_hold_ports[ParkPortR]) begin
+      both_held = 1'b1;
+    end
+  end
 
   // Finds the pending item that a pushed TLP's header names
   function automatic int signed match_push(tlp_hdr_t hdr);
@@ -730,6 +817,17 @@ module tb_order;
     return -1;
   endfunction
 
+  // Completions for different requester ports are checked in any order, so a
+  // check is matched by its tag and requester port
+  function automatic int signed find_check(logic [7:0] tag, logic [PortIdxWidth-1:0] port);
+    for (int unsigned index = 0; index < chk_ids.size(); index++) begin
+      if (8'(chk_ids[index]) == tag && items[chk_ids[index]].port == int'(port)) begin
+        return int'(index);
+      end
+    end
+    return -1;
+  endfunction
+
   // The read slots refuse a slot to a peer read that would open while slot_block is set
   assign rd_req_ready = rd_req_ready_draw && !(slot_block && rd_req.peer && rd_req_open);
 
@@ -744,8 +842,11 @@ module tb_order;
       if (rd_req_valid && !rd_seen && find_read(rd_req.tag) >= 0) begin
         check_fence(rd_ids[find_read(rd_req.tag)], "read", 1'b0, 1'b0);
       end
-      if (peer_chk_valid && !chk_seen && chk_ids.size() > 0) begin
-        check_fence(chk_ids[0], "peer completion", items[chk_ids[0]].ro, 1'b0);
+      if (peer_chk_valid && !chk_seen && find_check(peer_chk.tag, peer_chk.requester_port) >= 0)
+          begin
+        int unsigned id;
+        id = chk_ids[find_check(peer_chk.tag, peer_chk.requester_port)];
+        check_fence(id, "peer completion", items[id].ro, 1'b0);
       end
       if (cpu_cpl_valid && !cpu_seen && cpu_ids.size() > 0) begin
         check_fence(cpu_ids[0], "CPU completion", items[cpu_ids[0]].ro, 1'b0);
@@ -773,22 +874,32 @@ module tb_order;
           refused_reads++;
         end
       end
-      if (peer_chk_valid && peer_chk_ready) begin
+      if (peer_chk_valid && peer_chk_ready && find_check(peer_chk.tag, peer_chk.requester_port) < 0)
+          begin
+        fail($sformatf("peer check with tag %0d for port %0d not expected", peer_chk.tag,
+                       peer_chk.requester_port));
+      end else if (peer_chk_valid && peer_chk_ready) begin
         int unsigned id;
-        id = chk_ids[0];
-        if (peer_chk.tag != 8'(id) || int'(peer_chk.requester_port) != items[id].port
-            || int'(peer_chk.ingress_port) != PortIndex) begin
+        id = chk_ids[find_check(peer_chk.tag, peer_chk.requester_port)];
+        if (int'(peer_chk.ingress_port) != PortIndex) begin
           fail($sformatf("peer check %0d with wrong fields", id));
         end
         rsp_pending <= 1'b1;
         rsp_delay   <= 1 + rand_below(4);
         rsp_accept  <= (items[id].kind == KindPeerCpl);
+        rsp_id      <= id;
       end
       peer_rsp_valid <= 1'b0;
       if (rsp_pending) begin
         if (rsp_delay == 0) begin
           int unsigned id;
-          id = chk_ids.pop_front();
+          id = rsp_id;
+          foreach (chk_ids[index]) begin
+            if (chk_ids[index] == id) begin
+              chk_ids.delete(index);
+              break;
+            end
+          end
           peer_rsp_valid <= 1'b1;
           peer_rsp.accept <= rsp_accept;
           peer_rsp.last <= 1'b1;
@@ -815,6 +926,14 @@ module tb_order;
             items[push_id].pushed = int'(cycle);
             if (int'(push.dest_port) != items[push_id].port) begin
               fail($sformatf("push %0d to port %0d", push_id, push.dest_port));
+            end
+            // Peer completions for one requester port leave in their order
+            if (items[push_id].kind == KindPeerCpl) begin
+              if (int'(push_id) < last_cpl_push[items[push_id].port]) begin
+                fail($sformatf("peer completion %0d for port %0d pushed after %0d", push_id,
+                               items[push_id].port, last_cpl_push[items[push_id].port]));
+              end
+              last_cpl_push[items[push_id].port] = int'(push_id);
             end
             if (items[push_id].kind == KindPeerWr) begin
               check_fence(push_id, "peer write", 1'b1, 1'b0);
@@ -1259,7 +1378,7 @@ module tb_order;
     peer_rsp = '0;
     cpu_cpl_ready = 1'b0;
     push_ready = 1'b0;
-    full_port <= -1;
+    cpl_full <= '0;
     np_full_port <= -1;
     open_all = 1'b0;
     syn_ready = 1'b0;
@@ -1286,6 +1405,12 @@ module tb_order;
     cpu_seen = 1'b0;
     rsp_delay = 0;
     rsp_accept = 1'b0;
+    rsp_id = 0;
+    park_count = 0;
+    both_held = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      last_cpl_push[port] = -1;
+    end
     push_beat = 0;
     push_id = 0;
     cpu_beat = 0;
@@ -1466,7 +1591,7 @@ module tb_order;
     // port's later peer write, peer read and host read leave while it waits. It
     // keeps its place among the completions and leaves once there is room.
     stall_pct = 10;
-    full_port <= 6;
+    cpl_full <= NumPorts'(1) << 6;
     mark = items.size();
     add_item(KindPeerCpl, 0, 6, 1'b1, 64);
     // The later entries join between clock edges, so that the hand-back is
@@ -1495,11 +1620,76 @@ module tb_order;
         fail("the completion to the full port left its queue before there was room");
       end
     end
-    full_port <= -1;
+    cpl_full <= '0;
     wait_idle();
     if (items[mark].offered < 0) begin
       fail("the completion to the full port never left once there was room");
     end
+
+    // Completions for two requester ports without room are parked, one per
+    // port, and the port's completions for other places pass both. Each port's
+    // later completion stays behind its parked one. Once only those are left,
+    // the parked ones are offered in turn, so the port that gets room first
+    // takes its completions while the other's stay parked.
+    cpl_full <= (NumPorts'(1) << ParkPortQ) | (NumPorts'(1) << ParkPortR);
+    mark = items.size();
+    add_item(KindPeerCpl, 0, ParkPortQ, 1'b1, 16);
+    while (!(push_valid && push.sop && push_full)) begin
+      @(negedge clk);
+    end
+    park_count = 0;
+    both_held = 1'b0;
+    add_item(KindPeerCpl, 0, ParkPortR, 1'b1, 16);
+    add_item(KindPeerCpl, 0, 3, 1'b1, 8);
+    add_item(KindPeerCpl, 0, ParkPortQ, 1'b1, 4);
+    add_item(KindPeerCpl, 0, ParkPortR, 1'b1, 4);
+    add_item(KindCpuCpl, 0, 0, 1'b1, 8);
+    add_item(KindPeerCpl, 0, 4, 1'b1, 8);
+    add_item(KindPeerCpl, 0, 3, 1'b1, 2);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (waited < ParkWait && (items[mark+2].pushed < 0 || items[mark+5].offered < 0
+             || items[mark+6].pushed < 0 || items[mark+7].pushed < 0)) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("order: completions for other ports passed two parked ones in %0d cycles", waited);
+      if (waited >= ParkWait) begin
+        fail("a completion for another port waited behind completions for two full ports");
+      end
+      if (park_count != 2) fail($sformatf("%0d completions parked, not 2", park_count));
+      if (!both_held) fail("the completions of both full ports were never held at once");
+      for (int unsigned id = mark; id < mark + 5; id++) begin
+        if (id != mark + 2 && items[id].pushed >= 0) begin
+          fail($sformatf("completion %0d to a full port left before there was room", id));
+        end
+      end
+    end
+    cpl_full <= NumPorts'(1) << ParkPortQ;
+    begin
+      int unsigned waited;
+      waited = 0;
+      while (waited < ParkWait && (items[mark+1].pushed < 0 || items[mark+4].pushed < 0)) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("order: completions for the port with room again left %0d cycles after it", waited);
+      if (waited >= ParkWait) begin
+        fail("a parked completion waited behind one for another full port");
+      end
+      if (items[mark].pushed >= 0 || items[mark+3].pushed >= 0) begin
+        fail("a completion to the full port left before there was room");
+      end
+    end
+    cpl_full <= '0;
+    wait_idle();
+    if (items[mark].pushed < 0 || items[mark+3].pushed < 0) begin
+      fail("a parked completion never left once there was room");
+    end else if (items[mark].pushed < items[mark+1].pushed) begin
+      fail("the completion parked first left before the one whose port had room first");
+    end
+    if (park_count != 2) fail($sformatf("%0d completions parked, not 2", park_count));
 
     // A peer read whose egress queue has no non-posted room is parked, so the
     // port's later host read, peer read to another port and peer write leave
@@ -1557,11 +1747,15 @@ module tb_order;
       @(posedge clk);
     end
     repeat (10) @(posedge clk);
-    port_down[6] <= 1'b1;
-    repeat (10) @(posedge clk);
-    if (ingress_busy_to[6]) fail("a parked read kept its target busy after it left normal");
+    // A read that found no slot at a stalled request cycle is parked without
+    // one, behind the first, and the read slots answer it once it asks again
     begin
       int unsigned dropped;
+      int unsigned refused_before;
+      refused_before = refused_reads;
+      port_down[6] <= 1'b1;
+      repeat (10) @(posedge clk);
+      if (ingress_busy_to[6]) fail("a parked read kept its target busy after it left normal");
       dropped = 0;
       for (int unsigned id = mark; id < mark + 2; id++) begin
         for (int unsigned index = 0; index < push_ids.size(); index++) begin
@@ -1572,10 +1766,13 @@ module tb_order;
           end
         end
       end
-      $display("order: %0d parked reads dropped when their target left normal", dropped);
-      if (dropped == 0) fail("no parked read was dropped when its target left normal");
+      wait_idle();
+      $display("order: %0d parked reads dropped and %0d answered by the read slots when their target left normal",
+               dropped, refused_reads - refused_before);
+      if (dropped + refused_reads - refused_before == 0) begin
+        fail("no parked read was dropped or answered when its target left normal");
+      end
     end
-    wait_idle();
     port_down[6] <= 1'b0;
     np_full_port <= -1;
 
