@@ -669,6 +669,15 @@ that covers it.
        passed it. What A's queue still holds until containment is what a
        finite queue cannot avoid, a queue full of completions for stuck
        ports.
+
+       One completion was parked at a time, so a second one waiting for
+       another stuck port held A's later completions. The completion
+       handler now parks one completion per requester port, each with its
+       own 32-cycle retry, and the egress side keeps a parked slot
+       reference per ingress and requester port. The completions parked
+       for other ports count as waiting, so the parked ones are offered in
+       turn and one whose port has room again does not wait for another's
+       offer.
      - ``tb_order`` unit test (a peer write, a peer read and a host read
        behind a completion to a full port leave within 200 cycles, failing
        on the old RTL); ``tb_rx`` phase of completions for the CPU and for
@@ -692,8 +701,13 @@ that covers it.
        ``cplq_indices_fit``, ``cplq_index_queued``,
        ``beats_take_free`` and ``beats_empty_count``, and the containment
        proof, which reads the new queue as a cut point.
-       ``test_cpl_stuck_dest`` stays known, because its completions for the
-       stuck port fill the queue by themselves
+       ``test_cpl_stuck_many_pass`` and ``test_cpl_stuck_hold_back`` (both
+       builds), which fail on the RTL with release in arrival order;
+       ``tb_order`` phase of two completions parked for two full ports;
+       ``test_cpl_two_stuck`` (large build); assertions
+       ``ingress_park_per_port``, ``ingress_hold_parked`` and
+       ``egr_parked_valid``. ``test_cpl_stuck_dest`` stays known, because
+       its completions for the stuck port fill the queue by themselves
    * - R6-13
      - Found by ``test_stuck_credits`` (large build, second simulator).
        In the round that withholds every class, a port's device gets
