@@ -1326,6 +1326,30 @@ the counts and builds below, and it was not finished:
    * - Verilator, large build (images of commit ``9996546``)
      - 1001 to 1006 and 1101 to 1102, of 1001 to 1200
      - 8 passed, the rest not run
+   * - Verilator, small build (commit ``54a0fb9``)
+     - 1001 to 1200
+     - 200 passed
+   * - Verilator, large build (commit ``54a0fb9``)
+     - 1001 to 1035, of 1001 to 1200
+     - 35 passed, the rest not run
+   * - Second simulator, small build (commit ``54a0fb9``)
+     - 1001 to 1050
+     - 50 passed
+   * - Second simulator, large build (commit ``54a0fb9``)
+     - 1001 to 1038, of 1001 to 1050
+     - 38 passed, the rest not run
+
+The parts of ``54a0fb9`` ran after ``make regress`` had passed its other
+steps on that commit (``make test-alt-large``: 88 passed and the known
+``test_cpl_stuck_dest``; ``make test-long``: 10 passed). Its sweep step
+was stopped after its images were built, and the runs of the two Verilator
+builds and of the second simulator were then made side by side with the
+runner command of ``make test-sweep`` on the runs files it had written
+(``--runs`` of the large-build seeds, of the small-build seeds, and
+``SWEEP_VERILATOR_SEEDS=0`` for the second simulator), each with its own
+results file. The large-build runs took about 90 s each on an idle core
+and three times that on the loaded machine, so the large-build parts were
+stopped for lack of time, as the table says. Every run that ended passed.
 
 The first two commits differ in the RTL only by parameters whose defaults
 keep the old values and by one equivalent rewrite of the slot update in
