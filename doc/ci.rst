@@ -171,3 +171,11 @@ runs of up to four threads.
      - 1,296 s (22 min)
      - Parts not summed. The clone took 6.5 GB of disk at the end, and
        an earlier attempt on this machine stopped when the disk filled
+   * - ``.ci/run``, 397 passed, 0 failed, 4 known-issue runs
+     - 8
+     - ``8fa8a66``
+     - ``make ci``
+     - about 3,660 s (61 min)
+     - Parts not summed. The machine was loaded to 15 to 21 throughout by
+       seed sweep runs and synthesis, so the figure is far above the
+       8-core aim on an idle machine

@@ -803,10 +803,11 @@ Tests
        720 cycles of its read. None of port 2's 1,536 bytes of completions
        from the first reads leaves before its credits come back, and every
        one leaves within 360 cycles of that. Port 2 is never contained.
-       Port 0 drains and is released, and every credit comes back. Known:
-       port 1 parks one completion at a time, so its completions that
-       arrive after the ones waiting for port 2 wait with them until port
-       2's credits return.
+       Port 0 drains and is released, and every credit comes back. It
+       failed on the RTL that parks one completion at a time, because port
+       1's completions that arrived after the ones waiting for port 2
+       waited with them until port 2's credits returned, and passes with
+       one parked completion per requester port.
      - R6-12
    * - ``test_cpl_stuck_hold_back``
      - Both builds, ``EGRESS_STALL_LIMIT`` of 6,000. As in
