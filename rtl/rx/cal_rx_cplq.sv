@@ -75,6 +75,7 @@ module cal_rx_cplq
   logic [Depth-1:0] commit_onehot;
   logic [Depth-1:0] pop_onehot;
   logic [SlotWidth-1:0] head_slot_q;
+  logic [Depth-1:0] head_onehot_q;  // head_slot_q decoded
   logic head_some_q;
 
   // WRITE SLOT
@@ -84,6 +85,7 @@ module cal_rx_cplq
   logic [SlotWidth-1:0] open_slot_q;
   logic [SlotWidth-1:0] free_slot;
   logic [SlotWidth-1:0] write_slot;
+  logic [Depth-1:0] write_onehot;
 
   always_comb begin
     free_slot = '0;
@@ -96,8 +98,9 @@ module cal_rx_cplq
 
   assign write_slot = open_q ? open_slot_q : free_slot;
   assign write_slot_o = write_slot;
-  assign commit_onehot = commit_i ? (Depth'(1) << write_slot) : '0;
-  assign pop_onehot = pop_i ? (Depth'(1) << head_slot_q) : '0;
+  assign write_onehot = Depth'(1) << write_slot;
+  assign commit_onehot = commit_i ? write_onehot : '0;
+  assign pop_onehot = pop_i ? head_onehot_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,10 +135,12 @@ module cal_rx_cplq
         live_q[write_slot]   <= 1'b0;
         routed_q[write_slot] <= 1'b0;
       end
-      if (pop_i) begin
-        live_q[head_slot_q] <= 1'b0;
-        committed_q[head_slot_q] <= 1'b0;
-        routed_q[head_slot_q] <= 1'b0;
+      for (int slot = 0; slot < Depth; slot++) begin
+        if (pop_onehot[slot]) begin
+          live_q[slot] <= 1'b0;
+          committed_q[slot] <= 1'b0;
+          routed_q[slot] <= 1'b0;
+        end
       end
     end
   end
@@ -284,12 +289,14 @@ module cal_rx_cplq
   logic commit_pickable;
   logic [SlotWidth:0] pick_stay;  // with the head
   logic [SlotWidth:0] pick_pop;  // without the head
-  logic [SlotWidth:0] head_d;
-  logic [MaxPorts-1:0] head_passed_d;
-  logic [MaxPorts-1:0] head_passed_q;  // held ports whose entries the pick passed
+  logic [Depth-1:0] pick_stay_onehot;
+  logic [Depth-1:0] pick_pop_onehot;
 
+  // The pick without the head is made in every cycle, whether the head pops
+  // or not. pop_i arrives late from the issue logic, so it only selects
+  // between finished picks and reads at the head registers.
   assign pickable = committed_q & ~to_hold;
-  assign pickable_pop = pickable & ~pop_onehot;
+  assign pickable_pop = pickable & ~head_onehot_q;
   assign commit_pickable = commit_i && !to_hold[write_slot];
   assign oldest_stay = oldest_of(pickable, older_q);
   assign oldest_pop = oldest_of(pickable_pop, older_q);
@@ -297,16 +304,61 @@ module cal_rx_cplq
   always_comb begin
     if (pickable != '0) begin
       pick_stay = {1'b1, slot_of(oldest_stay)};
+      pick_stay_onehot = oldest_stay;
     end else begin
       pick_stay = {commit_pickable, write_slot};
+      pick_stay_onehot = write_onehot;
     end
     if (pickable_pop != '0) begin
       pick_pop = {1'b1, slot_of(oldest_pop)};
+      pick_pop_onehot = oldest_pop;
     end else begin
       pick_pop = {commit_pickable, write_slot};
+      pick_pop_onehot = write_onehot;
     end
   end
 
+  // ROUTE STORE
+  // The routes are kept in flops and read by one-hot slot at both picks. The
+  // head route register takes one of the two reads, or keeps its route, and
+  // a write-back in the same cycle to the slot it takes is passed through.
+  route_t [Depth-1:0] route_q;
+  logic [Depth-1:0] wb_onehot;
+  logic head_wb;
+  route_t stored_stay;
+  route_t stored_pop;
+  route_t route_stay;  // with the write-back of this cycle
+  route_t route_pop;
+  route_t route_keep;
+  route_t head_route_q;  // the route at head_slot_q
+
+  function automatic route_t route_at(route_t [Depth-1:0] routes, logic [Depth-1:0] onehot);
+    logic [$bits(route_t)-1:0] found;
+    found = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (onehot[slot]) begin
+        found = found | routes[slot];
+      end
+    end
+    return route_t'(found);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (wb_valid_i) begin
+      route_q[wb_slot_i] <= wb_route_i;
+    end
+  end
+
+  assign wb_onehot = wb_valid_i ? (Depth'(1) << wb_slot_i) : '0;
+  assign head_wb = (wb_onehot & head_onehot_q) != '0;
+
+  assign stored_stay = route_at(route_q, pick_stay_onehot);
+  assign stored_pop = route_at(route_q, pick_pop_onehot);
+  assign route_stay = ((wb_onehot & pick_stay_onehot) != '0) ? wb_route_i : stored_stay;
+  assign route_pop = ((wb_onehot & pick_pop_onehot) != '0) ? wb_route_i : stored_pop;
+  assign route_keep = head_wb ? wb_route_i : head_route_q;
+
+  // NEXT HEAD
   // The head slot moves only at a pop or while the head is not valid, so that
   // the fence snapshot and the peer check of the issue logic see one entry.
   // A head picked past entries for a held port may turn out, at its write-back,
@@ -314,34 +366,62 @@ module cal_rx_cplq
   // and the pick starts again, so that the port's completions keep their order.
   // Any waiting entry for a held port counts as passed, which costs a re-pick
   // at most.
+  logic head_stays;
+  logic [SlotWidth:0] head_d;
+  logic [Depth-1:0] head_onehot_d;
+  logic [MaxPorts-1:0] head_passed_d;
+  logic [MaxPorts-1:0] head_passed_q;  // held ports whose entries the pick passed
+  route_t head_route_d;
+  logic body_bypass_sel_d;
+  logic body_bypass_sel_q;
+
+  assign head_stays = head_valid_o || head_keep_i;
+
   always_comb begin
     if (pop_i) begin
       head_d = pick_pop;
+      head_onehot_d = pick_pop_onehot;
       head_passed_d =
-          held_among((committed_q | commit_onehot) & ~pop_onehot, slot_port, hold_ports_i);
-    end else if (head_valid_o || head_keep_i) begin
+          held_among((committed_q | commit_onehot) & ~head_onehot_q, slot_port, hold_ports_i);
+      head_route_d = route_pop;
+      body_bypass_sel_d = alloc_i && ((write_onehot & pick_pop_onehot) != '0);
+    end else if (head_stays) begin
       head_d = {head_some_q, head_slot_q};
+      head_onehot_d = head_onehot_q;
       head_passed_d = head_passed_q;
+      head_route_d = route_keep;
+      body_bypass_sel_d = alloc_i && ((write_onehot & head_onehot_q) != '0);
     end else begin
       head_d = pick_stay;
+      head_onehot_d = pick_stay_onehot;
       head_passed_d = held_among(committed_q | commit_onehot, slot_port, hold_ports_i);
+      head_route_d = route_stay;
+      body_bypass_sel_d = alloc_i && ((write_onehot & pick_stay_onehot) != '0);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_some_q   <= 1'b0;
-      head_slot_q   <= '0;
+      head_some_q <= 1'b0;
+      head_slot_q <= '0;
+      head_onehot_q <= Depth'(1);
       head_passed_q <= '0;
+      body_bypass_sel_q <= 1'b0;
     end else begin
-      head_some_q   <= head_d[SlotWidth];
-      head_slot_q   <= head_d[SlotWidth-1:0];
+      head_some_q <= head_d[SlotWidth];
+      head_slot_q <= head_d[SlotWidth-1:0];
+      head_onehot_q <= head_onehot_d;
       head_passed_q <= head_passed_d;
+      body_bypass_sel_q <= body_bypass_sel_d;
     end
   end
 
-  // ENTRY BODY AND ROUTE
-  // Both register files are read at the next head slot in every cycle. A
+  always_ff @(posedge clk_i) begin
+    head_route_q <= head_route_d;
+  end
+
+  // ENTRY BODY
+  // The body register file is read at the next head slot in every cycle. A
   // write to that slot in the same cycle is taken from a bypass register,
   // because the read returns the old contents.
   typedef struct packed {
@@ -350,15 +430,10 @@ module cal_rx_cplq
     logic [StampWidth-1:0]     stamp;
   } body_t;
 
-  body_t  alloc_body;
-  body_t  body_rdata;
-  body_t  body_bypass_q;
-  body_t  head_body;
-  route_t route_rdata;
-  route_t route_bypass_q;
-  route_t head_route;
-  logic   body_bypass_sel_q;
-  logic   route_bypass_sel_q;
+  body_t alloc_body;
+  body_t body_rdata;
+  body_t body_bypass_q;
+  body_t head_body;
 
   always_comb begin
     alloc_body.hdr = alloc_hdr_i;
@@ -379,40 +454,13 @@ module cal_rx_cplq
       .rdata_o(body_rdata)
   );
 
-  cal_ram_1r1w #(
-      .Width($bits(route_t)),
-      .Depth(Depth)
-  ) u_route (
-      .clk_i  (clk_i),
-      .we_i   (wb_valid_i),
-      .waddr_i(wb_slot_i),
-      .wdata_i(wb_route_i),
-      .re_i   (1'b1),
-      .raddr_i(head_d[SlotWidth-1:0]),
-      .rdata_o(route_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      body_bypass_sel_q  <= 1'b0;
-      route_bypass_sel_q <= 1'b0;
-    end else begin
-      body_bypass_sel_q  <= alloc_i && (write_slot == head_d[SlotWidth-1:0]);
-      route_bypass_sel_q <= wb_valid_i && (wb_slot_i == head_d[SlotWidth-1:0]);
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       body_bypass_q <= alloc_body;
     end
-    if (wb_valid_i) begin
-      route_bypass_q <= wb_route_i;
-    end
   end
 
-  assign head_body  = body_bypass_sel_q ? body_bypass_q : body_rdata;
-  assign head_route = route_bypass_sel_q ? route_bypass_q : route_rdata;
+  assign head_body = body_bypass_sel_q ? body_bypass_q : body_rdata;
 
   // POSTED CLEAR
   // Posted pops move by one a cycle, so an entry is clear from the pop that
@@ -481,18 +529,32 @@ module cal_rx_cplq
   // A write-back to the head slot is passed straight through to the issue
   // logic. A head for a held port is not offered while the hold lasts, nor
   // when it was picked past others for that port.
-  logic head_wb;
+  logic head_committed;
+  logic head_was_routed;  // before this cycle
   logic head_routed;
+  logic head_stored_peer;
+  logic [PortIdxWidth-1:0] head_stored_port;
   logic head_peer;
   logic [PortIdxWidth-1:0] head_port;
   logic head_to_hold;
 
-  assign head_wb = wb_valid_i && (wb_slot_i == head_slot_q);
-  assign head_routed = routed_q[head_slot_q] || head_wb;
-  assign head_peer = routed_q[head_slot_q] ? peer_q[head_slot_q] : (wb_route_i.dest == RoutePeer);
-  assign head_port = routed_q[head_slot_q] ? egress_port_q[head_slot_q] : wb_route_i.egress_port;
+  always_comb begin
+    head_stored_port = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (head_onehot_q[slot]) begin
+        head_stored_port = head_stored_port | egress_port_q[slot];
+      end
+    end
+  end
+
+  assign head_committed = (committed_q & head_onehot_q) != '0;
+  assign head_was_routed = (routed_q & head_onehot_q) != '0;
+  assign head_stored_peer = (peer_q & head_onehot_q) != '0;
+  assign head_routed = head_was_routed || head_wb;
+  assign head_peer = head_was_routed ? head_stored_peer : (wb_route_i.dest == RoutePeer);
+  assign head_port = head_was_routed ? head_stored_port : wb_route_i.egress_port;
   assign head_to_hold = head_peer && (hold_ports_i[head_port] || head_passed_q[head_port]);
-  assign head_valid_o = head_some_q && committed_q[head_slot_q] && head_routed && !head_to_hold;
+  assign head_valid_o = head_some_q && head_committed && head_routed && !head_to_hold;
 
   // COMMIT INDICES
   // Each entry keeps the commit count of its commit. The oldest index steps up
@@ -502,10 +564,20 @@ module cal_rx_cplq
   logic [Indices-1:0] seq_live_q;  // by commit index, the entry is queued
   logic [CountWidth-1:0] committed_count_q;
   logic [CountWidth-1:0] oldest_q;
+  logic [CountWidth-1:0] head_seq;
 
   always_ff @(posedge clk_i) begin
     if (commit_i) begin
       seq_q[write_slot] <= committed_count_q;
+    end
+  end
+
+  always_comb begin
+    head_seq = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (head_onehot_q[slot]) begin
+        head_seq = head_seq | seq_q[slot];
+      end
     end
   end
 
@@ -520,7 +592,7 @@ module cal_rx_cplq
         committed_count_q <= committed_count_q + 1'b1;
       end
       if (pop_i) begin
-        seq_live_q[seq_q[head_slot_q]] <= 1'b0;
+        seq_live_q[head_seq] <= 1'b0;
       end
       if ((oldest_q != committed_count_q) && !seq_live_q[oldest_q]) begin
         oldest_q <= oldest_q + 1'b1;
@@ -537,18 +609,20 @@ module cal_rx_cplq
   always_comb begin
     head_o = '0;
     head_o.hdr = head_body.hdr;
-    head_o.route = routed_q[head_slot_q] ? head_route : wb_route_i;
+    head_o.route = head_was_routed ? head_route_q : wb_route_i;
     head_o.data_ptr = head_body.data_ptr;
     head_o.p_stamp = head_body.stamp;
-    head_o.posted_clear = clear_q[head_slot_q];
-    head_o.stale = routed_q[head_slot_q] ? stale_q[head_slot_q] : wb_stale;
-    head_o.cpl_seq = seq_q[head_slot_q];
+    head_o.posted_clear = (clear_q & head_onehot_q) != '0;
+    head_o.stale = head_was_routed ? ((stale_q & head_onehot_q) != '0) : wb_stale;
+    head_o.cpl_seq = head_seq;
   end
 
   // RELEASE
   // Payload credits and beats of every slot, returned when it leaves
   logic [Depth-1:0][SlotCreditWidth-1:0] credits_q;
-  logic [Depth-1:0][ RxDataPtrWidth-1:0] last_ptr_q;
+  logic [Depth-1:0][RxDataPtrWidth-1:0] last_ptr_q;
+  logic [SlotCreditWidth-1:0] head_credits;
+  logic [RxDataPtrWidth-1:0] head_last_ptr;
 
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
@@ -559,11 +633,22 @@ module cal_rx_cplq
     end
   end
 
+  always_comb begin
+    head_credits  = '0;
+    head_last_ptr = '0;
+    for (int slot = 0; slot < Depth; slot++) begin
+      if (head_onehot_q[slot]) begin
+        head_credits  = head_credits | credits_q[slot];
+        head_last_ptr = head_last_ptr | last_ptr_q[slot];
+      end
+    end
+  end
+
   assign release_o = pop_i;
-  assign release_credits_o = 12'(credits_q[head_slot_q]);
-  assign release_data_o = pop_i && (credits_q[head_slot_q] != '0);
+  assign release_credits_o = 12'(head_credits);
+  assign release_data_o = pop_i && (head_credits != '0);
   assign release_first_o = head_body.data_ptr;
-  assign release_last_o = last_ptr_q[head_slot_q];
+  assign release_last_o = head_last_ptr;
 
   // HEADER CREDIT GUARD
   // The partner can commit one entry for each header credit it holds, so the
@@ -638,6 +723,7 @@ module cal_rx_cplq
   end
 
   `CAL_ASSERT(cplq_pop_valid, pop_i |-> head_valid_o)
+  `CAL_ASSERT(cplq_head_onehot, head_onehot_q == (Depth'(1) << head_slot_q))
   `CAL_ASSERT(cplq_pass_only_held, pop_i |-> ((older_than_head & ~to_pass) == '0))
   `CAL_ASSERT(cplq_held_in_order, pop_i |-> ((older_than_head & same_port_as_head) == '0))
   `CAL_ASSERT(cplq_hold_skips, head_valid_o |-> !(head_peer && hold_ports_i[head_port]))
