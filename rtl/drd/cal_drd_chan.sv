@@ -342,13 +342,27 @@ module cal_drd_chan
   );
 
   // LANDED REQUESTS PER PORT
+  // The oldest landed request of each port sits in a head register with its
+  // beat count, so the read-out pick starts from flops and not from the
+  // queue's read mux and the slot table behind it. The queue holds the rest
+  // and is empty whenever the head is.
+  logic [NumPorts-1:0] head_take;
+  logic [NumPorts-1:0] head_valid_q;
+  logic [NumPorts-1:0][SlotIdxWidth-1:0] head_slot_q;
+  logic [NumPorts-1:0][BeatCountWidth-1:0] head_beats_q;
   logic [NumPorts-1:0] landed_pop;
   logic [NumPorts-1:0] landed_empty;
   logic [NumPorts-1:0] landed_full;
+  logic [NumPorts-1:0] head_bypass;
   logic [NumPorts-1:0][SlotIdxWidth-1:0] landed_head;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_landed
     logic [$clog2(NumSlots + 1)-1:0] count_unused;
+    logic head_free;
+
+    assign head_free = !head_valid_q[p] || head_take[p];
+    assign landed_pop[p] = head_free && !landed_empty[p];
+    assign head_bypass[p] = head_free && landed_empty[p] && landed_push[p];
 
     cal_fifo #(
         .Width(SlotIdxWidth),
@@ -357,7 +371,7 @@ module cal_drd_chan
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .push_i     (landed_push[p]),
+        .push_i     (landed_push[p] && !head_bypass[p]),
         .push_data_i(land_slot),
         .full_o     (landed_full[p]),
         .pop_i      (landed_pop[p]),
@@ -365,6 +379,24 @@ module cal_drd_chan
         .empty_o    (landed_empty[p]),
         .count_o    (count_unused)
     );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q[p] <= 1'b0;
+        head_slot_q[p]  <= '0;
+        head_beats_q[p] <= '0;
+      end else if (landed_pop[p]) begin
+        head_valid_q[p] <= 1'b1;
+        head_slot_q[p]  <= landed_head[p];
+        head_beats_q[p] <= read_out_beats(slot_i[p][landed_head[p]].length);
+      end else if (head_bypass[p]) begin
+        head_valid_q[p] <= 1'b1;
+        head_slot_q[p]  <= land_slot;
+        head_beats_q[p] <= read_out_beats(land_entry.length);
+      end else if (head_take[p]) begin
+        head_valid_q[p] <= 1'b0;
+      end
+    end
   end
 
   // READ-OUT START
@@ -385,13 +417,10 @@ module cal_drd_chan
 
   // A read-out starts only when the port's staging buffer can take all of it,
   // so the output queue never waits for a port's egress queue.
-  logic [NumPorts-1:0][BeatCountWidth-1:0] head_beats;
-
   for (genvar p = 0; p < NumPorts; p++) begin : gen_heads
-    assign head_beats[p] = read_out_beats(slot_i[p][landed_head[p]].length);
-    assign head_drop[p] = !landed_empty[p] && (slot_i[p][landed_head[p]].drop || discard_i[p]);
-    assign eligible[p] = !landed_empty[p] && !head_drop[p] && bindable_i[p] &&
-        stage_hdr_room_i[p] && (StageCountWidth'(head_beats[p]) <= stage_free_i[p]);
+    assign head_drop[p] = head_valid_q[p] && (slot_i[p][head_slot_q[p]].drop || discard_i[p]);
+    assign eligible[p] = head_valid_q[p] && !head_drop[p] && bindable_i[p] &&
+        stage_hdr_room_i[p] && (StageCountWidth'(head_beats_q[p]) <= stage_free_i[p]);
   end
 
   always_comb begin
@@ -424,17 +453,17 @@ module cal_drd_chan
 
   assign want_valid_o = active_i && reader_can_start && !drop_any && eligible_any;
   assign want_port_o  = PortIdxWidth'(want_port);
-  assign want_beats_o = head_beats[want_port];
+  assign want_beats_o = head_beats_q[want_port];
   assign start_drop   = active_i && drop_any;
   assign start_norm   = want_valid_o && grant_i;
   assign start_port   = start_drop ? drop_port : want_port;
-  assign start_slot   = landed_head[start_port];
+  assign start_slot   = head_slot_q[start_port];
   assign start_entry  = slot_i[start_port][start_slot];
 
   always_comb begin
-    landed_pop = '0;
+    head_take = '0;
     if (start_drop || start_norm) begin
-      landed_pop[start_port] = 1'b1;
+      head_take[start_port] = 1'b1;
     end
   end
 
@@ -488,7 +517,8 @@ module cal_drd_chan
   `CAL_ASSERT(r_last_matches_beats,
               land_we |-> (r_q.last == (land_entry.count == land_entry.beats - 1'b1)))
   `CAL_ASSERT(r_on_own_channel, land_we |-> 32'(land_entry.chan) == Chan)
-  `CAL_ASSERT(landed_no_overflow, !(|(landed_push & landed_full)))
+  `CAL_ASSERT(landed_no_overflow, !(|(landed_push & ~head_bypass & landed_full)))
+  `CAL_ASSERT(landed_behind_head, &(head_valid_q | landed_empty))
   `CAL_ASSERT(rready_held, rready_q |=> rready_q)
   `CAL_ASSERT(land_within_block, land_we |-> land_entry.count < BeatCountWidth'(BlockBeats))
   `CAL_ASSERT(release_held_land, land_release |-> !free_q[BlockSelWidth'(land_release_block)])
