@@ -136,7 +136,10 @@ R beats are registered, then written at the slot's base plus its landed
 count. R may interleave and reorder across IDs. When the last beat lands,
 the slot enters its channel's landed queue for the requester port (one queue
 per channel and port, so a busy port never blocks other ports on the same
-channel).
+channel). The oldest landed read of each port sits in a head register with
+its beat count, loaded from the queue or, when the queue is empty, straight
+from the landing, so the read-out pick starts from flops and a landed read
+can start in the cycle after its last beat as before.
 
 Every cycle a channel whose reader can start proposes one port with a
 landed read that fits the port's staging buffer (round robin), and every
@@ -506,5 +509,6 @@ Known weaknesses
 * A slot with completions in transit cannot be allocated, so a requester
   whose egress queue is stalled with peer completions in it has fewer read
   slots until the queue moves or the port is flushed.
-* The read-out start path (landed queue head, slot table, port grant and
-  header build) is combinational in one cycle and has not been timed.
+* The read-out start path (head register, port pick, slot table and header
+  build) is combinational in one cycle. ``make synth`` times it in the
+  whole design only (``doc/synthesis.rst``).

@@ -359,8 +359,13 @@ requester port the issue logic holds (``hold_ports_i``). An entry committed
 in the same cycle is the youngest and is picked only when nothing else can
 be. The pick is registered, and the head slot moves only at a pop or while
 the head is not valid, so the fence snapshot and the peer check always see
-one entry. The body and route register files are read at the next head
-slot, with a bypass for a write to that slot in the same cycle.
+one entry. The body register file is read at the next head slot, with a
+bypass for a write to that slot in the same cycle. The routes sit in flops
+and are read by one-hot slot at two next-head picks in every cycle, the one
+that follows a pop and the one that keeps the head, each with a bypass for
+a route written back in that cycle. The pop (``pop_i``) then only selects
+between the two reads and the body read address, so it stays off the route
+reads. The head slot is held one-hot too.
 ``passable_o`` tells the issue logic, one cycle late, that a routed entry
 waits that is not for a port of ``pass_ports_i`` (the held ports and the
 port of the completion in service).
