@@ -487,6 +487,71 @@ registers of the route stage of a posted header queue. The other 3 are in
 the read slot table (``u_drd.u_slots.slot_q``, from +107.6 ps). The large
 build took 19.5 minutes (1,796 s of CPU time, a peak of 7.4 GiB).
 
+Release candidate on commit ``0874eef``
+---------------------------------------
+
+Commit ``0c10fd7`` holds the per-port completion parks of ``cal_order``
+and reads the routes of the receive completion queue at both next-head
+picks, so that the pop only selects (``doc/rx_route.rst``). Its large build
+missed the clock by 126.7 ps with 161 failing endpoints (2,659,740 cells,
+synthesis estimate of the layout +317 ps). Every failing path ran inside
+``cal_drd``, the worst from the read pointer of a landed-read queue of a
+read channel (``u_drd.gen_chan[2].u_chan.gen_landed[1].u_landed.read_ptr_q``)
+through the queue's read mux, the slot table, the port pick and the start
+event into the read slot table (``u_drd.u_slots.slot_q``). No path of the
+completion queues failed. The build folder of that run was lost with its
+machine, so only these figures of its summary are kept.
+
+Commit ``0874eef`` keeps each port's oldest landed read of a channel in a
+head register with its beat count (``doc/drd.rst``), so the read-out pick
+starts from flops. Both builds ran on it, large first, on two threads each,
+on a machine loaded to 14 to 19 by other work.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (commit)
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - RAM macros
+     - Worst setup slack
+     - Failing endpoints
+     - Wall time
+     - Make target
+   * - Large (``0874eef``)
+     - 2,655,594
+     - 521,863
+     - 490,089
+     - 458 (320 ``fakeregfile_128x64``, 26 ``fakeregfile_64x64``, 112
+       ``fakeregfile_32x46``), 103,253 um\ :sup:`2`
+     - +117.4 ps
+     - 0
+     - about 690 s
+     - ``make synth BUILDS=large``
+   * - Small (``0874eef``)
+     - 539,004
+     - 125,286
+     - 106,663
+     - 116 (72 ``fakeregfile_128x64``, 16 ``fakeregfile_64x64``, 28
+       ``fakeregfile_32x46``), 25,790 um\ :sup:`2`
+     - +157.4 ps
+     - 0
+     - 229 s
+     - ``make synth BUILDS=small``
+
+Both builds meet the clock, and the synthesis estimates of the layout give
++399 ps (large) and +530 ps (small). In both the worst path is the park's
+next pick in the ingress side of ``cal_order`` (``u_park.ptr_q`` to
+``u_park.pick_q``, of port 4 in the large build and port 0 in the small
+one), which also led the small build on ``54a0fb9``. In the large build
+the next worst pairs of units are the arbiter of synthesized completions in
+``cal_err`` into the doomed-slot register of non-posted header queues
+(+121.7 ps), the time divider (+151.8 ps), the head slot of a receive
+completion queue into the completion beat list (+154.0 ps), and the read
+channels' new head registers into the read slot table, from +196.5 ps. In
+the small build every other listed path has +314 ps or more.
+
 Early pass on commit ``bb269b2``
 --------------------------------
 
@@ -1017,11 +1082,10 @@ Known issues
   ``cal_drd_chan``. On the release candidate (commit ``8f1fbaf``), which
   registers the block releases, both builds meet the clock (``Release
   candidate on commit 8f1fbaf``).
-* The large build of commit ``54a0fb9`` misses the clock by 224.6 ps with
-  57 failing endpoints, all in the receive completion queues of ports 0 to
-  5, on paths through the next head pick into the read registers of the
-  route RAM and the bypass selects (``Completion queue with out-of-order
-  release``). The small build meets the clock.
+* The large build of commit ``54a0fb9`` missed the clock by 224.6 ps in
+  the receive completion queues, and that of ``0c10fd7`` by 126.7 ps in
+  the read channels. Both builds meet the clock on ``0874eef`` (``Release
+  candidate on commit 0874eef``).
 * Only setup at the slow corner is timed for the full design. Hold, the
   fast corner, placement, the clock tree and routing are run unit by unit
   only (``doc/layout.rst``), and the full netlists have not been checked for
