@@ -550,7 +550,8 @@ the next worst pairs of units are the arbiter of synthesized completions in
 (+121.7 ps), the time divider (+151.8 ps), the head slot of a receive
 completion queue into the completion beat list (+154.0 ps), and the read
 channels' new head registers into the read slot table, from +196.5 ps. In
-the small build every other listed path has +314 ps or more.
+the small build every other listed path has +314 ps or more. The small
+build's netlist passed ``make gatesim`` (smoke and reset tests).
 
 Early pass on commit ``bb269b2``
 --------------------------------
