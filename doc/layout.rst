@@ -2490,6 +2490,164 @@ below). The paths of the release candidate's layouts of ``cal_rx`` and
 ``cal_drd`` were not read, so we cannot say how much of each loss is the
 new logic and how much is hold repair.
 
+Completion queue and ordering unit on commit ``0c10fd7``
+--------------------------------------------------------
+
+Commit ``0c10fd7`` changes three units against their last layouts.
+
+* ``cal_rx_cplq`` keeps its routes in flops and reads them by one-hot slot
+  at both next-head picks, the pick with a pop and the pick without, so
+  ``pop_i`` only drives the last selects of the head registers and of the
+  body read address. The head slot is also held one-hot. Its last layout
+  was on commit ``54a0fb9``.
+* ``cal_order_issue_cpl`` in ``cal_order_ingress`` parks one completion per
+  requester port, each with its own retry timer, and offers the parked
+  ones in turn (R6-12 in ``design_review.rst``). Its last layout was on
+  commit ``c697663``.
+* ``cal_order_egress`` keeps one parked slot reference per source and
+  requester port. Its last layout was on commit ``8f1fbaf``.
+
+We laid out and proved the three, each with ``make pnr-check-<unit>
+PNR_CORES=2 SYNTH_THREADS=2`` and two proof threads, with the settings of
+``syn/pnr.mk`` unchanged. The completion queue and the egress side ran side
+by side, and ``cal_order_ingress`` started when the completion queue had
+finished, beside the egress side. The machine was loaded to about 10 to 33
+on eight cores by other work. ``make pnr-report PNR_UNITS="rx_cplq
+order_egress order_ingress"`` then passed over the three (exit 0). Each
+layout routed every net with no router violation and met setup and hold at
+both corners in its first run, and each routed netlist was proved equal to
+its RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Target
+   * - ``cal_rx_cplq``, ``Depth=32``, four ``fakeregfile_32x46``
+     - 22,454
+     - 32,655
+     - +540.5
+     - +54.7
+     - +1,123.5
+     - +13.9
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-rx_cplq``
+   * - ``cal_order_egress``, whole, at reduced sizes
+     - 24,253
+     - 53,013
+     - +319.0
+     - +42.9
+     - +1,029.5
+     - +2.3
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-order_egress``
+   * - ``cal_order_ingress``
+     - 19,663
+     - 31,276
+     - +296.5
+     - +24.0
+     - +990.2
+     - +15.5
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-order_ingress``
+
+Slacks are in ps. Each proof is that of ``make pnr-eq-<unit>`` with the
+unit's options, from any power-up state, the egress side and
+``cal_order_ingress`` with the x of the RTL left open. Hold buffers are
+those that hold repair reported at the clock tree and after global routing.
+The wall and CPU times cover the unit synthesis, the layout, the final
+report and the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Hold buffers, clock tree
+     - Hold buffers, global routing
+     - Wall time
+     - Of it, the proof
+     - CPU time
+     - Largest resident size
+   * - ``make pnr-check-rx_cplq``
+     - 5,302, stopped at its default cap
+     - 2,409
+     - 70 s
+     - 5 s
+     - 105 s
+     - 0.6 GB
+   * - ``make pnr-check-order_egress``
+     - 20,414
+     - 1,375
+     - 356 s
+     - 68 s
+     - 243 s
+     - 1.1 GB
+   * - ``make pnr-check-order_ingress``
+     - 7,281
+     - 853
+     - 244 s
+     - 13 s
+     - 87 s
+     - 0.7 GB
+
+Every unit met timing, so no path had to be read. We still read the worst
+paths of all three with ``make pnr-paths-<unit>``, to compare them with
+the earlier layouts.
+
+* ``cal_rx_cplq`` has 1,431 synthesized cells more than on commit
+  ``54a0fb9`` (5,001 registers, against 5,002) and 1,208 routed cells
+  more. Its WC setup slack rose from +437.9 ps to +540.5 ps and its BC
+  setup slack from +1,091.3 ps to +1,123.5 ps. Both hold slacks are within
+  2 ps of that run. The worst WC setup path no longer ends in the route RAM.
+  It runs from ``wb_route_i[6]`` through the head pick to ``head_valid_o``,
+  so it carries both port budgets, in 29 cells, 19 of them hold buffers
+  that take 627 ps. At the clock tree 5,904 ends missed hold, and hold
+  repair stopped at its default cap with the worst end still 221 ps short
+  (``last_ptr_q[30]``). The repair after global routing met hold, as on the
+  earlier runs.
+* The egress side gained 126.0 ps at WC setup against commit ``8f1fbaf``
+  (+193.0 to +319.0 ps) and has 406 routed cells fewer. Its worst WC setup
+  path runs from ``ptm_push_i[257]`` into the data buffer free count of
+  egress port 0 (``data_free_q``) in 54 cells, 16 of them hold buffers that
+  take 559 ps. Its BC hold slack fell from +17.5 ps to +2.3 ps and its WC
+  hold slack from +67.5 ps to +42.9 ps. The worst BC hold end is the read
+  enable of a data buffer macro of egress port 0, reached from
+  ``egr_rd_i[7]`` through an input buffer, a rebuffer and four hold buffers
+  against the macro's hold time of 50 ps. Its slack is less than the hold
+  margin of 10 ps that the repair aims for (``HOLD_SLACK_MARGIN``), and we
+  did not trace why the repair left it there.
+* ``cal_order_ingress`` gained 157.2 ps at WC setup against commit
+  ``c697663`` (+139.3 to +296.5 ps) and has 1,097 routed cells fewer. Its
+  worst WC setup path now runs from ``port_down_i[0]`` to ``pop_o[1]`` in
+  35 cells, 10 of them hold buffers that take 343 ps, where on
+  ``c697663`` it ran from ``head_i``. Its WC hold slack of +24.0 ps, the
+  same as in its earlier rows, is that of a wire from ``head_i`` to
+  ``rd_req_o`` with no cell on it, so it follows from the port delays
+  alone.
+
+Not run on this commit are ``make pnr-rx``, the release check of the
+receive unit, which holds the changed completion queue, and the rest of
+``make pnr`` and ``make pnr-eq``. The layout of ``cal_rx_cplq`` is a
+module layout outside ``make pnr`` and does not stand for the whole
+``cal_rx``. ``make synth`` and ``make gatesim`` were not run either, and we
+did not check the port delays of ``6_final.sdc`` against the netlists'
+ports.
+
 Known issues
 ------------
 
@@ -2521,6 +2679,13 @@ Known issues
   holds its payload RAMs as four ``fakeregfile_64x64`` each, so it does
   not cover the build's posted payload RAM of eight ``fakeregfile_128x64``.
   Only port 0 of ``cal_rx`` is laid out.
+* The whole ``cal_rx`` (``make pnr-rx``) has not been laid out on commit
+  ``0c10fd7``, whose completion queue reads its routes at both next-head
+  picks. Only the queue alone was (``Completion queue and ordering unit
+  on commit 0c10fd7``).
+* On commit ``0c10fd7`` the egress side of ``cal_order`` meets hold at BC
+  by 2.3 ps, at the read enable of a data buffer macro fed from
+  ``egr_rd_i``, below the 10 ps margin of hold repair.
 * The units are laid out apart. Paths between units are timed only against
   the port budgets above, and no layout of ``cal_top`` exists.
 * The DRC figure is the router's own check. No sign-off DRC or LVS deck is
