@@ -2648,6 +2648,168 @@ module layout outside ``make pnr`` and does not stand for the whole
 did not check the port delays of ``6_final.sdc`` against the netlists'
 ports.
 
+Release layouts on commit ``c7ffa08``
+-------------------------------------
+
+Commit ``c7ffa08`` is the release candidate. Against commit ``0c10fd7`` it
+changes only ``cal_drd_chan`` (commit ``0874eef``). Each channel now keeps
+the oldest landed read of each port in a head register with its beat
+count, so the read-out pick starts from flops and no longer from the read
+mux of the landed queue and the slot table behind it. The RTL laid out here
+is that of ``0874eef`` for ``cal_drd`` and ``cal_drd_chan``, and that of
+``0c10fd7`` for ``cal_rx``, which is the same in both commits. The whole
+``cal_rx`` had last been laid out on commit ``54a0fb9``, before its
+completion queue read its routes at both next-head picks.
+
+We ran ``make pnr-check-drd_chan`` and ``make pnr-check-drd`` side by side,
+then ``make pnr-check-rx``, each with ``PNR_CORES=2 SYNTH_THREADS=2`` and
+two proof threads, with the settings of ``syn/pnr.mk`` unchanged. The
+machine was loaded to about 5 to 15 on eight cores by other work. ``make
+pnr-report PNR_UNITS="drd_chan drd rx"`` then passed over the three
+(exit 0). Each layout routed every net with no router violation and met
+setup and hold at both corners in its first run, and each routed netlist
+was proved equal to its RTL. No run was repeated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Target
+   * - ``cal_drd_chan``, channel 0 at the small build's sizes, tiles in
+       columns
+     - 12,433
+     - 27,221
+     - +469.4
+     - +34.2
+     - +1,202.9
+     - +18.4
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-drd_chan``
+   * - ``cal_drd``, whole, at reduced sizes
+     - 37,815
+     - 63,508
+     - +133.0
+     - +40.2
+     - +983.5
+     - +1.9
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-drd``
+   * - ``cal_rx``, whole, at reduced sizes
+     - 33,891
+     - 56,907
+     - +379.9
+     - +52.3
+     - +1,077.4
+     - +12.9
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-rx``
+
+Slacks are in ps. Each proof is that of ``make pnr-eq-<unit>`` with the
+unit's options, from any power-up state, ``cal_drd`` and ``cal_drd_chan``
+with the x of the RTL left open. Hold buffers are those that hold repair
+reported at the clock tree and after global routing. The wall and CPU times
+cover the unit synthesis, the layout, the final report and the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Hold buffers, clock tree
+     - Hold buffers, global routing
+     - Wall time
+     - Of it, the proof
+     - CPU time
+     - Largest resident size
+   * - ``make pnr-check-drd_chan``
+     - 5,323, stopped at its default cap
+     - 3,371
+     - 168 s
+     - 16 s
+     - 115 s
+     - 1.0 GB
+   * - ``make pnr-check-drd``
+     - 11,255, stopped at its default cap
+     - 8,062
+     - 242 s
+     - 14 s
+     - 219 s
+     - 1.5 GB
+   * - ``make pnr-check-rx``
+     - 17,745
+     - 609
+     - 94 s
+     - 11 s
+     - 132 s
+     - 0.9 GB
+
+Every unit met timing, so no path had to be read. We still read the worst
+paths of all three with ``make pnr-paths-<unit>``, to compare them with the
+earlier layouts. Cell counts of a path leave out its start and end
+registers.
+
+* ``cal_drd_chan`` gained 371.7 ps at WC setup against its last layout, on
+  commit ``8f1fbaf`` (+97.7 to +469.4 ps), and has 210 synthesized and 476
+  routed cells more. Its own file changed only by the head register since
+  then. The worst WC setup path now starts at the head register
+  (``head_slot_q``) and runs through the slot read into the reader's
+  read-out registers (``u_reader.cur_meta_q``) in 54 cells, 36 of them hold
+  buffers that take 1,278 ps. On ``8f1fbaf`` it started at the read pointer
+  of port 1's landed queue. At the clock tree 1,001 ends missed hold, and
+  hold repair stopped at its default cap with the worst end still 104 ps
+  short (``r_q``). The repair after global routing met hold.
+* ``cal_drd`` lost 114.7 ps at WC setup against commit ``c697663``
+  (+247.7 to +133.0 ps), with 270 synthesized cells more and 136 routed
+  cells fewer. Its worst path still runs from ``rd_req_i`` into the slot
+  table (``u_slots.slot_q``), now in 60 cells, 38 of them hold buffers that
+  take 1,335 ps, against 36 that took 1,394 ps. The slot table is outside
+  the changed channel, the flattened netlist does not show whether the path
+  passes through it, and we did not trace the loss further. At the clock
+  tree 4,868 ends missed hold, and hold repair stopped at its default cap
+  with the worst end still 329 ps short (``r_q`` of channel 0).
+* The BC hold slack of ``cal_drd`` fell from +5.9 ps to +1.9 ps. The
+  worst end is a write data pin of a completion RAM macro of channel 0,
+  reached from a register of the channel (``r_q``) through one inverter,
+  against the macro's hold time of 50 ps. The repair after global routing
+  ended with every end at least 10 ps clear (``HOLD_SLACK_MARGIN``) by the
+  estimate of the global route, so the margin was lost between that
+  estimate and the extracted final layout. We did not trace it further.
+* ``cal_rx`` gained 105.2 ps at WC setup against commit ``54a0fb9``
+  (+274.7 to +379.9 ps) and has 2,561 routed cells fewer. Its worst WC
+  setup path no longer goes from port to port. It runs from the input beat
+  register (``beat_payload_q``) through two adder chains into the data
+  credit count of ``cal_rx_credit`` (``u_credit.data_free_q``) in 62 cells,
+  15 of them hold buffers that take 388 ps. The next worst ends are the
+  head route registers of the completion queue (``head_route_q``, +428.7
+  ps). Against commit ``c697663`` it has 415 synthesized cells more. At the
+  clock tree 6,527 ends missed hold, and hold repair, with its cap of 80%,
+  met hold with 17,745 buffers.
+
+In all three routed netlists every port bit but the clock has a minimum
+(20 ps) and a maximum delay in ``6_final.sdc`` (6,175 bits in
+``cal_drd_chan``, 3,837 in ``cal_drd`` and 3,724 in ``cal_rx``). We checked
+this by reading that file against the ports of the netlist, which no make
+target does.
+
+Not run on this commit are the other units of ``make pnr`` and ``make
+pnr-eq``, whose RTL is that of commit ``0c10fd7`` or older, the module
+layouts of ``cal_drd`` and ``cal_rx`` other than ``cal_drd_chan``, ``make
+synth`` and ``make gatesim``.
+
 Known issues
 ------------
 
@@ -2655,10 +2817,9 @@ Known issues
   settings outside the repository, because on that commit ``make pnr-drd``
   stops at its first stage (``Early pass on commit bb269b2``). Commit
   ``f5334c3`` repairs the target.
-* In the layout of one read channel at the small build's sizes the WC
-  setup slack is +97.7 ps, on the path from the landed queue head through
-  the read-out pick and the slot read into the reader. The channels of the
-  large build, with eight ports and 32 slots, were not laid out.
+* The channels of the large build, with eight ports and 32 slots, were not
+  laid out. Only one channel at the small build's sizes was, most recently
+  on commit ``c7ffa08`` with WC setup slack +469.4 ps.
 * ``cal_drd`` and ``cal_outb`` are laid out whole only at reduced sizes:
   ``cal_drd`` with two of its three channels and 4 of its 16 slots a port,
   ``cal_outb`` with 8 of its 16 tags a port and 4-bit AXI IDs instead of
@@ -2679,13 +2840,12 @@ Known issues
   holds its payload RAMs as four ``fakeregfile_64x64`` each, so it does
   not cover the build's posted payload RAM of eight ``fakeregfile_128x64``.
   Only port 0 of ``cal_rx`` is laid out.
-* The whole ``cal_rx`` (``make pnr-rx``) has not been laid out on commit
-  ``0c10fd7``, whose completion queue reads its routes at both next-head
-  picks. Only the queue alone was (``Completion queue and ordering unit
-  on commit 0c10fd7``).
 * On commit ``0c10fd7`` the egress side of ``cal_order`` meets hold at BC
   by 2.3 ps, at the read enable of a data buffer macro fed from
   ``egr_rd_i``, below the 10 ps margin of hold repair.
+* On commit ``c7ffa08`` the whole ``cal_drd`` meets hold at BC by 1.9 ps,
+  at a write data pin of a completion RAM macro of channel 0, below the
+  10 ps margin of hold repair.
 * The units are laid out apart. Paths between units are timed only against
   the port budgets above, and no layout of ``cal_top`` exists.
 * The DRC figure is the router's own check. No sign-off DRC or LVS deck is
@@ -2693,9 +2853,10 @@ Known issues
 * On the release candidate hold buffers on input paths take a large part
   of the worst setup paths: 842 ps of the path of
   ``cal_order_egress_port`` (+74.9 ps) and 340 to 352 ps of those of
-  ``cal_tx`` and ``cal_order_ingress``. They follow from the minimum input
-  delay of 20 ps against the clock tree of each unit, which stands for
-  paths between units that no layout times.
+  ``cal_tx`` and ``cal_order_ingress``. On commit ``c7ffa08`` they take
+  1,335 ps of the worst path of the whole ``cal_drd`` (+133.0 ps). They
+  follow from the minimum input delay of 20 ps against the clock tree of
+  each unit, which stands for paths between units that no layout times.
 
 .. [#absent] This commit is not in this repository's history, so its tree
    cannot be checked out here. The text that names it came in with commit
