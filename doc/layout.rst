@@ -2214,7 +2214,7 @@ count (``data_free_q``) in 64 cells, 25 of them hold buffers that take
 842 ps.
 
 After the read park on commit ``c34cfcd``
-----------------------------------------
+-----------------------------------------
 
 The park of peer reads that find no read slot changes only
 ``cal_order_ingress`` after the release candidate, so only that unit was
