@@ -179,3 +179,12 @@ runs of up to four threads.
      - Parts not summed. The machine was loaded to 15 to 21 throughout by
        seed sweep runs and synthesis, so the figure is far above the
        8-core aim on an idle machine
+   * - ``.ci/run``, 398 passed, 0 failed, 3 known-issue runs
+     - 8
+     - ``2298b79``
+     - ``make ci``
+     - 2,286 s (38 min)
+     - Parts not summed. The machine was loaded to 9 to 29 by the seed
+       sweep of ``make regress`` (eight jobs), unit layouts and unit
+       test builds, so the figure is above the 8-core aim on an idle
+       machine
