@@ -1,6 +1,6 @@
 MODEL_DIR := model
 MODEL_BUILD := build/model
-MODEL_NAMES := order_msg order_ingress order_egress
+MODEL_NAMES := order_msg order_ingress order_egress ats_translation
 MODEL_THREADS ?= 2
 MODEL_TIMEOUT ?= 300
 RUMUR_FLAGS := --threads $(MODEL_THREADS) --deadlock-detection off
