@@ -513,6 +513,7 @@ begin
   endfor;
 end;
 
+-- Writes discarded at the flush leave the order check at link up.
 rule "link up"
   !port_up
   & forall id: Id do
