@@ -1288,8 +1288,20 @@ run. Smaller sweeps are run by lowering the two counts, for example
 ``make test-sweep SWEEP_VERILATOR_SEEDS=2 SWEEP_ALT_SEEDS=2``, and
 ``SWEEP_BUILDS`` takes one build alone.
 
-The sweep was run on the fixed RTL in parts, with ``make test-sweep`` and
-the counts and builds below, and it was not finished:
+On the release candidate ``0874eef`` the whole of ``make regress`` ran
+once, with ``JOBS=8`` on an eight-core machine that helper builds, layouts
+and a CI run also loaded (one-minute load 5 to 29). It passed with 601
+runs passed and 0 failed in 5,893 s:
+
+* ``make test-alt-large``: 91 passed, and the known ``test_cpl_stuck_dest``
+  failed as listed;
+* ``make test-long``: 10 passed;
+* ``make test-sweep``: seeds 1001 to 1200 of each build in Verilator (400
+  passed) and seeds 1001 to 1050 of each build in the second simulator (100
+  passed).
+
+Earlier commits ran the sweep in parts, with ``make test-sweep`` and the
+counts and builds below, and it was not finished on any of them:
 
 .. list-table::
    :header-rows: 1
