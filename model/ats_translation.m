@@ -262,12 +262,7 @@ startstate "reset"
       reusable[p] := 0;
     endfor;
     for e: Entry do
-      entry[e].busy := false;
-      entry[e].live := false;
-      undefine entry[e].page;
-      entry[e].gen := 0;
-      undefine entry[e].stale;
-      entry[e].ghost_given_up := false;
+      FreeEntry(e);
       smmu[e].sent := false;
       undefine smmu[e].page;
       undefine smmu[e].gen;
