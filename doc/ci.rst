@@ -188,3 +188,11 @@ runs of up to four threads.
        sweep of ``make regress`` (eight jobs), unit layouts and unit
        test builds, so the figure is above the 8-core aim on an idle
        machine
+   * - ``.ci/run``, 398 passed, 0 failed, 3 known-issue runs
+     - 2
+     - ``1cf7703``
+     - ``make ci``
+     - 3,592 s (60 min)
+     - Parts not summed. Run on a clean clone under ``taskset -c 6,7``
+       with an empty ``HOME``, while unit test and top-level builds of
+       up to three jobs ran on the other cores (one-minute load 4 to 7)
