@@ -224,6 +224,7 @@ module cal_top
   logic          [NumPorts-1:0][               MaxPorts-1:0] rx_busy_to;
   logic          [NumPorts-1:0]                              rx_busy;
   rx_cpl_count_t [NumPorts-1:0]                              rx_cpl_count;
+  rx_cpl_fence_t [NumPorts-1:0]                              rx_cpl_fence;
   logic          [NumPorts-1:0][               MaxPorts-1:0] route_busy_to;
   logic          [NumPorts-1:0][               MaxPorts-1:0] route_take_to;
   logic          [NumPorts-1:0]                              route_take;
@@ -298,6 +299,8 @@ module cal_top
         .busy_to_o       (rx_busy_to[port]),
         .busy_o          (rx_busy[port]),
         .cpl_count_o     (rx_cpl_count[port]),
+        .tick_i          (tick_250ns),
+        .cpl_fence_o     (rx_cpl_fence[port]),
         .cpl_hold_ports_i(rx_cpl_hold_ports[port]),
         .cpl_pass_ports_i(rx_cpl_pass_ports[port]),
         .cpl_head_keep_i (rx_cpl_keep[port]),
@@ -541,6 +544,7 @@ module cal_top
       .np_live_o       (tx_np_live),
       .np_report_i     (tx_np),
       .cpl_count_i     (rx_cpl_count),
+      .cpl_fence_i     (rx_cpl_fence),
       .mem_arvalid_o   (mem_arvalid_o),
       .mem_arready_i   (mem_arready_i),
       .mem_arid_o      (mem_arid_o),
@@ -595,6 +599,7 @@ module cal_top
       .cpl_valid_i  (cpu_cpl_valid),
       .cpl_ready_o  (cpu_cpl_ready),
       .cpl_i        (cpu_cpl),
+      .cpl_fence_i  (rx_cpl_fence),
       .tx_np_i      (tx_np),
       .tx_live_o    (outb_live),
       .cfgbus_req_o (cfgbus_req),

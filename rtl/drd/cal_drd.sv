@@ -35,6 +35,7 @@ module cal_drd
     output logic          [   NumPorts-1:0]                 np_live_o,
     input  np_report_t    [   NumPorts-1:0]                 np_report_i,       // by target
     input  rx_cpl_count_t [   NumPorts-1:0]                 cpl_count_i,
+    input  rx_cpl_fence_t [   NumPorts-1:0]                 cpl_fence_i,
     output logic          [NumChannels-1:0]                 mem_arvalid_o,
     input  logic          [NumChannels-1:0]                 mem_arready_i,
     output logic          [NumChannels-1:0][MemIdWidth-1:0] mem_arid_o,
@@ -55,6 +56,12 @@ module cal_drd
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned SlotSelWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
+
+  // COMPLETION FENCES
+  // verilator lint_off UNUSEDSIGNAL
+  logic fence_unused;
+  // verilator lint_on UNUSEDSIGNAL
+  assign fence_unused = ^cpl_fence_i;
 
   // RESET RELEASE
   logic active_q;

@@ -422,6 +422,14 @@ package cal_pkg;
     logic [RxCplCountWidth-1:0] oldest;
   } rx_cpl_count_t;
 
+  // Completion fence of a port. done[j] is set once every completion whose
+  // first beat reached link_rx_i by the cycle after the tick j ticks ago has
+  // left the port's completion queue. A request that timed out at a tick waits
+  // for that tick's fence, and for no more than CplFenceTicks further ticks.
+  localparam int unsigned CplFenceTicks = 2;
+
+  typedef struct packed {logic [CplFenceTicks-1:0] done;} rx_cpl_fence_t;
+
   // Receive data RAM read: data returns one cycle after en
   typedef struct packed {
     logic                      en;

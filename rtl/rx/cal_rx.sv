@@ -54,6 +54,8 @@ module cal_rx
     output logic [MaxPorts-1:0] busy_to_o,  // a queued request to the port is open
     output logic busy_o,  // a queue slot is in use
     output rx_cpl_count_t cpl_count_o,  // completion queue commit indices
+    input logic tick_i,
+    output rx_cpl_fence_t cpl_fence_o,  // completions received by each recent tick have left
     input logic [MaxPorts-1:0] cpl_hold_ports_i,  // skip completions for these requester ports
     input logic [MaxPorts-1:0] cpl_pass_ports_i,  // completions for these ports are not passable
     input logic cpl_head_keep_i,  // the issue logic serves the completion head
@@ -475,6 +477,13 @@ module cal_rx
   end
 
   assign cpl_count_o = cpl_count_q;
+
+  // COMPLETION FENCE
+  // verilator lint_off UNUSEDSIGNAL
+  logic fence_tick_unused;
+  // verilator lint_on UNUSEDSIGNAL
+  assign fence_tick_unused = tick_i;
+  assign cpl_fence_o.done  = '1;
 
   // ROUTE ORDER
   // Classes of allocated headers not yet taken by the route pipeline, in arrival order

@@ -90,6 +90,7 @@ module tb_drd;
   peer_push_t [NumPorts-1:0] peer_push;
   peer_cancel_t [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
   rx_cpl_count_t [NumPorts-1:0] cpl_count;  // completions queued at each target, driven by the phases
+  rx_cpl_fence_t [NumPorts-1:0] cpl_fence;  // completion fences of the targets, driven by the phases
   logic [NumChannels-1:0] arvalid;
   logic [NumChannels-1:0] arready;
   logic [NumChannels-1:0][MemIdWidth-1:0] arid;
@@ -139,6 +140,7 @@ module tb_drd;
       .np_live_o       (np_live),
       .np_report_i     (np_report),
       .cpl_count_i     (cpl_count),
+      .cpl_fence_i     (cpl_fence),
       .mem_arvalid_o   (arvalid),
       .mem_arready_i   (arready),
       .mem_arid_o      (arid),
@@ -1066,6 +1068,7 @@ module tb_drd;
     ctl = '0;
     peer_sent = '0;
     cpl_count = '0;
+    cpl_fence = '1;
     for (int p = 0; p < NumPorts; p++) begin
       tag_next[p] = 0;
       in_flight[p] = 0;

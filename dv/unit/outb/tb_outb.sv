@@ -108,6 +108,7 @@ module tb_outb;
   logic [NumPorts-1:0] cpl_valid;
   logic [NumPorts-1:0] cpl_ready;
   egr_beat_t [NumPorts-1:0] cpl;
+  rx_cpl_fence_t [NumPorts-1:0] cpl_fence = '1;  // nothing held at any port unless a phase says so
   cfgbus_req_t cfgbus_req;
   cfgbus_rsp_t cfgbus_rsp;
   err_report_t [NumPorts-1:0] err;
@@ -150,6 +151,7 @@ module tb_outb;
     .cpl_valid_i  (cpl_valid),
     .cpl_ready_o  (cpl_ready),
     .cpl_i        (cpl),
+    .cpl_fence_i  (cpl_fence),
     .tx_np_i      (tx_np),
     .tx_live_o    (tx_live),
     .cfgbus_req_o (cfgbus_req),

@@ -85,6 +85,8 @@ module tb_rx;
   logic [MaxPorts-1:0] route_take_to;
   logic rx_busy;
   rx_cpl_count_t cpl_count;
+  logic tick = 1'b0;
+  rx_cpl_fence_t cpl_fence;
   logic [RxCplCountWidth-1:0] cpl_pops_seen = '0;
   logic cpl_hold = 1'b0;
   logic [PortIdxWidth-1:0] cpl_hold_port = '0;
@@ -157,6 +159,8 @@ module tb_rx;
       .busy_to_o       (busy_to),
       .busy_o          (rx_busy),
       .cpl_count_o     (cpl_count),
+      .tick_i          (tick),
+      .cpl_fence_o     (cpl_fence),
       .cpl_hold_ports_i(cpl_hold_ports),
       .cpl_pass_ports_i(cpl_pass_ports),
       .cpl_head_keep_i (issue_busy[ClassCpl]),
