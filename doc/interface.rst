@@ -686,9 +686,9 @@ counter reads 0 after reset, and a counter load does not move them. Let C be the
 closed. At a flush of its requester or its target, C is the first cycle in
 which that port is not normal (the first cycle with ``link_disable_o``
 high, or the cycle after the first cycle with ``link_up_i`` low). At a
-timeout, C is the tick at which the timeout fires, or a later cycle when a
-completion of the read arrives in the cycle of the expiry and bytes are
-still owed after it. The quarantine ends at the first tick in cycle
+timeout, C is the cycle in which the read is answered as timed out, which
+is the cycle after its expiry tick or a later one up to the second tick
+after it ("Timeouts and timestamps"). The quarantine ends at the first tick in cycle
 C + 90 x ``CPL_TIMEOUT`` or later, which is that cycle itself when C is a
 tick. A completion was received before the quarantine ended when its last
 beat is on the target's ``link_rx_i`` in the cycle of that tick or earlier.
@@ -822,9 +822,22 @@ Timeouts and timestamps
 
 Completion timeouts of CPU requests and peer reads are programmed in 250 ns
 ticks from 50 us to 64 ms. A request's timeout runs from the cycle in which
-its first beat moves on the egress link. It fires no earlier than
-programmed after that cycle and within 1 us after. A completion that
-arrives in the same cycle as the expiry wins.
+its first beat moves on the egress link. The request expires at a tick
+that is more than the programmed time and at most the programmed time plus
+0.5 us after that cycle. Its port's expiry cycle is the cycle after that
+tick.
+
+A completion whose first beat is on ``link_rx_i`` of the request's port in
+or before the expiry cycle completes its request, however long it then waits
+in that port's receive queue (behind posted writes, or for a requester that
+withholds credits), up to two ticks after the expiry. A request that has
+expired is answered as timed out once every completion that its port
+received by the expiry cycle has left the port's receive queue without
+completing it, and at the second tick after the expiry at the latest, so
+every timeout is answered within 1 us of the programmed time. A completion
+of the request that the port receives after the expiry cycle completes the
+request if it is checked before that answer, and is dropped as unexpected
+otherwise. Which of the two happens is not specified.
 
 Until the port starts to send it, the same period bounds the request's
 wait, from its tag grant for a CPU request (a few cycles after its AR or AW
@@ -837,7 +850,8 @@ trigger is disabled. A request that the port starts to send in the cycle of
 its bound is sent, and its timeout runs from its first beat. A timeout
 either way is logged as ``ErrCplTimeout`` (8) on the requester's port, with
 the request's header for a CPU request and without a header for a peer
-read.
+read. A peer read's timeout is logged also when its requester is flushed
+before its Completer Abort is sent, and then no completion is sent.
 
 Timestamps count cycles from reset. The counter reads 0 in the cycle that
 begins with the second rising edge of ``clk_i`` after ``rst_ni`` rises, and
@@ -1208,7 +1222,9 @@ Requests that meet
    * - A commit written while the commit status is busy
      - Ignored.
    * - A completion and its timeout in the same cycle
-     - The completion wins.
+     - The completion wins, and so does every completion that the port
+       received by the expiry cycle and that leaves the receive queue
+       within two ticks of the expiry.
    * - Containment of q while a peer read to q is split
      - The read's requester gets one UR completion for the bytes not yet
        sent, and nothing after it.
@@ -1400,9 +1416,10 @@ answered at once without a tag (SLVERR, with all-ones data for reads).
 When a 128-byte piece of a CPU read times out, its beats return SLVERR
 with all-ones data, and the other beats of a longer read carry their data.
 The piece's tag value is quarantined for one more timeout period while its
-slot is reused with a fresh value. A completion that starts in the last
-cycle before the expiry, or in the cycle of the expiry, completes its
-request normally. One that starts a cycle later is unexpected.
+slot is reused with a fresh value. A completion that starts in the expiry
+cycle or earlier completes its request normally, as "Timeouts and
+timestamps" states, and so can one that starts later while the piece still
+waits to be answered. Otherwise a completion after the expiry is unexpected.
 
 Completion errors of CPU requests are logged on the port of the request and
 counted:
