@@ -62,9 +62,24 @@ module cal_order_issue_park
   logic     [NumPorts-1:0]                   held_d;
   logic     [IdxWidth-1:0]                   put_idx;
   logic     [IdxWidth-1:0]                   pick_d;
+  logic     [   Depth-1:0]                   pick_ready;  // offerable by registered state
+  logic     [   Depth-1:0]                   at_ptr;  // at or after the pointer
+  logic     [   Depth-1:0]                   pick_late;
   logic                                      slot_taken;
   logic                                      slot_refused;
   logic                                      slot_missed;
+
+  // Index of the lowest set bit, with no chained found flag
+  function automatic logic [IdxWidth-1:0] lowest_index(input logic [Depth-1:0] bits);
+    logic [Depth-1:0] below;
+    lowest_index = '0;
+    for (int unsigned i = 0; i < Depth; i++) begin
+      below = (Depth'(1) << i) - Depth'(1);
+      if (bits[i] && ((bits & below) == '0)) begin
+        lowest_index = lowest_index | IdxWidth'(i);
+      end
+    end
+  endfunction
 
   always_comb begin
     for (int unsigned i = 0; i < Depth; i++) begin
@@ -130,20 +145,27 @@ module cal_order_issue_park
   // registered state only, because the leave terms come late from the engine
   // and the read slots. An entry that leaves in the cycle of its pick costs
   // one cycle without an offer.
+  //
+  // The rotation is two lowest-index searches, over the entries at or after
+  // the pointer and then over all of them, so the pointer only masks the
+  // candidates. Keep it off the search itself, because indexing the entries
+  // by the pointer plus an offset missed the clock in the large build.
   always_comb begin
-    logic found;
-    found  = 1'b0;
-    pick_d = ptr_q;
-    for (int unsigned offset = 0; offset < Depth; offset++) begin
-      int unsigned idx;
-      idx = 32'(ptr_q) + offset;
-      if (idx >= Depth) begin
-        idx = idx - Depth;
-      end
-      if (!found && valid_q[idx] && first[idx] && !sent_one[idx]) begin
-        found  = 1'b1;
-        pick_d = IdxWidth'(idx);
-      end
+    for (int unsigned i = 0; i < Depth; i++) begin
+      pick_ready[i] = valid_q[i] && first[i] && !sent_one[i];
+      at_ptr[i] = (IdxWidth'(i) >= ptr_q);
+    end
+  end
+
+  assign pick_late = pick_ready & at_ptr;
+
+  always_comb begin
+    if (pick_late != '0) begin
+      pick_d = lowest_index(pick_late);
+    end else if (pick_ready != '0) begin
+      pick_d = lowest_index(pick_ready);
+    end else begin
+      pick_d = ptr_q;
     end
   end
 
@@ -229,6 +251,30 @@ module cal_order_issue_park
   `CAL_ASSERT(park_sent_slotted, sent_q |-> slotted_q[sent_idx_q])
   `CAL_ASSERT(park_slot_one_offer, !(slot_valid_o && offer_valid_o))
   `CAL_ASSERT(park_slot_tried_offered, slot_try_i |-> slot_valid_o)
+
+`ifndef SYNTHESIS
+  // Rotation model of the pick, searched offset by offset from the pointer
+  logic [IdxWidth-1:0] pick_model;
+
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    pick_model = ptr_q;
+    for (int unsigned offset = 0; offset < Depth; offset++) begin
+      int unsigned idx;
+      idx = 32'(ptr_q) + offset;
+      if (idx >= Depth) begin
+        idx = idx - Depth;
+      end
+      if (!found && pick_ready[idx]) begin
+        found = 1'b1;
+        pick_model = IdxWidth'(idx);
+      end
+    end
+  end
+
+  `CAL_ASSERT(park_pick_rotation, pick_d == pick_model)
+`endif
 
   // Reads to one target leave in the order they were parked
   `CAL_ASSERT(park_taken_first, taken_i && sent_q |-> first[sent_idx_q])
