@@ -109,26 +109,6 @@ module cal_rx_credit
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hdr_free_q  <= '0;
-      data_free_q <= '0;
-    end else if (init_i) begin
-      hdr_free_q[ClassPosted] <= InitPh;
-      hdr_free_q[ClassNonPosted] <= InitNph;
-      hdr_free_q[ClassCpl] <= InitCplh;
-      data_free_q[ClassPosted] <= InitPd;
-      data_free_q[ClassNonPosted] <= InitNpd;
-      data_free_q[ClassCpl] <= InitCpld;
-    end else begin
-      hdr_free_q[ClassPosted] <= hdr_free_q[ClassPosted] + released.ph - consumed.ph;
-      hdr_free_q[ClassNonPosted] <= hdr_free_q[ClassNonPosted] + released.nph - consumed.nph;
-      hdr_free_q[ClassCpl] <= hdr_free_q[ClassCpl] + released.cplh - consumed.cplh;
-      data_free_q[ClassPosted] <= data_free_q[ClassPosted] + released.pd - consumed.pd;
-      data_free_q[ClassCpl] <= data_free_q[ClassCpl] + released.cpld - consumed.cpld;
-    end
-  end
-
   // CREDIT RETURN
   fc_return_t fc_return_q;
 
@@ -148,6 +128,40 @@ module cal_rx_credit
     end else begin
       fc_return_q.init  <= 1'b0;
       fc_return_q.count <= normal_up_i ? released : '0;
+    end
+  end
+
+  // FREE COUNTS
+  // The counts add the credits in the return register rather than those
+  // released in this cycle, because the pop and release inputs arrive late
+  // from the issue logic. The partner sees the same credits in the same
+  // cycle, and a TLP that uses them is checked a cycle later behind the input
+  // register, so the counts still cover every TLP the partner can send. The
+  // initial advertisement is not added, because init_i loads the counts.
+  // NP data credits are infinite, so their returned field stays unused.
+  // verilator lint_off UNUSEDSIGNAL
+  fc_counts_t returned;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign returned = fc_return_q.init ? '0 : fc_return_q.count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_free_q  <= '0;
+      data_free_q <= '0;
+    end else if (init_i) begin
+      hdr_free_q[ClassPosted] <= InitPh;
+      hdr_free_q[ClassNonPosted] <= InitNph;
+      hdr_free_q[ClassCpl] <= InitCplh;
+      data_free_q[ClassPosted] <= InitPd;
+      data_free_q[ClassNonPosted] <= InitNpd;
+      data_free_q[ClassCpl] <= InitCpld;
+    end else begin
+      hdr_free_q[ClassPosted] <= hdr_free_q[ClassPosted] + returned.ph - consumed.ph;
+      hdr_free_q[ClassNonPosted] <= hdr_free_q[ClassNonPosted] + returned.nph - consumed.nph;
+      hdr_free_q[ClassCpl] <= hdr_free_q[ClassCpl] + returned.cplh - consumed.cplh;
+      data_free_q[ClassPosted] <= data_free_q[ClassPosted] + returned.pd - consumed.pd;
+      data_free_q[ClassCpl] <= data_free_q[ClassCpl] + returned.cpld - consumed.cpld;
     end
   end
 
