@@ -394,8 +394,10 @@ module cal_rx_hdrq
       end
     end
 
-    assign doom_wait = doom_q & ~answered_q &
-        ~((doom_offer_q && doom_ack_i) ? (Depth'(1) << doom_slot_q) : '0);
+    // The offered slot is left out of the pick whether or not it is taken in
+    // this cycle, because the pick is loaded only at the ack. This keeps the
+    // late ack off the priority pick.
+    assign doom_wait = doom_q & ~answered_q & ~(doom_offer_q ? (Depth'(1) << doom_slot_q) : '0);
 
     always_comb begin
       doom_pick_valid = 1'b0;
