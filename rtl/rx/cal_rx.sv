@@ -479,11 +479,18 @@ module cal_rx
   assign cpl_count_o = cpl_count_q;
 
   // COMPLETION FENCE
-  // verilator lint_off UNUSEDSIGNAL
-  logic fence_tick_unused;
-  // verilator lint_on UNUSEDSIGNAL
-  assign fence_tick_unused = tick_i;
-  assign cpl_fence_o.done  = '1;
+  cal_rx_fence u_fence (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .tick_i    (tick_i),
+      .rx_valid_i(link_rx_i.valid),
+      .rx_sop_i  (link_rx_i.sop),
+      .rx_eop_i  (link_rx_i.eop),
+      .link_up_i (link_up_i),
+      .normal_i  ((ctl_i.state == PortNormal) && !ctl_i.flush),
+      .count_i   (cpl_count_q),
+      .fence_o   (cpl_fence_o)
+  );
 
   // ROUTE ORDER
   // Classes of allocated headers not yet taken by the route pipeline, in arrival order

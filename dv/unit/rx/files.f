@@ -21,6 +21,7 @@ rtl/rx/cal_rx_beat_list.sv
 rtl/rx/cal_rx_cplq.sv
 rtl/rx/cal_rx_syn.sv
 rtl/rx/cal_rx_credit.sv
+rtl/rx/cal_rx_fence.sv
 rtl/rx/cal_rx.sv
 rtl/route/cal_route.sv
 dv/unit/rx/tb_rx.sv

@@ -478,6 +478,7 @@ module tb_rx;
   tlp_hdr_t exp_doom[$];  // answered out of order, for a port that left normal
   int posted_commits = 0;
   int cpl_commits = 0;  // completions sent to be committed
+  int cpl_pop_seq = 0;  // commit index of the completion popped in this cycle
   int cpl_consumed = 0;  // completion header credits the partner spent
   int errors_seen = 0;
   int pops_seen = 0;
@@ -695,7 +696,9 @@ module tb_rx;
   // LINK DRIVER
   logic ignore_credits = 1'b0;
 
-  task automatic send(tlp_hdr_t hdr, logic [31:0] payload[$], int gap = 0, int force_dwords = -1);
+  // inner_gap idle cycles follow every beat but the last
+  task automatic send(tlp_hdr_t hdr, logic [31:0] payload[$], int gap = 0, int force_dwords = -1,
+                      int inner_gap = 0);
     tlp_class_e cls;
     int dwords;
     int data_credits;
@@ -738,6 +741,10 @@ module tb_rx;
         last_beat_cycle = cycle;
       end
       @(negedge clk);
+      if (!item.eop && inner_gap > 0) begin
+        link_rx = '0;
+        repeat (inner_gap) @(negedge clk);
+      end
     end
     link_rx = '0;
     repeat (gap) @(negedge clk);
@@ -752,7 +759,7 @@ module tb_rx;
 
   // Sends a TLP the unit must commit, with its expected route
   task automatic send_good(tlp_hdr_t hdr, logic [31:0] payload[$], int gap = 0,
-                           logic cam_route = 1'b0);
+                           logic cam_route = 1'b0, int inner_gap = 0);
     exp_tlp item;
     item = new();
     item.hdr = hdr;
@@ -771,7 +778,7 @@ module tb_rx;
       cpl_commits++;
     end
     expected[class_of(hdr)].push_back(item);
-    send(hdr, payload, gap);
+    send(hdr, payload, gap, -1, inner_gap);
   endtask
 
   // Sends a TLP the unit must report and not commit
@@ -897,6 +904,9 @@ module tb_rx;
             h.due = int'(cycle) + (late_read ? release_delay + $urandom_range(100) :
                 1 + $urandom_range(3));
             held.push_back(h);
+          end
+          if (cls == ClassCpl) begin
+            cpl_pop_seq = item.cpl_seq;
           end
           pop[cls] = 1'b1;
           @(negedge clk);
@@ -1067,6 +1077,7 @@ module tb_rx;
     end
     expected[ClassCpl].delete(index);
     cpl_pop_credits = hdr_data_credits(item.hdr);
+    cpl_pop_seq = item.cpl_seq;
     pop[ClassCpl] = 1'b1;
     @(negedge clk);
     pop[ClassCpl] = 1'b0;
@@ -1130,6 +1141,9 @@ module tb_rx;
     cpl_pass_mask = '0;
     cpl_mask_mode = 1'b0;
     drain(where);
+    // The drain can end in the cycle of the oldest index's last step, which
+    // the pop count takes over at the next edge
+    @(negedge clk);
     cpl_passing = 1'b0;
     class_hold[ClassCpl] = 1'b0;
   endtask
@@ -3277,6 +3291,483 @@ module tb_rx;
     gnt_percent = 70;
   endtask
 
+  // COMPLETION FENCE MODEL
+  // The fence is followed from the link, the port state, the ticks and the
+  // pops, with commit indices that are not reduced. The entry of a tick in
+  // cycle t has the expiry cycle X = t + 1. It waits for the first cycle from
+  // X on that ends with no TLP open at the link, where a cycle with the link
+  // down or the port not normal ends an open TLP. Its mark is the number of
+  // completions committed with their last beat in that cycle or earlier, and
+  // is known RxCommitLatency cycles after it. The entry reads done from the
+  // cycle after one in which its mark is known and the oldest index has
+  // reached it. A completion commits when every beat was taken, which needs
+  // the link up in the beat's cycle and the port normal then and in the next.
+  // The model starts with both entries done, as after reset, so no tick may
+  // come before it starts.
+  typedef struct {
+    int x;
+    int quiet;  // the cycle that ends the wait, -1 while waiting
+    int mark;  // -1 until known
+    logic done;
+  } fence_entry_t;
+
+  logic fence_check = 1'b0;
+  logic fence_random_ticks = 1'b0;
+  int fence_tick_space = 40;  // mean cycles between random ticks
+  fence_entry_t fm_entry[CplFenceTicks];
+  int fm_committed = 0;
+  int fm_oldest = 0;
+  int fm_base = 0;  // completions committed before the model started
+  int fm_eops[$];  // last-beat cycle of each completion committed since then
+  bit fm_popped[int];
+  logic fm_open = 1'b0;  // a TLP is open at the link
+  logic fm_tlp_cpl = 1'b0;
+  logic fm_tlp_ok = 1'b0;  // every beat of the open TLP taken so far
+  logic fm_prev_beat = 1'b0;
+  logic fm_prev_ok = 1'b0;
+  logic fm_prev_eop = 1'b0;
+
+  // Cases seen
+  int fm_ticks = 0;
+  int fm_sop_tick = 0;  // completion starts in the tick cycle, X - 1
+  int fm_sop_x = 0;  // in X
+  int fm_sop_after = 0;  // in X + 1
+  int fm_span = 0;  // waits that end after X
+  int fm_wait_shift = 0;  // ticks while the newest entry waits
+  int fm_same_mark = 0;  // both entries end their wait in one cycle
+  int fm_cut = 0;  // waits ended by a link down or a port leaving normal
+  int fm_held = 0;  // entries done later than their mark is known
+
+  function automatic int fm_mark_at(int quiet);
+    int count;
+    count = 0;
+    foreach (fm_eops[i]) begin
+      if (fm_eops[i] <= quiet) begin
+        count++;
+      end
+    end
+    return fm_base + count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (fence_check) begin
+      logic normal_now;
+      logic start;
+      logic finish;
+      logic cut;
+      logic open_next;
+      logic quiet_now;
+      logic committed_step;
+      int oldest_next;
+      int quiet_set;
+
+      for (int j = 0; j < CplFenceTicks; j++) begin
+        if (cpl_fence.done[j] !== fm_entry[j].done) begin
+          fail($sformatf({"cycle %0d: fence done[%0d] %0d, expected %0d (expiry cycle %0d, ",
+                          "wait ended in %0d, mark %0d, oldest %0d, committed %0d)"}, cycle, j,
+                         cpl_fence.done[j], fm_entry[j].done, fm_entry[j].x, fm_entry[j].quiet,
+                         fm_entry[j].mark, fm_oldest, fm_committed));
+        end
+      end
+      if (cpl_count.committed != RxCplCountWidth'(fm_committed) ||
+          cpl_count.oldest != RxCplCountWidth'(fm_oldest)) begin
+        fail($sformatf("cycle %0d: completion indices %0d to %0d, the fence model has %0d to %0d",
+                       cycle, cpl_count.oldest, cpl_count.committed,
+                       RxCplCountWidth'(fm_oldest), RxCplCountWidth'(fm_committed)));
+      end
+
+      // Beats and commits
+      normal_now = (ctl.state == PortNormal) && !ctl.flush;
+      committed_step = 1'b0;
+      if (fm_prev_beat) begin
+        if (!(fm_prev_ok && normal_now)) begin
+          fm_tlp_ok = 1'b0;
+        end
+        if (fm_prev_eop && fm_tlp_cpl && fm_tlp_ok) begin
+          fm_eops.push_back(int'(cycle) - 1);
+          committed_step = 1'b1;
+        end
+      end
+      fm_prev_beat = link_rx.valid;
+      if (link_rx.valid) begin
+        if (link_rx.sop) begin
+          fm_tlp_cpl = (class_of(link_rx.hdr) == ClassCpl);
+          fm_tlp_ok  = 1'b1;
+          if (fm_tlp_cpl && tick) begin
+            fm_sop_tick++;
+          end else if (fm_tlp_cpl && fm_entry[0].x == int'(cycle)) begin
+            fm_sop_x++;
+          end else if (fm_tlp_cpl && fm_entry[0].x == int'(cycle) - 1) begin
+            fm_sop_after++;
+          end
+        end
+        fm_prev_ok  = link_up && normal_now;
+        fm_prev_eop = link_rx.eop;
+      end
+
+      // TLPs open at the link
+      start = link_rx.valid && link_rx.sop && link_up;
+      finish = link_rx.valid && link_rx.eop && link_up;
+      cut = !link_up || !normal_now;
+      open_next = (fm_open || start) && !finish && !cut;
+      quiet_now = !open_next;
+
+      // Oldest index
+      oldest_next = fm_oldest;
+      if (fm_oldest < fm_committed && fm_popped.exists(fm_oldest)) begin
+        oldest_next++;
+      end
+      if (pop[ClassCpl]) begin
+        fm_popped[cpl_pop_seq] = 1'b1;
+      end
+
+      // Entries
+      quiet_set = 0;
+      for (int j = 0; j < CplFenceTicks; j++) begin
+        if (fm_entry[j].quiet < 0 && quiet_now) begin
+          fm_entry[j].quiet = int'(cycle);
+          quiet_set++;
+          if (int'(cycle) > fm_entry[j].x) begin
+            fm_span++;
+          end
+          if (cut && (fm_open || start) && !finish) begin
+            fm_cut++;
+          end
+        end
+        if (fm_entry[j].quiet >= 0 && fm_entry[j].mark < 0 &&
+            int'(cycle) >= fm_entry[j].quiet + RxCommitLatency) begin
+          fm_entry[j].mark = fm_mark_at(fm_entry[j].quiet);
+        end
+        if (!fm_entry[j].done && fm_entry[j].mark >= 0 && fm_oldest >= fm_entry[j].mark) begin
+          fm_entry[j].done = 1'b1;
+          if (int'(cycle) > fm_entry[j].quiet + RxCommitLatency) begin
+            fm_held++;
+          end
+        end
+      end
+      if (quiet_set > 1) begin
+        fm_same_mark++;
+      end
+
+      // Shift at a tick
+      if (tick) begin
+        if (fm_entry[0].quiet < 0) begin
+          fm_wait_shift++;
+        end
+        for (int j = CplFenceTicks - 1; j > 0; j--) begin
+          fm_entry[j] = fm_entry[j-1];
+        end
+        fm_entry[0] = '{x: int'(cycle) + 1, quiet: -1, mark: -1, done: 1'b0};
+        fm_ticks++;
+      end
+
+      fm_open = open_next;
+      fm_oldest = oldest_next;
+      fm_committed += int'(committed_step);
+    end
+  end
+
+  // Ticks in the cycle of the falling edge it is called at, for one cycle
+  task automatic pulse_tick();
+    tick = 1'b1;
+    @(negedge clk);
+    tick = 1'b0;
+  endtask
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (fence_random_ticks && $urandom_range(fence_tick_space - 1) == 0) begin
+        pulse_tick();
+      end
+    end
+  end
+
+  task automatic begin_fence_model();
+    if (fm_ticks != 0 || tick) begin
+      fail("fence model started after a tick");
+    end
+    fm_committed = cpl_commits;
+    fm_oldest = cpl_commits;
+    fm_base = cpl_commits;
+    fm_eops.delete();
+    fm_popped.delete();
+    fm_open = 1'b0;
+    fm_prev_beat = 1'b0;
+    fm_tlp_ok = 1'b0;
+    fm_tlp_cpl = 1'b0;
+    for (int j = 0; j < CplFenceTicks; j++) begin
+      fm_entry[j] = '{x: 0, quiet: 0, mark: 0, done: 1'b1};
+    end
+    fence_check = 1'b1;
+  endtask
+
+  // Serves every queued completion, then withholds the pops again
+  task automatic fence_release(string where);
+    int waited;
+    cpl_ooo_percent = 100;
+    waited = 0;
+    while (expected[ClassCpl].size() != 0 || issue_busy[ClassCpl]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 5000) begin
+        fail($sformatf("%s: %0d completions did not leave", where, expected[ClassCpl].size()));
+      end
+    end
+    cpl_ooo_percent = 0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  // Fails unless the newest entry reads done as given
+  task automatic fence_expect(logic done, string where);
+    if (cpl_fence.done[0] != done) begin
+      fail($sformatf("%s: fence done[0] %0d, expected %0d", where, cpl_fence.done[0], done));
+    end
+  endtask
+
+  // A one-beat completion for the CPU starts offset cycles after the expiry
+  // cycle of a tick, while pops are withheld. It holds the tick's entry when it
+  // starts by the expiry cycle.
+  task automatic fence_sop_offset(int offset);
+    string where;
+    where = $sformatf("completion starting at X %s %0d", (offset < 0) ? "-" : "+",
+                      (offset < 0) ? -offset : offset);
+    fork
+      begin
+        repeat (3) @(negedge clk);
+        pulse_tick();
+      end
+      begin
+        repeat (4 + offset) @(negedge clk);
+        send_ooo_cpl(-1, 4);
+      end
+    join
+    repeat (12) @(negedge clk);
+    fence_expect(offset > 0, where);
+    fence_release(where);
+    fence_expect(1'b1, where);
+  endtask
+
+  // A completion of 16 beats with idle cycles between its beats is open at two
+  // ticks. Both entries wait for its last beat, take the same mark and cover
+  // the completions queued before it too. One sent after it is not covered.
+  task automatic fence_span_idle();
+    exp_tlp spanning;
+    send_ooo_cpl(6, 8);
+    random_payload(payload, 128);
+    fork
+      send_good(ooo_cpl_hdr(-1, 128), payload, 0, 1'b0, 2);
+      begin
+        repeat (6) @(negedge clk);
+        pulse_tick();
+        repeat (15) @(negedge clk);
+        pulse_tick();
+      end
+    join
+    spanning = expected[ClassCpl][$];
+    send_ooo_cpl(3, 2);
+    repeat (12) @(negedge clk);
+    if (cpl_fence.done != '0) begin
+      fail($sformatf("fence %b with a spanning completion queued", cpl_fence.done));
+    end
+    fence_release("completion spanning two ticks");
+  endtask
+
+  // A posted write with idle cycles is open at a tick, so the entry waits for
+  // its last beat, and the completion sent right after it is covered as well
+  // by the next tick only
+  task automatic fence_span_posted();
+    random_payload(payload, 64);
+    fork
+      send_good(mem_hdr(1'b1, 64'h3100_0000, 64, dev_rid(PortIndex)), payload, 0, 1'b0, 3);
+      begin
+        repeat (5) @(negedge clk);
+        pulse_tick();
+      end
+    join
+    send_ooo_cpl(-1, 16);
+    repeat (12) @(negedge clk);
+    fence_expect(1'b1, "write open at the tick, completion after it");
+    pulse_tick();
+    repeat (12) @(negedge clk);
+    fence_expect(1'b0, "completion before the tick");
+    fence_release("write open at a tick");
+  endtask
+
+  // Completions for port 5 and others are queued before a tick and one after
+  // it. Port 5 is held, so the others leave first, out of commit order, and
+  // the entry waits for port 5's. It is still waiting at the next tick, as
+  // done[1], and is done once port 5 is no longer held. Then completions
+  // before a tick leave in order, slowly.
+  task automatic fence_out_of_order();
+    localparam int HoldPort = 5;
+    int waited;
+    send_ooo_cpl(HoldPort, 8);
+    send_ooo_cpl(-1, 4);
+    send_ooo_cpl(6, 16);
+    send_ooo_cpl(HoldPort, 0);
+    pulse_tick();
+    send_ooo_cpl(-1, 2);
+    cpl_pass_mask = MaxPorts'(1) << HoldPort;
+    cpl_hold_mask = MaxPorts'(1) << HoldPort;
+    cpl_ooo_percent = 100;
+    waited = 0;
+    while (expected[ClassCpl].size() != 2 || issue_busy[ClassCpl]) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 2000) begin
+        fail("completions for other ports did not pass the held ones");
+      end
+    end
+    repeat (12) @(negedge clk);
+    fence_expect(1'b0, "completions for a held port queued before the tick");
+    pulse_tick();
+    repeat (12) @(negedge clk);
+    if (cpl_fence.done[1]) begin
+      fail("the tick before still done with completions for a held port queued");
+    end
+    cpl_hold_mask = '0;
+    fence_release("completions leaving out of order");
+    cpl_pass_mask = '0;
+
+    for (int i = 0; i < 6; i++) begin
+      send_ooo_cpl((i % 2 == 0) ? -1 : 4, $urandom_range(1, 32));
+    end
+    pulse_tick();
+    cpl_ooo_percent = 5;
+    repeat (40) @(negedge clk);
+    fence_release("completions leaving in order");
+  endtask
+
+  // The link goes down in the middle of a completion with idle cycles, in the
+  // cycle after its tick, and the port leaves normal with its flush in the
+  // next cycle. With contain set, the port is contained instead while the
+  // link stays up, and goes through a link down afterwards to be normal
+  // again. The wait ends at once, and the entry covers only the completion
+  // queued before, if queued is set, or nothing.
+  task automatic fence_cut(logic contain, logic queued);
+    string where;
+    tlp_hdr_t cut_hdr;
+    where = $sformatf("%s in a completion, %s queued", contain ? "containment" : "link down",
+                      queued ? "one" : "none");
+    if (queued) begin
+      send_ooo_cpl(-1, 8);
+    end
+    cut_hdr = ooo_cpl_hdr(-1, 64);
+    random_payload(payload, 64);
+    fork
+      send(cut_hdr, payload, 0, -1, 8);
+      begin
+        repeat (9) @(negedge clk);
+        pulse_tick();
+        if (contain) begin
+          ctl = '{state: PortContained, flush: 1'b1};
+          @(negedge clk);
+          ctl = '{state: PortContained, flush: 1'b0};
+        end else begin
+          link_up = 1'b0;
+          @(negedge clk);
+          ctl = '{state: PortDown, flush: 1'b1};
+          @(negedge clk);
+          ctl = '{state: PortDown, flush: 1'b0};
+        end
+      end
+      begin
+        // Done before the cut completion's last beat
+        repeat (24) @(negedge clk);
+        fence_expect(!queued, where);
+        fence_release(where);
+        fence_expect(1'b1, where);
+      end
+    join
+    if (head_valid != '0) begin
+      fail($sformatf("%s: the cut completion reached the queue", where));
+    end
+    link_up = 1'b0;
+    ctl = '{state: PortDown, flush: 1'b0};
+    repeat (4) @(negedge clk);
+    ctl = '{state: PortNormal, flush: 1'b0};
+    @(negedge clk);
+    link_up = 1'b1;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Random completions, some with idle cycles between their beats, and
+  // posted writes, under random ticks, pops and hold masks
+  task automatic fence_random(int count);
+    cpl_ooo_percent = 40;
+    cpl_mask_ports = PeerPorts;
+    cpl_mask_percent = 3;
+    fence_random_ticks = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      int inner_gap;
+      if (i % 40 == 0) begin
+        cpl_ooo_percent = $urandom_range(5, 90);
+        fence_tick_space = $urandom_range(2, 60);
+      end
+      inner_gap = ($urandom_range(3) == 0) ? $urandom_range(1, 6) : 0;
+      if ($urandom_range(9) == 0) begin
+        random_payload(payload, 16);
+        send_good(mem_hdr(1'b1, 64'h3200_0000 + 64'(i * 64), 16, dev_rid(PortIndex)), payload,
+                  $urandom_range(2), 1'b0, inner_gap);
+      end else begin
+        int dwords;
+        dwords = random_cpl_dwords();
+        random_payload(payload, dwords);
+        send_good(ooo_cpl_hdr(pick_requester(), dwords), payload,
+                  ($urandom_range(2) == 0) ? $urandom_range(1, 4) : 0, 1'b0, inner_gap);
+      end
+    end
+    fence_random_ticks = 1'b0;
+    cpl_mask_percent = 0;
+  endtask
+
+  task automatic test_cpl_fence();
+    int delay;
+    drain("before the completion fence");
+    begin_fence_model();
+    begin_cpl_ooo(0);
+
+    // Ticks over an empty queue, one of them in the cycle after another
+    pulse_tick();
+    delay = 0;
+    while (!cpl_fence.done[0] && delay < 10) begin
+      @(negedge clk);
+      delay++;
+    end
+    $display("completion fence: done %0d cycles after the expiry cycle over an empty queue", delay);
+    repeat (10) @(negedge clk);
+    pulse_tick();
+    pulse_tick();
+    repeat (3) @(negedge clk);
+    pulse_tick();
+    repeat (10) @(negedge clk);
+    fence_expect(1'b1, "empty queue");
+
+    for (int offset = -2; offset <= 2; offset++) begin
+      fence_sop_offset(offset);
+    end
+    fence_span_idle();
+    fence_span_posted();
+    fence_out_of_order();
+    for (int kind = 0; kind < 4; kind++) begin
+      fence_cut(kind[1], kind[0]);
+    end
+    fence_random(600);
+
+    end_cpl_ooo("completion fence");
+    fence_check = 1'b0;
+    $display("%s", $sformatf({"completion fence: %0d ticks, completions starting in X - 1 %0d, ",
+                              "X %0d, X + 1 %0d, waits past X %0d, ticks during a wait %0d, two ",
+                              "entries ending one wait %0d, waits cut %0d, entries held by the ",
+                              "queue %0d"}, fm_ticks, fm_sop_tick, fm_sop_x, fm_sop_after, fm_span,
+                             fm_wait_shift, fm_same_mark, fm_cut, fm_held));
+    if (fm_sop_tick == 0 || fm_sop_x == 0 || fm_sop_after == 0 || fm_span == 0 ||
+        fm_wait_shift == 0 || fm_same_mark == 0 || fm_cut == 0 || fm_held == 0) begin
+      fail("a case of the completion fence was not reached");
+    end
+  endtask
+
   // MAIN
   int seed;
 
@@ -3331,6 +3822,7 @@ module tb_rx;
     test_cpl_credit_guard(300, 1, 8, 0, 70);
     test_cpl_credit_guard(300, 1, 64, 0, 70);
     test_cpl_credit_guard(300, 9, 16, 3, 100);
+    test_cpl_fence();
 
     $display("pops %0d, error reports %0d, completion requests %0d, CAM lookups %0d", pops_seen,
              errors_seen, syn_seen, lookups);
