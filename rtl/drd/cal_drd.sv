@@ -57,12 +57,6 @@ module cal_drd
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
   localparam int unsigned SlotSelWidth = (NumSlots > 1) ? $clog2(NumSlots) : 1;
 
-  // COMPLETION FENCES
-  // verilator lint_off UNUSEDSIGNAL
-  logic fence_unused;
-  // verilator lint_on UNUSEDSIGNAL
-  assign fence_unused = ^cpl_fence_i;
-
   // RESET RELEASE
   logic active_q;
 
@@ -167,6 +161,7 @@ module cal_drd
       .np_i           (np_report_i),
       .syn_load_i     (syn_load),
       .cpl_count_i    (cpl_count_i),
+      .cpl_fence_i    (cpl_fence_i),
       .slot_o         (slot),
       .quarantine_o   (quarantine)
   );
@@ -501,10 +496,18 @@ module cal_drd
   assign np_live_o = np_live_q;
 
   // PEER COMPLETION CHECK
-  // Completions are registered, then matched and applied to the slot table in
-  // the slot update stage; the answer follows one cycle later, in order.
+  // A completion is registered, matched among its requester's slots in the next
+  // cycle, applied to the slot table in the cycle after, and answered one cycle
+  // later, in order. The match is applied only if the slot still holds the same
+  // open read and neither port is being flushed, because the read can close
+  // between the two cycles. A second completion of the same read from the same
+  // target may be matched while the first waits to be applied, so it takes the
+  // first one's byte count and address.
   logic [NumPorts-1:0] chk_valid_q;
   peer_cpl_chk_t [NumPorts-1:0] chk_q;
+  logic [NumPorts-1:0] apply_valid_q;  // a check whose answer is made in this cycle
+  peer_evt_t [NumPorts-1:0] apply_q;
+  peer_evt_t [NumPorts-1:0] apply_d;
   logic [NumPorts-1:0] rsp_valid_q;
   peer_cpl_rsp_t [NumPorts-1:0] rsp_q;
   peer_cpl_rsp_t [NumPorts-1:0] rsp_d;
@@ -518,6 +521,9 @@ module cal_drd
     logic any_match;
     logic [SlotSelWidth-1:0] match_slot;
     slot_t entry;
+    logic forward;
+    logic [RemainWidth-1:0] entry_remain;
+    logic [6:0] entry_lower_addr;
     logic [RemainWidth-1:0] carried;
     logic accept;
     logic last;
@@ -525,6 +531,7 @@ module cal_drd
     assign req_port = chk_q[q].requester_port;
     assign req_port_ok = (32'(req_port) < NumPorts);
 
+    // MATCH
     for (genvar s = 0; s < NumSlots; s++) begin : gen_match
       assign match[s] = req_port_ok && (slot[PortSelWidth'(req_port)][s].state == SlotPeer) &&
           (slot[PortSelWidth'(req_port)][s].target == PortIdxWidth'(q)) &&
@@ -543,9 +550,15 @@ module cal_drd
       end
     end
 
-    assign entry   = req_port_ok ? slot[PortSelWidth'(req_port)][match_slot] : '0;
+    assign entry = req_port_ok ? slot[PortSelWidth'(req_port)][match_slot] : '0;
 
-    assign carried = carried_bytes(chk_q[q].length, entry.lower_addr[1:0]);
+    // The completion being applied from this target names the same read. A last
+    // one frees the slot, so nothing more matches it.
+    assign forward = apply_q[q].valid && (apply_q[q].port == req_port) && match[SlotSelWidth'(apply_q[q].slot)];
+    assign entry_remain = forward ? apply_q[q].remain : entry.remain;
+    assign entry_lower_addr = forward ? apply_q[q].lower_addr : entry.lower_addr;
+
+    assign carried = carried_bytes(chk_q[q].length, entry_lower_addr[1:0]);
 
     // A record refuses matching completions while it is live, and while it is held
     // for as long as the completion checked was committed before its expiry. A
@@ -569,29 +582,66 @@ module cal_drd
           (record.target == PortIdxWidth'(q));
     end
 
-    assign accept = chk_valid_q[q] && any_match && (record_hits == '0) && !discard[q] &&
-        !port_down[req_port];
-    assign last = (chk_q[q].status != CplSc) || (carried >= entry.remain);
+    assign accept = chk_valid_q[q] && any_match && !(forward && apply_q[q].last) &&
+        (record_hits == '0) && !discard[q] && !port_down[req_port];
+    assign last = (chk_q[q].status != CplSc) || (carried >= entry_remain);
 
     always_comb begin
-      peer[q] = '0;
-      peer[q].valid = accept;
-      peer[q].port = req_port;
-      peer[q].slot = SlotIdxWidth'(match_slot);
-      peer[q].last = last;
-      peer[q].remain = entry.remain - carried;
-      peer[q].lower_addr = entry.lower_addr + 7'(carried);
+      apply_d[q] = '0;
+      apply_d[q].valid = accept;
+      apply_d[q].port = req_port;
+      apply_d[q].slot = SlotIdxWidth'(match_slot);
+      apply_d[q].gen = entry.gen;
+      apply_d[q].last = last;
+      apply_d[q].remain = entry_remain - carried;
+      apply_d[q].lower_addr = entry_lower_addr + 7'(carried);
+    end
+
+    // APPLY
+    // The slot table checks the state and generation of the named slot itself.
+    // The same check is made here for the answer only.
+    slot_t applied;
+    logic  live;
+
+    assign applied = slot[PortSelWidth'(apply_q[q].port)][apply_q[q].slot];
+    assign live = apply_q[q].valid && !discard[q] && !port_down[apply_q[q].port] &&
+        (applied.state == SlotPeer) && (applied.gen == apply_q[q].gen);
+
+    always_comb begin
+      peer[q] = apply_q[q];
+      peer[q].valid = apply_q[q].valid && !discard[q] && !port_down[apply_q[q].port];
       rsp_d[q] = '0;
-      rsp_d[q].accept = accept;
-      rsp_d[q].last = accept && last;
-      rsp_d[q].peer.valid = accept;
-      rsp_d[q].peer.slot = SlotIdxWidth'(match_slot);
-      rsp_d[q].peer.gen = entry.gen;
+      rsp_d[q].accept = live;
+      rsp_d[q].last = live && apply_q[q].last;
+      rsp_d[q].peer.valid = live;
+      rsp_d[q].peer.slot = apply_q[q].slot;
+      rsp_d[q].peer.gen = apply_q[q].gen;
     end
 
     `CAL_ASSERT(peer_match_unique, chk_valid_q[q] |-> $onehot0(match))
-    // A live record's triple has no open read, so only a held record refuses a match
+    `CAL_ASSERT(apply_after_check, apply_q[q].valid |-> apply_valid_q[q])
+    // A read closed since its match refuses the completion
+    `CAL_ASSERT(apply_closed_refused,
+                apply_q[q].valid && (applied.state != SlotPeer) |-> !rsp_d[q].accept)
 `ifndef SYNTHESIS
+    // A completion matched with the byte count of the one before it is applied
+    // only after that one was applied
+    logic forward_q;
+    logic live_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        forward_q <= 1'b0;
+        live_q <= 1'b0;
+      end else begin
+        forward_q <= forward && accept;
+        live_q <= live;
+      end
+    end
+
+    `CAL_ASSERT(forward_after_apply, forward_q && live |-> live_q)
+
+    // A live record's triple has no open read, so only a held record refuses a match
     logic [NumSlots-1:0] live_hits;
 
     for (genvar s = 0; s < NumSlots; s++) begin : gen_live
@@ -606,12 +656,16 @@ module cal_drd
     if (!rst_ni) begin
       chk_valid_q <= '0;
       chk_q <= '0;
+      apply_valid_q <= '0;
+      apply_q <= '0;
       rsp_valid_q <= '0;
       rsp_q <= '0;
     end else begin
       chk_valid_q <= peer_chk_valid_i & peer_chk_ready_o;
       chk_q <= peer_chk_i;
-      rsp_valid_q <= chk_valid_q;
+      apply_valid_q <= chk_valid_q;
+      apply_q <= apply_d;
+      rsp_valid_q <= apply_valid_q;
       rsp_q <= rsp_d;
     end
   end
@@ -633,7 +687,7 @@ module cal_drd
   // Closures wait in their slots, and one at a time is offered on syn_o. The
   // slot is freed only when cal_err takes the offer. A closure whose requester
   // was flushed (drop set) is loaded the same way but not offered, and is taken
-  // at once, so that its R error is still reported. An offer refused for
+  // at once, so that its error (R error or timeout) is still reported. An offer refused for
   // SynOfferCycles cycles makes way for another waiting closure, because the
   // requester's queue in cal_err may stay full while its link grants no
   // completion credits, and it must not hold the closures of other ports.
@@ -796,7 +850,7 @@ module cal_drd
               (syn_o))
   `CAL_ASSERT(syn_offer_waits,
               syn_valid_q |-> slot[PortSelWidth'(syn_o.port)][syn_slot_q].state == SlotSyn)
-  `CAL_ASSERT(syn_quiet_rerr, syn_valid_q && syn_quiet_q |-> (syn_err_q == ErrAxiR))
+  `CAL_ASSERT(syn_quiet_error, syn_valid_q && syn_quiet_q |-> (syn_err_q != ErrNone))
   `CAL_ASSERT(rready_never_drops, active_q |=> &mem_rready_o)
   `CAL_ASSERT_KNOWN(push_valid_known, push_valid_o)
   `CAL_ASSERT_KNOWN(syn_valid_known, syn_valid_o)

@@ -19,6 +19,7 @@ package cal_drd_pkg;
   localparam int unsigned StageHdrWidth = $clog2(StageHdrs + 1);
   localparam int unsigned InflightWidth = 4;  // accepted peer completions not yet queued
   localparam int unsigned QueuedWidth = 5;  // peer completions in the requester's egress queue
+  localparam int unsigned FenceTickWidth = 2;  // ticks waited for a completion fence
 
   // Beats pushed for a host read of length dwords
   function automatic logic [BeatCountWidth-1:0] read_out_beats(logic [LengthWidth-1:0] length);
@@ -58,7 +59,8 @@ package cal_drd_pkg;
     slot_state_e               state;
     logic                      drop;          // requester flushed
     logic                      rerr;          // R error on an earlier beat
-    logic                      expired;       // deadline passed in a cycle that took a completion
+    logic                      expired;       // deadline passed, closure not yet made
+    logic [FenceTickWidth-1:0] fence_ticks;   // ticks since expiry while the fence is waited for
     logic [ChanIdxWidth-1:0]   chan;
     logic [RingAddrWidth-1:0]  base;
     logic [BeatCountWidth-1:0] count;         // beats landed
@@ -85,6 +87,7 @@ package cal_drd_pkg;
     logic                      req_queued;    // peer read not yet taken or dropped at its target
     logic                      req_joined;    // peer read in its target's egress queue
     logic                      req_taken;     // started at its target, first beat not yet moved
+    logic                      req_sent;      // first beat moved at its target
     logic [1:0]                withdraw;      // cycles the closure at the wait bound is held
   } slot_t;
 
@@ -142,10 +145,13 @@ package cal_drd_pkg;
     logic [SlotIdxWidth-1:0] slot;
   } slot_ref_t;
 
+  // Matched peer completion, applied one cycle after its check when the slot
+  // still holds the same open read
   typedef struct packed {
     logic                    valid;
     logic [PortIdxWidth-1:0] port;
     logic [SlotIdxWidth-1:0] slot;
+    logic [PeerGenWidth-1:0] gen;
     logic                    last;
     logic [RemainWidth-1:0]  remain;
     logic [6:0]              lower_addr;

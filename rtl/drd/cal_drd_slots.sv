@@ -31,6 +31,7 @@ module cal_drd_slots
     input  np_report_t    [    NumPorts-1:0]               np_i,             // by target
     input  slot_ref_t                                      syn_load_i,
     input  rx_cpl_count_t [    NumPorts-1:0]               cpl_count_i,
+    input  rx_cpl_fence_t [    NumPorts-1:0]               cpl_fence_i,      // by target
     output slot_t         [    NumPorts-1:0][NumSlots-1:0] slot_o,
     output quarantine_t   [    NumPorts-1:0][NumSlots-1:0] quarantine_o
 );
@@ -88,6 +89,9 @@ module cal_drd_slots
         logic pop_hit;
         logic target_flush;
         logic close;
+        rx_cpl_fence_t fence_sel;
+        logic fence_done;
+        logic fence_ok;
         np_report_t np_sel;
         peer_push_t join_sel;
         logic [7:0] own_tag;
@@ -170,6 +174,8 @@ module cal_drd_slots
             peer_sel = peer_i[q];
           end
         end
+        // The match was made a cycle earlier, so it applies only to the same open read
+        peer_hit = peer_hit && (cur.state == SlotPeer) && (cur.gen == peer_sel.gen);
         syn_hit = hits(syn_load_i.valid, syn_load_i.port, syn_load_i.slot, PortIdxWidth'(p),
                        SlotIdxWidth'(s));
         tick_hit = tick_i && (cur.deadline == now_next_i);
@@ -187,12 +193,14 @@ module cal_drd_slots
           end
         end
         pop_hit  = sent_i[p].popped.valid && (sent_i[p].popped.slot == SlotIdxWidth'(s));
-        np_sel   = '0;
-        join_sel = '0;
+        np_sel    = '0;
+        join_sel  = '0;
+        fence_sel = '0;
         for (int unsigned q = 0; q < NumPorts; q++) begin
           if (cur.target == PortIdxWidth'(q)) begin
-            np_sel   = np_i[q];
-            join_sel = join_i[q];
+            np_sel    = np_i[q];
+            join_sel  = join_i[q];
+            fence_sel = cpl_fence_i[q];
           end
         end
         own_tag = {cur.gen, SlotIdxWidth'(s)};
@@ -210,6 +218,24 @@ module cal_drd_slots
           end
         end
         close = 1'b0;
+
+        // Completion fence of an expired read
+        // done[0] stands for the expiry tick until the next tick, done[1] until the
+        // one after, and at that second tick the read closes without it. A read that
+        // took a completion at the second tick closes in a later cycle.
+        fence_done = 1'b0;
+        for (int unsigned j = 0; j < CplFenceTicks; j++) begin
+          if (cur.fence_ticks == FenceTickWidth'(j)) begin
+            fence_done = fence_sel.done[j];
+          end
+        end
+        fence_ok = cur.expired && (fence_done ||
+            (cur.fence_ticks == FenceTickWidth'(CplFenceTicks)) ||
+            (tick_i && (cur.fence_ticks == FenceTickWidth'(CplFenceTicks - 1))));
+        if ((cur.state == SlotPeer) && cur.expired && tick_i &&
+            (cur.fence_ticks != FenceTickWidth'(CplFenceTicks))) begin
+          nxt.fence_ticks = cur.fence_ticks + 1'b1;
+        end
 
         // Quarantine expiry
         // A record outlives its deadline while the target's completion queue still
@@ -257,6 +283,9 @@ module cal_drd_slots
         end
         if (moved_hit || np_sel.lost) begin
           nxt.req_taken = 1'b0;
+        end
+        if (moved_hit) begin
+          nxt.req_sent = 1'b1;
         end
         if (flush_d2_q[p] && !cur.req_joined && !join_hit) begin
           nxt.req_queued = 1'b0;
@@ -350,7 +379,9 @@ module cal_drd_slots
             // first beat moves. A request not yet taken at the wait bound is
             // withdrawn, and the closure is held two cycles for a start that the
             // target reported before it saw the withdrawal. A request taken and not
-            // yet moved is closed only after it moved or was dropped.
+            // yet moved is closed only after it moved or was dropped. A sent request
+            // stays open after expiry until its target's completion fence is done,
+            // because completions received by the expiry may still wait there.
             if (peer_hit) begin
               if (peer_sel.last) begin
                 nxt.state = SlotFree;
@@ -370,12 +401,13 @@ module cal_drd_slots
               end
             end else if (moved_hit) begin
               nxt.deadline = deadline_i;
-              nxt.expired  = 1'b0;
+              nxt.expired = 1'b0;
+              nxt.fence_ticks = '0;
             end else if (cur.expired || tick_hit) begin
               nxt.expired = 1'b1;
               if (!held && cur.req_queued && !left_hit && (cur.withdraw != 2'd2)) begin
                 nxt.withdraw = cur.withdraw + 1'b1;
-              end else if (!held) begin
+              end else if (!held && (!cur.req_sent || fence_ok)) begin
                 close = 1'b1;
                 nxt.state = SlotClosing;
                 nxt.status = CplCa;
@@ -388,16 +420,23 @@ module cal_drd_slots
           // cycle of closure. Its sent report lands in this state, one cycle later,
           // so the synthesized completion starts at the first byte really unsent.
           SlotClosing: begin
-            nxt.state = flush_i[p] ? SlotFree : SlotSyn;
+            if (!flush_i[p]) begin
+              nxt.state = SlotSyn;
+            end else if (cur.err != ErrNone) begin
+              nxt.state = SlotSyn;
+              nxt.drop  = 1'b1;
+            end else begin
+              nxt.state = SlotFree;
+            end
           end
 
-          // A closure for an R error stays to be reported when its requester
-          // is flushed, and is no longer offered
+          // A closure with an error (R error or timeout) stays to be reported
+          // when its requester is flushed, and is no longer offered
           SlotSyn: begin
             if (syn_hit) begin
               nxt.state = SlotFree;
             end else if (flush_i[p]) begin
-              if (cur.err == ErrAxiR) begin
+              if (cur.err != ErrNone) begin
                 nxt.drop = 1'b1;
               end else begin
                 nxt.state = SlotFree;
@@ -469,8 +508,29 @@ module cal_drd_slots
   // ASSERTIONS
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port_checks
     `CAL_ASSERT(alloc_to_free, alloc_i[p].valid |-> slot_q[p][alloc_i[p].slot].state == SlotFree)
-    `CAL_ASSERT(peer_to_open,
-                peer_i[p].valid |-> slot_q[peer_i[p].port][peer_i[p].slot].state == SlotPeer)
+  end
+
+  // A completion is matched one cycle before it is applied. In that cycle its
+  // read can only have been closed (a flush or a timeout), never closed and
+  // given out again, and the completion is then refused. Neither port of the
+  // read is being flushed while it is applied.
+  for (genvar q = 0; q < NumPorts; q++) begin : gen_peer_checks
+    slot_state_e peer_state;
+    logic [PeerGenWidth-1:0] peer_gen;
+
+    assign peer_state = slot_q[PortSelWidth'(peer_i[q].port)][peer_i[q].slot].state;
+    assign peer_gen   = slot_q[PortSelWidth'(peer_i[q].port)][peer_i[q].slot].gen;
+
+    `CAL_ASSERT(peer_to_matched_read,
+                peer_i[q].valid |-> (peer_state inside {SlotPeer, SlotClosing, SlotFree}) &&
+                (peer_gen == peer_i[q].gen))
+    `CAL_ASSERT(peer_not_at_flush,
+                peer_i[q].valid |-> !flush_i[q] && !flush_i[PortSelWidth'(peer_i[q].port)])
+    for (genvar r = q + 1; r < NumPorts; r++) begin : gen_pair
+      `CAL_ASSERT(peer_one_per_slot,
+                  peer_i[q].valid && peer_i[r].valid |->
+                  (peer_i[q].port != peer_i[r].port) || (peer_i[q].slot != peer_i[r].slot))
+    end
   end
 
   for (genvar c = 0; c < NumChannels; c++) begin : gen_chan_checks
@@ -499,8 +559,9 @@ module cal_drd_slots
       `CAL_ASSERT(inflight_no_wrap, !(&slot_q[p][s].inflight))
       `CAL_ASSERT(queued_no_wrap, !(&slot_q[p][s].queued))
       `CAL_ASSERT(
-          syn_drop_rerr,
-          (slot_q[p][s].state == SlotSyn) && slot_q[p][s].drop |-> slot_q[p][s].err == ErrAxiR)
+          syn_drop_error,
+          (slot_q[p][s].state == SlotSyn) && slot_q[p][s].drop |-> slot_q[p][s].err != ErrNone)
+      `CAL_ASSERT(fence_tick_bound, slot_q[p][s].fence_ticks <= FenceTickWidth'(CplFenceTicks))
       `CAL_ASSERT(alloc_idle,
                   alloc_i[p].valid && (alloc_i[p].slot == SlotIdxWidth'(s)) |->
                   (slot_q[p][s].inflight == '0) && (slot_q[p][s].queued == '0))

@@ -1190,6 +1190,8 @@ module tb_drd;
     run_held_quarantine_passed();
     run_quarantine_end();
     run_requester_flush_rerr();
+    run_fence_wait();
+    run_fence_requester_flush();
     check_report_headers();
 
     if (errors != 0) begin
@@ -1792,17 +1794,22 @@ module tb_drd;
     end
   end
 
-  // The read times out at the first tick at least one period after its request
-  // moved on its target's link, and its quarantine ends at the tick one period
-  // after that.
-  function automatic int unsigned quarantine_end(int unsigned moved);
+  // The read expires at the first tick at least one period after its request
+  // moved on its target's link. Its target's fence is done, so it closes in the
+  // cycle after that tick, and its quarantine ends at the first tick at least one
+  // period after the closure.
+  function automatic int unsigned expiry_tick(int unsigned moved);
     int unsigned period;
     int unsigned since_tick;
-    int unsigned closed;
     period = TimeoutTicks * TickPeriod;
     since_tick = (moved + TickPeriod - (tick_cycle % TickPeriod)) % TickPeriod;
-    closed = (since_tick == 0) ? moved + period : moved + period + TickPeriod - since_tick;
-    return closed + period;
+    return (since_tick == 0) ? moved + period : moved + period + TickPeriod - since_tick;
+  endfunction
+
+  function automatic int unsigned quarantine_end(int unsigned moved);
+    int unsigned closed;
+    closed = expiry_tick(moved) + 1;
+    return closed + TimeoutTicks * TickPeriod + TickPeriod - 1;
   endfunction
 
   // A read times out, and a late completion's last beat reaches the target's
@@ -2020,6 +2027,162 @@ module tb_drd;
       @(posedge clk);
     end
     mem_latency = 30;
+  endtask
+
+  // COMPLETION FENCE OF AN EXPIRED READ
+  // A sent peer read that expires stays open until its target's fence of the
+  // expiry tick is done: done[0] up to the next tick, done[1] up to the tick
+  // after it, at which the read closes without the fence. A completion is still
+  // taken while it waits.
+  task automatic wait_move(int unsigned port, int unsigned tag);
+    while (move_cycle[port][tag] == 0) @(posedge clk);
+    wait_cycles(2);
+  endtask
+
+  task automatic wait_until(int unsigned at);
+    while (cycle < at) @(posedge clk);
+  endtask
+
+  task automatic run_fence_wait();
+    localparam int unsigned Requester = 1;
+    localparam int unsigned Target = 3;
+    localparam int unsigned FirstTag = 100;
+    int unsigned expiry;
+    int unsigned set_at;
+
+    // The fence of the expiry tick is done four cycles after it, then four
+    // cycles after the next tick
+    for (int unsigned round = 0; round < 2; round++) begin
+      cpl_fence[Target] <= '0;
+      queue_peer_read(Requester, Target, FirstTag + round, 48'h0000_0eee_0000, 64);
+      wait_move(Requester, FirstTag + round);
+      expiry = expiry_tick(move_cycle[Requester][FirstTag+round]);
+      set_at = expiry + round * TickPeriod + 4;
+      expect_syn(Requester, FirstTag + round, CplCa, 64, 7'h00, set_at + 1, set_at + 15);
+      err_expected[ErrCplTimeout]++;
+      wait_until(set_at - 1);
+      cpl_fence[Target] <= (round == 0) ? 2'b01 : 2'b10;
+      wait_idle($sformatf("fence done %0d ticks after the expiry", round));
+    end
+
+    // No fence: the read closes at the second tick after its expiry
+    cpl_fence[Target] <= '0;
+    queue_peer_read(Requester, Target, FirstTag + 2, 48'h0000_0eee_1000, 64);
+    wait_move(Requester, FirstTag + 2);
+    expiry = expiry_tick(move_cycle[Requester][FirstTag+2]);
+    expect_syn(Requester, FirstTag + 2, CplCa, 64, 7'h00, expiry + 2 * TickPeriod,
+               expiry + 2 * TickPeriod + 15);
+    err_expected[ErrCplTimeout]++;
+    wait_idle("fence never done");
+
+    // A completion taken while the read waits, then its last one
+    queue_peer_read(Requester, Target, FirstTag + 3, 48'h0000_0eee_2000, 128);
+    wait_move(Requester, FirstTag + 3);
+    expiry = expiry_tick(move_cycle[Requester][FirstTag+3]);
+    wait_until(expiry + 3);
+    queue_chk(Target, Requester, FirstTag + 3, 16, 1'b1, 1'b0);
+    wait_until(expiry + TickPeriod + 3);
+    queue_chk(Target, Requester, FirstTag + 3, 16, 1'b1, 1'b1);
+    wait_idle("last completion taken while the fence is waited for");
+
+    // A completion taken while the read waits, and none after it. Nothing was
+    // sent, so the Completer Abort covers the whole read.
+    queue_peer_read(Requester, Target, FirstTag + 4, 48'h0000_0eee_3000, 128);
+    wait_move(Requester, FirstTag + 4);
+    expiry = expiry_tick(move_cycle[Requester][FirstTag+4]);
+    expect_syn(Requester, FirstTag + 4, CplCa, 128, 7'h00, expiry + 2 * TickPeriod,
+               expiry + 2 * TickPeriod + 15);
+    err_expected[ErrCplTimeout]++;
+    wait_until(expiry + 5);
+    queue_chk(Target, Requester, FirstTag + 4, 16, 1'b1, 1'b0);
+    wait_idle("completion taken while the fence is waited for");
+    cpl_fence[Target] <= '1;
+    $display("completion fence: expired reads wait for it up to the second tick");
+  endtask
+
+  // TIMEOUTS OF A FLUSHED REQUESTER
+  // Port 5's closures wait behind its full synthesized completion queue when
+  // port 5 is flushed. Three reads go to a target whose fence is done, and one
+  // to a target whose fence never is. A read answered as timed out before the
+  // flush is reported once as ErrCplTimeout and gets no completion, also when
+  // its closure is still settling at the flush. One still open, or waiting for
+  // its fence, closes with the flush and is not reported.
+  localparam int unsigned FlushedRequester = 5;
+  int unsigned closing_seen;
+  int unsigned pending_seen;
+
+  // Closures of the requester in the cycle of its flush, sampled between edges
+  always @(negedge clk) begin
+    if (rst_n && ctl[FlushedRequester].flush) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        if (u_dut.slot[FlushedRequester][s].state == cal_drd_pkg::SlotClosing) begin
+          closing_seen++;
+        end
+        if (u_dut.slot[FlushedRequester][s].state == cal_drd_pkg::SlotSyn) begin
+          pending_seen++;
+        end
+      end
+    end
+  end
+
+  task automatic run_fence_requester_flush();
+    localparam int unsigned Requester = FlushedRequester;
+    localparam int unsigned Done = 2;
+    localparam int unsigned Never = 7;
+    localparam int unsigned FirstTag = 60;
+    int unsigned delays[4] = '{1, 2, 3, 15};
+    closing_seen = 0;
+    pending_seen = 0;
+    for (int unsigned round = 0; round < 4; round++) begin
+      int unsigned tags[4];
+      int unsigned expiry[4];
+      int unsigned flush_at;
+      int unsigned reported;
+      for (int unsigned i = 0; i < 4; i++) begin
+        tags[i] = FirstTag + 4 * round + i;
+      end
+      syn_full[Requester] = 1'b1;
+      cpl_fence[Never] <= '0;
+      for (int unsigned i = 0; i < 4; i++) begin
+        queue_peer_read(Requester, (i == 3) ? Never : Done, tags[i],
+                        {20'h0, 16'h0fff, 4'(i), 8'h00}, 32);
+      end
+      for (int unsigned i = 0; i < 4; i++) begin
+        wait_move(Requester, tags[i]);
+        expiry[i] = expiry_tick(move_cycle[Requester][tags[i]]);
+      end
+
+      // A read is answered as timed out in the cycle after its expiry tick, or
+      // at the second tick without its fence, and the flush wins in that cycle
+      flush_at = expiry[0] + delays[round];
+      reported = 0;
+      for (int unsigned i = 0; i < 4; i++) begin
+        int unsigned closed;
+        closed = (i == 3) ? expiry[i] + 2 * TickPeriod : expiry[i] + 1;
+        if (flush_at > closed) begin
+          reported++;
+        end
+      end
+      err_expected[ErrCplTimeout] += reported;
+
+      wait_until(flush_at - 1);
+      ctl[Requester] <= '{state: PortContained, flush: 1'b1};
+      @(posedge clk);
+      ctl[Requester] <= '{state: PortContained, flush: 1'b0};
+      wait_cycles(4);
+      syn_full[Requester] = 1'b0;
+      cpl_fence[Never] <= '1;
+      wait_idle($sformatf("timeouts of a flushed requester, %0d cycles after the expiry",
+                          delays[round]));
+      $display("flush %0d cycles after the expiry: %0d timeouts reported", delays[round],
+               reported);
+      ctl[Requester] <= '{state: PortNormal, flush: 1'b0};
+      @(posedge clk);
+    end
+    if (closing_seen == 0 || pending_seen == 0) begin
+      fail($sformatf("flushed timeouts: %0d settling and %0d waiting closures seen at a flush",
+                     closing_seen, pending_seen));
+    end
   endtask
 
   task automatic check_report_headers();
