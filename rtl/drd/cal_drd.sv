@@ -600,12 +600,14 @@ module cal_drd
     // APPLY
     // The slot table checks the state and generation of the named slot itself.
     // The same check is made here for the answer only.
-    slot_t applied;
-    logic  live;
+    slot_state_e applied_state;
+    logic [PeerGenWidth-1:0] applied_gen;
+    logic live;
 
-    assign applied = slot[PortSelWidth'(apply_q[q].port)][apply_q[q].slot];
+    assign applied_state = slot[PortSelWidth'(apply_q[q].port)][apply_q[q].slot].state;
+    assign applied_gen = slot[PortSelWidth'(apply_q[q].port)][apply_q[q].slot].gen;
     assign live = apply_q[q].valid && !discard[q] && !port_down[apply_q[q].port] &&
-        (applied.state == SlotPeer) && (applied.gen == apply_q[q].gen);
+        (applied_state == SlotPeer) && (applied_gen == apply_q[q].gen);
 
     always_comb begin
       peer[q] = apply_q[q];
@@ -622,7 +624,7 @@ module cal_drd
     `CAL_ASSERT(apply_after_check, apply_q[q].valid |-> apply_valid_q[q])
     // A read closed since its match refuses the completion
     `CAL_ASSERT(apply_closed_refused,
-                apply_q[q].valid && (applied.state != SlotPeer) |-> !rsp_d[q].accept)
+                apply_q[q].valid && (applied_state != SlotPeer) |-> !rsp_d[q].accept)
 `ifndef SYNTHESIS
     // A completion matched with the byte count of the one before it is applied
     // only after that one was applied
