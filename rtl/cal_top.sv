@@ -188,6 +188,7 @@ module cal_top
   logic          [NumPorts-1:0]                              cpu_cpl_valid;
   logic          [NumPorts-1:0]                              cpu_cpl_ready;
   egr_beat_t     [NumPorts-1:0]                              cpu_cpl;
+  logic          [NumPorts-1:0]                              cpu_cpl_wait;
   logic                                                      outb_push_valid;
   logic                                                      outb_push_ready;
   logic                                                      outb_push_full;
@@ -439,6 +440,7 @@ module cal_top
       .cpu_cpl_valid_o    (cpu_cpl_valid),
       .cpu_cpl_ready_i    (cpu_cpl_ready),
       .cpu_cpl_o          (cpu_cpl),
+      .cpu_cpl_wait_o     (cpu_cpl_wait),
       .err_o              (order_err),
       .syn_valid_o        (order_syn_valid),
       .syn_ready_i        (order_syn_ready),
@@ -600,6 +602,7 @@ module cal_top
       .cpl_ready_o  (cpu_cpl_ready),
       .cpl_i        (cpu_cpl),
       .cpl_fence_i  (rx_cpl_fence),
+      .cpl_wait_i   (cpu_cpl_wait),
       .tx_np_i      (tx_np),
       .tx_live_o    (outb_live),
       .cfgbus_req_o (cfgbus_req),

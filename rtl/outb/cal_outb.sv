@@ -44,6 +44,7 @@ module cal_outb
     output logic          [  NumPorts-1:0]               cpl_ready_o,
     input  egr_beat_t     [  NumPorts-1:0]               cpl_i,
     input  rx_cpl_fence_t [  NumPorts-1:0]               cpl_fence_i,
+    input  logic          [  NumPorts-1:0]               cpl_wait_i,
     input  np_report_t    [  NumPorts-1:0]               tx_np_i,
     output logic          [  NumPorts-1:0][NumSlots-1:0] tx_live_o,
     output cfgbus_req_t                                  cfgbus_req_o,
@@ -51,13 +52,6 @@ module cal_outb
     output err_report_t   [  NumPorts-1:0]               err_o,
     output logic          [  NumPorts-1:0]               busy_o
 );
-
-  // COMPLETION FENCES
-  // verilator lint_off UNUSEDSIGNAL
-  logic fence_unused;
-  // verilator lint_on UNUSEDSIGNAL
-  assign fence_unused = ^cpl_fence_i;
-
 
   localparam int unsigned PortSelWidth = (NumPorts > 1) ? $clog2(NumPorts) : 1;
 
@@ -107,6 +101,20 @@ module cal_outb
       end else begin
         epoch_count_q <= epoch_count_q + 1'b1;
       end
+    end
+  end
+
+  // COMPLETION FENCES
+  // A fence is done once the port's completions have left its receive queue, but a CPU
+  // completion can then wait in the ingress push engine behind beats for a full egress
+  // queue. So a fence counts only while no CPU completion of the port is on its way here.
+  // The receive unit must present its fence from registers, as the wait count is, so that
+  // both cover the pops and grants up to the cycle before.
+  logic [NumPorts-1:0][CplFenceTicks-1:0] fence_done;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      fence_done[p] = cpl_wait_i[p] ? '0 : cpl_fence_i[p].done;
     end
   end
 
@@ -164,6 +172,8 @@ module cal_outb
         .timeout_i      (cfg_i.cpl_timeout),
         .epoch_flip_i   (epoch_flip),
         .epoch_bank_i   (epoch_bank_q),
+        .tick_i         (tick_i),
+        .fence_done_i   (fence_done[p]),
         .rd_push_i      (rd_push[p]),
         .rd_push_id_i   (rd_push_id),
         .rd_req_i       (rd_req),
@@ -501,6 +511,14 @@ module cal_outb
   assign posted_start_sent = out_start_posted && push_ready_i;
 
   // ASSERTIONS
+  logic [NumPorts-1:0] cpl_sop;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      cpl_sop[p] = cpl_i[p].sop;
+    end
+  end
+
   // Only a start beat that does not fit is ever withdrawn
   `CAL_ASSERT(outb_push_handshake,
               push_valid_o && !push_ready_i && !push_bounce |=> push_valid_o && $stable(push_o))
@@ -510,6 +528,8 @@ module cal_outb
   `CAL_COVER(outb_cover_bounce, posted_bounce)
   `CAL_COVER(outb_cover_park, tagged_bounce)
   `CAL_COVER(outb_cover_park_grant, (tagged_grant & park_valid_q) != '0)
+  // A CPU completion's start beat is taken only while the ingress side counts it pending
+  `CAL_ASSERT(outb_cpl_start_waits, (cpl_valid_i & cpl_ready_o & cpl_sop & ~cpl_wait_i) == '0)
   `CAL_ASSERT(outb_one_grant, $onehot0({posted_grant, issue_grant}))
   `CAL_ASSERT(outb_cfgbus_one_source, !(wr_cfg_grant && rd_cfg_grant))
   `CAL_ASSERT_KNOWN(outb_push_known, push_o, push_valid_o)

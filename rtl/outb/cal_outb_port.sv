@@ -24,6 +24,8 @@ module cal_outb_port
     input  logic        [ TimeoutWidth-1:0] timeout_i,
     input  logic                            epoch_flip_i,
     input  logic                            epoch_bank_i,
+    input  logic                            tick_i,
+    input  logic        [CplFenceTicks-1:0] fence_done_i,
     // READS
     input  logic                            rd_push_i,
     input  logic        [   CpuIdWidth-1:0] rd_push_id_i,
@@ -72,6 +74,8 @@ module cal_outb_port
     output logic                            busy_o
 );
 
+  localparam int unsigned FenceAgeWidth = $clog2(CplFenceTicks + 1);
+
   typedef enum logic [1:0] {
     SlotFree = 2'd0,
     SlotWait = 2'd1,
@@ -95,6 +99,8 @@ module cal_outb_port
   logic [NumSlots-1:0] queued_q, queued_d;  // request not yet taken from its egress queue
   logic [NumSlots-1:0] taken_q, taken_d;  // taken by the transmit unit, first beat not yet moved
   logic [NumSlots-1:0] withdraw_q, withdraw_d;  // wait bound passed, answer held one cycle
+  logic [NumSlots-1:0] sent_q, sent_d;  // first beat moved on the link
+  logic [NumSlots-1:0][FenceAgeWidth-1:0] fence_age_q, fence_age_d;  // ticks since the expiry
 
   // READ TRANSACTIONS
   logic rd_valid;
@@ -316,7 +322,14 @@ module cal_outb_port
   // no longer live, and the slot answers one cycle later unless the request was
   // reported taken in that cycle. A request taken and not yet moved is answered
   // only after it moved or was dropped unsent.
+  //
+  // A sent request that expires waits for its port's completion fence, so that a
+  // completion the port received by the expiry still completes it. The expiry tick's
+  // fence entry is fence_done_i[0] up to the next tick pulse and fence_done_i[1] after
+  // it. The timeout is answered at that fence or CplFenceTicks ticks after the expiry,
+  // whichever comes first.
   logic [TickWidth-1:0] new_deadline;
+  logic [CplFenceTicks:0] fence_pass;
   logic report_taken;
   logic [SlotWidth-1:0] report_slot_q;
   logic left_valid;
@@ -330,6 +343,7 @@ module cal_outb_port
   assign left_slot = np_i.left.tag[SlotWidth-1:0];
   assign moved_valid = np_i.moved.valid && !np_i.moved.peer;
   assign {moved_gen, moved_slot} = np_i.moved.tag;
+  assign fence_pass = {1'b1, fence_done_i};
 
   always_comb begin
     state_d = state_q;
@@ -348,6 +362,8 @@ module cal_outb_port
     queued_d = queued_q;
     taken_d = taken_q;
     withdraw_d = withdraw_q;
+    sent_d = sent_q;
+    fence_age_d = fence_age_q;
 
     if (epoch_flip_i) begin
       quarantine_d[!epoch_bank_i] = '0;
@@ -358,10 +374,18 @@ module cal_outb_port
       logic left_hit;
       logic moved_hit;
       logic held;
+      logic fence_open;
       hit_deadline = armed_q[s] && (tick_count_i == deadline_q[s]);
       left_hit = left_valid && (left_slot == SlotWidth'(s));
       moved_hit = moved_valid && (moved_slot == SlotWidth'(s)) && (moved_gen == gen_q[s]);
       held = taken_q[s] || (left_hit && np_i.taken);
+      fence_open = fence_pass[fence_age_q[s]];
+
+      // Fence age
+      if (sent_q[s] && (due_q[s] || hit_deadline) && tick_i &&
+          (fence_age_q[s] != FenceAgeWidth'(CplFenceTicks))) begin
+        fence_age_d[s] = fence_age_q[s] + 1'b1;
+      end
 
       // Transmit unit reports
       if (left_hit) begin
@@ -382,10 +406,14 @@ module cal_outb_port
         end else if (moved_hit) begin
           deadline_d[s] = new_deadline;
           due_d[s] = 1'b0;
+          sent_d[s] = 1'b1;
+          fence_age_d[s] = '0;
         end else if ((due_q[s] || hit_deadline) && !held &&
                      !(busy_valid && (busy_slot == SlotWidth'(s)))) begin
           if (queued_q[s] && !left_hit && !withdraw_q[s]) begin
             withdraw_d[s] = 1'b1;
+            due_d[s] = 1'b1;
+          end else if (sent_q[s] && !fence_open) begin
             due_d[s] = 1'b1;
           end else begin
             state_d[s] = SlotDone;
@@ -442,6 +470,8 @@ module cal_outb_port
       queued_d[alloc_idx] = 1'b1;
       taken_d[alloc_idx] = 1'b0;
       withdraw_d[alloc_idx] = 1'b0;
+      sent_d[alloc_idx] = 1'b0;
+      fence_age_d[alloc_idx] = '0;
     end
   end
 
@@ -463,6 +493,8 @@ module cal_outb_port
       queued_q <= '0;
       taken_q <= '0;
       withdraw_q <= '0;
+      sent_q <= '0;
+      fence_age_q <= '0;
     end else begin
       state_q <= state_d;
       gen_q <= gen_d;
@@ -480,6 +512,8 @@ module cal_outb_port
       queued_q <= queued_d;
       taken_q <= taken_d;
       withdraw_q <= withdraw_d;
+      sent_q <= sent_d;
+      fence_age_q <= fence_age_d;
     end
   end
 
@@ -606,6 +640,28 @@ module cal_outb_port
   `CAL_ASSERT(port_withdraw_waits, (withdraw_q & ~(slot_wait & queued_q)) == '0)
   `CAL_ASSERT(port_alloc_unqueued, issue_grant_i |-> !queued_q[alloc_idx])
   `CAL_COVER(port_cover_withdraw, withdraw_q != '0)
+
+  // Only a sent request past its expiry waits for the fence, and no longer than its bound
+  logic [NumSlots-1:0] fence_waiting;
+  logic [NumSlots-1:0] fence_aged;
+  logic [NumSlots-1:0] fence_age_over;
+  logic [NumSlots-1:0] fence_overdue;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      fence_waiting[s] = slot_wait[s] && sent_q[s] && due_q[s];
+      fence_aged[s] = (fence_age_q[s] != '0);
+      fence_age_over[s] = (fence_age_q[s] > FenceAgeWidth'(CplFenceTicks));
+      fence_overdue[s] = fence_waiting[s] && (fence_age_q[s] == FenceAgeWidth'(CplFenceTicks)) &&
+          !(busy_valid && (busy_slot == SlotWidth'(s)));
+    end
+  end
+
+  `CAL_ASSERT(port_fence_age_sent, (fence_aged & slot_wait & ~(sent_q & due_q)) == '0)
+  `CAL_ASSERT(port_fence_age_bound, fence_age_over == '0)
+  `CAL_ASSERT(port_fence_overdue_answered, ($past(fence_overdue) & slot_wait) == '0)
+  `CAL_COVER(port_cover_fence_wait, fence_waiting != '0)
+  `CAL_COVER(port_cover_fence_overdue, fence_overdue != '0)
 
   // Tag ownership: a slot leaves free only by a grant, waits only after one,
   // and a completion closes only a waiting slot. The tag value given out is

@@ -15,11 +15,13 @@ module tb_outb;
   localparam int unsigned LateTicks = 4;  // 1 us
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned AnswerCycles = 360;
+  localparam int unsigned RaceWaitCycles = 20;  // start of a completion a tick after the expiry
   localparam int unsigned ShortTimeout = 200;
   localparam int unsigned LongTimeout = 1000;
   localparam logic [19:0] EcamBase = 20'h000C0;
   localparam logic [47:0] UnclaimedAddr = 48'h0000_4000_0000;
   localparam logic [23:0] PatternOffset = 24'h10_0000;
+  localparam logic [23:0] RaceWaitOffset = 24'hC0_0000;
   localparam logic [23:0] RaceEarlyOffset = 24'hC8_0000;
   localparam logic [23:0] RaceSameOffset = 24'hD0_0000;
   localparam logic [23:0] RaceLateOffset = 24'hD8_0000;
@@ -109,6 +111,8 @@ module tb_outb;
   logic [NumPorts-1:0] cpl_ready;
   egr_beat_t [NumPorts-1:0] cpl;
   rx_cpl_fence_t [NumPorts-1:0] cpl_fence = '1;  // nothing held at any port unless a phase says so
+  logic [NumPorts-1:0] cpl_wait;
+  bit cpl_wait_hold[NumPorts];  // a completion of the port waits between its queue and the unit
   cfgbus_req_t cfgbus_req;
   cfgbus_rsp_t cfgbus_rsp;
   err_report_t [NumPorts-1:0] err;
@@ -152,6 +156,7 @@ module tb_outb;
     .cpl_ready_o  (cpl_ready),
     .cpl_i        (cpl),
     .cpl_fence_i  (cpl_fence),
+    .cpl_wait_i   (cpl_wait),
     .tx_np_i      (tx_np),
     .tx_live_o    (tx_live),
     .cfgbus_req_o (cfgbus_req),
@@ -461,7 +466,8 @@ module tb_outb;
   // DEVICE MODELS
   typedef struct {
     int unsigned ready_cycle;
-    int race;  // 1: first cycle of the expiry, 2: the cycle after, 3: the cycle before
+    int race;  // 1: first cycle of the expiry, 2: the cycle after, 3: the cycle before,
+               // 4: a tick after the expiry
     int unsigned race_deadline;
     tlp_hdr_t hdr;
     int ndw;
@@ -720,6 +726,8 @@ module tb_outb;
             answer_memrd(p, hdr, 1);
           end else if (addr[23:0] >= RaceEarlyOffset && addr[23:0] < UrOffset) begin
             answer_memrd(p, hdr, 3);
+          end else if (addr[23:0] >= RaceWaitOffset && addr[23:0] < UrOffset) begin
+            answer_memrd(p, hdr, 4);
           end else begin
             answer_memrd(p, hdr, 0);
           end
@@ -974,6 +982,13 @@ module tb_outb;
     return beat;
   endfunction
 
+  // A completion counts as waiting for the unit from its first beat's offer until it is taken
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      cpl_wait[p] = cpl_wait_hold[p] || (cpl_valid[p] && cpl[p].sop);
+    end
+  end
+
   function automatic bit eligible(int p, int idx, int unsigned ticks_next);
     cpl_item_t item;
     item = cplq[p][idx];
@@ -990,6 +1005,10 @@ module tb_outb;
     end
     if (item.race == 3) begin
       return (ticks_next == item.race_deadline - 1) && (tick_div >= tick_period - 1);
+    end
+    if (item.race == 4) begin
+      return (ticks == item.race_deadline + 1) && (ticks_next == item.race_deadline + 1) &&
+          (tick_div >= RaceWaitCycles);
     end
     return !hold_cpl && item.ready_cycle <= cycle;
   endfunction
@@ -2358,6 +2377,232 @@ module tb_outb;
     end
   endtask
 
+  // COMPLETION FENCE
+  // A sent read that expires is answered as timed out once its port's fence for the expiry
+  // tick is done and no completion of the port waits between the queue and the unit, and
+  // two ticks after the expiry at the latest. Until then a completion still completes it.
+  task automatic wait_tick(int unsigned tick_value, int unsigned extra);
+    while (ticks < tick_value) @(posedge clk);
+    wait_cycles(extra);
+  endtask
+
+  // A read the device never answers, and the tick at which it expires
+  task automatic fence_read(int id, int p, logic [47:0] offset, output int unsigned expiry);
+    int unsigned sent_before;
+    int unsigned start;
+    sent_before = last_silent_push_cycle;
+    start = cycle;
+    cpu_read(id, p, mem_window(p) + 48'(SilentOffset) + offset, 0, 5, KindOnes, AxiRespSlvErr,
+             '0);
+    while (last_silent_push_cycle == sent_before && cycle - start < AnswerCycles)
+      @(posedge clk);
+    if (last_silent_push_cycle == sent_before) begin
+      fail($sformatf("port %0d: read %0d not sent", p, id));
+    end
+    expiry = last_silent_push_tick + int'(cfg.cpl_timeout) + 1;
+  endtask
+
+  function automatic void check_waiting(int timeouts_before, string what);
+    if (reads_out == 0) begin
+      fail($sformatf("%s: read answered", what));
+    end
+    if (count_errors(ErrCplTimeout) != timeouts_before) begin
+      fail($sformatf("%s: timeout reported", what));
+    end
+  endfunction
+
+  // The answer comes after release_cycle and is reported once with the read's header
+  task automatic check_fence_answer(int p, int timeouts_before, int unsigned release_cycle,
+                                    string what, output int unsigned answer_tick);
+    err_report_t report;
+    while (reads_out != 0 && cycle - release_cycle < AnswerCycles) @(posedge clk);
+    answer_tick = ticks;
+    wait_cycles(20);
+    $display("%s: answered %0d cycles after the release", what, last_r_cycle - release_cycle);
+    if (reads_out != 0) begin
+      fail($sformatf("%s: not answered %0d cycles after the release", what, AnswerCycles));
+    end else if (last_r_cycle <= release_cycle) begin
+      fail($sformatf("%s: answered in cycle %0d, before the release in cycle %0d", what,
+                     last_r_cycle, release_cycle));
+    end
+    if (count_errors(ErrCplTimeout) != timeouts_before + 1) begin
+      fail($sformatf("%s: %0d timeouts reported, expected 1", what,
+                     count_errors(ErrCplTimeout) - timeouts_before));
+    end
+    report = last_error(ErrCplTimeout);
+    if (!report.has_hdr || report.hdr != last_silent_hdr || int'(report.port) != p) begin
+      fail($sformatf("%s: timeout reported with header %h, port %0d; request header %h", what,
+                     report.hdr, report.port, last_silent_hdr));
+    end
+  endtask
+
+  // Fence of the expiry tick held, then done before the next tick
+  task automatic phase_fence_held();
+    int p;
+    int timeouts_before;
+    int unsigned expiry;
+    int unsigned release_cycle;
+    int unsigned answer_tick;
+    p = 3;
+    timeouts_before = count_errors(ErrCplTimeout);
+    cpl_fence[p].done = '0;
+    fence_read(70, p, 48'h40, expiry);
+    wait_tick(expiry, 30);
+    check_waiting(timeouts_before, "fence of the expiry tick held");
+
+    // The previous tick's entry says nothing about this read
+    cpl_fence[p].done[1] = 1'b1;
+    wait_cycles(20);
+    check_waiting(timeouts_before, "only the previous tick's fence done");
+
+    cpl_fence[p].done[0] = 1'b1;
+    release_cycle = cycle;
+    check_fence_answer(p, timeouts_before, release_cycle, "fence done in the expiry tick",
+                       answer_tick);
+    if (answer_tick != expiry) begin
+      fail($sformatf("fence done in the expiry tick: answered at tick %0d, expiry %0d",
+                     answer_tick, expiry));
+    end
+    cpl_fence[p].done = '1;
+  endtask
+
+  // Fence held into the next tick, then done while a completion still waits for the unit
+  task automatic phase_fence_next_tick();
+    int p;
+    int timeouts_before;
+    int unsigned expiry;
+    int unsigned release_cycle;
+    int unsigned answer_tick;
+    p = 3;
+    timeouts_before = count_errors(ErrCplTimeout);
+    cpl_fence[p].done = '0;
+    fence_read(71, p, 48'h80, expiry);
+    wait_tick(expiry + 1, 30);
+    check_waiting(timeouts_before, "fence held into the next tick");
+
+    // The expiry tick's entry is done, the entry of the tick since is not
+    cpl_wait_hold[p] = 1;
+    cpl_fence[p].done = 2'b10;
+    wait_cycles(30);
+    check_waiting(timeouts_before, "fence done with a completion on its way");
+
+    cpl_wait_hold[p] = 0;
+    release_cycle = cycle;
+    check_fence_answer(p, timeouts_before, release_cycle, "fence done a tick after the expiry",
+                       answer_tick);
+    if (answer_tick != expiry + 1) begin
+      fail($sformatf("fence done a tick after the expiry: answered at tick %0d, expected %0d",
+                     answer_tick, expiry + 1));
+    end
+    cpl_fence[p].done = '1;
+  endtask
+
+  // Fence never done: answered at the second tick after the expiry
+  task automatic phase_fence_never();
+    int p;
+    int timeouts_before;
+    int unsigned expiry;
+    int unsigned move_tick;
+    int unsigned second_cycle;
+    int unsigned answer_tick;
+    p = 3;
+    timeouts_before = count_errors(ErrCplTimeout);
+    cpl_fence[p].done = '0;
+    fence_read(72, p, 48'hC0, expiry);
+    move_tick = last_silent_push_tick;
+    wait_tick(expiry + 1, TickPeriod - 10);
+    check_waiting(timeouts_before, "fence never done, before the second tick");
+    wait_tick(expiry + 2, 0);
+    second_cycle = cycle;
+    check_fence_answer(p, timeouts_before, second_cycle, "fence never done", answer_tick);
+    if (answer_tick != expiry + 2) begin
+      fail($sformatf("fence never done: answered at tick %0d, expected %0d", answer_tick,
+                     expiry + 2));
+    end
+    if (answer_tick - move_tick > int'(cfg.cpl_timeout) + LateTicks) begin
+      fail($sformatf("fence never done: answered %0d ticks after the request moved",
+                     answer_tick - move_tick));
+    end
+    cpl_fence[p].done = '1;
+  endtask
+
+  // A completion a tick after the expiry completes the read while the fence is held, and
+  // while a completion of the port is on its way to the unit
+  task automatic phase_fence_cpl();
+    int p;
+    int timeouts_before;
+    int unexp_before;
+    int unsigned start;
+    p = 3;
+    timeouts_before = count_errors(ErrCplTimeout);
+    unexp_before = count_errors(ErrUnexpCpl);
+    cpl_fence[p].done = '0;
+    cpu_read(73, p, mem_window(p) + 48'(RaceWaitOffset) + 48'h40, 0, 5, KindMem, AxiRespOkay,
+             '0);
+    wait_idle((ShortTimeout + 2) * TickPeriod + 5000, "completion while the fence is held");
+    wait_cycles(20);
+    if (count_errors(ErrCplTimeout) != timeouts_before ||
+        count_errors(ErrUnexpCpl) != unexp_before) begin
+      fail("completion while the fence is held lost to the timeout");
+    end
+    cpl_fence[p].done = '1;
+
+    cpl_wait_hold[p] = 1;
+    cpu_read(74, p, mem_window(p) + 48'(RaceWaitOffset) + 48'h1040, 0, 5, KindMem, AxiRespOkay,
+             '0);
+    start = cycle;
+    while (!(cpl_valid[p] && cpl[p].sop) && cycle - start < (ShortTimeout + 3) * TickPeriod)
+      @(posedge clk);
+    cpl_wait_hold[p] = 0;
+    wait_idle(AnswerCycles, "completion that waited on its way");
+    wait_cycles(20);
+    if (count_errors(ErrCplTimeout) != timeouts_before ||
+        count_errors(ErrUnexpCpl) != unexp_before) begin
+      fail("completion that waited on its way lost to the timeout");
+    end
+  endtask
+
+  // A port that leaves normal answers a read waiting for its fence at once and logs no timeout
+  task automatic phase_fence_contained();
+    int p;
+    int timeouts_before;
+    int unsigned expiry;
+    int unsigned down_cycle;
+    int tag;
+    p = 3;
+    timeouts_before = count_errors(ErrCplTimeout);
+    cpl_fence[p].done = '0;
+    fence_read(75, p, 48'h100, expiry);
+    tag = int'(last_silent_hdr[1][15:8]);
+    wait_tick(expiry, 40);
+    check_waiting(timeouts_before, "fence held before the containment");
+
+    ctl[p].state <= PortDown;
+    ctl[p].flush <= 1'b1;
+    @(posedge clk);
+    ctl[p].flush <= 1'b0;
+    down_cycle = cycle;
+    if (tag_free_tick[p][tag] < ticks + int'(cfg.cpl_timeout)) begin
+      tag_free_tick[p][tag] = ticks + int'(cfg.cpl_timeout);
+    end
+    while (reads_out != 0 && cycle - down_cycle < AnswerCycles) @(posedge clk);
+    wait_cycles(20);
+    $display("containment while the fence is held: answered %0d cycles after link down",
+             last_r_cycle - down_cycle);
+    if (reads_out != 0) begin
+      fail("read waiting for its fence not answered at the containment");
+    end
+    if (count_errors(ErrCplTimeout) != timeouts_before) begin
+      fail("timeout reported for a read answered by the containment");
+    end
+    ctl[p].state <= PortNormal;
+    cpl_fence[p].done = '1;
+    wait_cycles(20);
+    cpu_read(76, p, mem_window(p) + 48'(PatternOffset) + 48'h3000, 1, 5, KindMem, AxiRespOkay,
+             '0);
+    wait_idle(5000, "read after the containment");
+  endtask
+
   // A completion for no outstanding tag is dropped and reported with its header
   task automatic phase_unexpected();
     int count_before;
@@ -2731,6 +2976,7 @@ module tb_outb;
       np_hold[p] = 0;
       np_withdrawn[p] = 0;
       np_move_cycle[p] = 0;
+      cpl_wait_hold[p] = 0;
       for (int t = 0; t < 256; t++) begin
         tag_state[p][t] = 0;
         tag_free_tick[p][t] = 0;
@@ -2759,6 +3005,11 @@ module tb_outb;
     phase_timeout(MaxTimeout, FastTickPeriod);
     phase_race();
     phase_send_wait();
+    phase_fence_held();
+    phase_fence_next_tick();
+    phase_fence_never();
+    phase_fence_cpl();
+    phase_fence_contained();
     phase_unexpected();
     phase_down_exhausted();
     phase_cpl_status();
