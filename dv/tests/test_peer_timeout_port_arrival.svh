@@ -36,6 +36,8 @@ task automatic test_peer_timeout_port_arrival();
   int unsigned aborts = 0;
   longint unsigned start;
   longint unsigned zero;
+  longint unsigned lat_min = '1;
+  longint unsigned lat_max = 0;
 
   reset_block();
   configure(1);
@@ -54,7 +56,9 @@ task automatic test_peer_timeout_port_arrival();
   start = cal_scoreboard_pkg::now + 20;
   for (int k = 0; k < PeerArrivalReads; k++) begin
     peer_arrival_read r = new();
-    bit [63:0] addr = 64'(peer_base(q)) + 64'(32'h100 * k) + 64'(4 * (k % 8));
+    // A page of its own, so that no read reuses its port's last CAM decision and
+    // every read is routed the same number of cycles after its first beat
+    bit [63:0] addr = 64'(peer_base(q)) + 64'(32'h1000 * (k + 1)) + 64'(4 * (k % 8));
     r.p = requesters[k % requesters.size()];
     r.rd = make_read(r.p, addr, 4, 8'(k));
     r.send_at = start + longint'(k) * PeerArrivalSpacing + longint'(k / group) * PeerArrivalGroupGap;
@@ -76,6 +80,8 @@ task automatic test_peer_timeout_port_arrival();
           ref_cpl_piece_t pieces[$];
           bit [63:0] first = ref_addr(r.rd.hdr) + 64'(ref_first_offset(ref_first_be(r.rd.hdr)));
           r.sent = t.cycle;
+          if (r.sent - r.rd.cycle < lat_min) lat_min = r.sent - r.rd.cycle;
+          if (r.sent - r.rd.cycle > lat_max) lat_max = r.sent - r.rd.cycle;
           r.arrival = t.cycle + PeerArrivalDelay;
           ref_split_completion(first, 4, 64, pieces);
           r.cpl = new();
@@ -113,6 +119,8 @@ task automatic test_peer_timeout_port_arrival();
     end
   end
   wait_cycles(PeerArrivalQuiet);
+  $display("peer_timeout_port_arrival: reads left port %0d %0d to %0d cycles after their beat on the requester's link",
+           q, lat_min, lat_max);
 
   // EACH REQUESTER GOT ITS DATA, NO COMPLETER ABORT
   foreach (reads[k]) begin
