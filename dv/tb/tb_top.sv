@@ -510,6 +510,9 @@ module tb_top
       "test_cpl_timeout_from_send": return 1'b1;
       "test_peer_timeout_from_send": return 1'b1;
       "test_cpl_reserved_status": return 1'b1;
+      "test_peer_timeout_queued_cpl": return 1'b1;
+      "test_cpl_timeout_queued_cpl": return 1'b1;
+      "test_timeout_bound_held_queue": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -674,5 +677,11 @@ module tb_top
   `CAL_TEST_PROCESS(test_peer_timeout_from_send)
   `include "test_cpl_reserved_status.svh"
   `CAL_TEST_PROCESS(test_cpl_reserved_status)
+  `include "test_peer_timeout_queued_cpl.svh"
+  `CAL_TEST_PROCESS(test_peer_timeout_queued_cpl)
+  `include "test_cpl_timeout_queued_cpl.svh"
+  `CAL_TEST_PROCESS(test_cpl_timeout_queued_cpl)
+  `include "test_timeout_bound_held_queue.svh"
+  `CAL_TEST_PROCESS(test_timeout_bound_held_queue)
 
 endmodule
