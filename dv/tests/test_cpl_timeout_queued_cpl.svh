@@ -93,7 +93,8 @@ task automatic test_cpl_timeout_queued_cpl();
   queued_cpu_b_cycle.delete();
   queued_cpu_watch = 1;
 
-  // Calibration read first, then the reads that wait past their expiry
+  // Calibration read first, answered before the others are issued, then the reads
+  // that wait past their expiry
   for (int k = 0; k <= QueuedCpuReads; k++) begin
     queued_cpu_read rd = new();
     rd.id = 8'(8'h10 + k);
@@ -109,24 +110,26 @@ task automatic test_cpl_timeout_queued_cpl();
     rd.expiry_early = queued_cpl_tick_after(rd.sent + QueuedCpuPeriod);
     rd.cpl = own_cpl(p, own_req_hdr[p][idx], CplSc);
     reads.push_back(rd);
-    if (k < QueuedCpuReads) wait_cycles(k == 0 ? 20 : QueuedCpuSpacing);
+    if (k == 0) begin
+      // CALIBRATION
+      cal = rd;
+      queued_cpu_place(p, cal, cal.sent + QueuedCpuCalReply, 0, QueuedCpuCalLatency);
+      for (int w = 0; w < 2000 && cpu_r_count(cal.id) == 0; w++) @(posedge clk);
+      queued_cpu_answer(cal);
+      cal.b_at = queued_cpu_b_of(cal);
+      if (cal.beats != 1 || cal.resp != AxiRespOkay || cal.b_at == 0 || cal.r_at <= cal.b_at) begin
+        cal_scoreboard_pkg::fail($sformatf("cpl_timeout_queued_cpl: calibration read has %0d R beats (resp %0d) at %0d, B at %0d",
+                                           cal.beats, cal.resp, cal.r_at, cal.b_at));
+        return;
+      end
+      b_to_r = cal.r_at - cal.b_at;
+      overhead = cal.b_at - cal.write.cycle - QueuedCpuCalLatency;
+      $display("cpl_timeout_queued_cpl: calibration B %0d cycles after the write's beat (latency %0d), R %0d cycles after the B",
+               cal.b_at - cal.write.cycle, QueuedCpuCalLatency, b_to_r);
+    end else if (k < QueuedCpuReads) begin
+      wait_cycles(QueuedCpuSpacing);
+    end
   end
-  cal = reads[0];
-
-  // CALIBRATION
-  queued_cpu_place(p, cal, cal.sent + QueuedCpuCalReply, 0, QueuedCpuCalLatency);
-  for (int w = 0; w < 2000 && cpu_r_count(cal.id) == 0; w++) @(posedge clk);
-  queued_cpu_answer(cal);
-  cal.b_at = queued_cpu_b_of(cal);
-  if (cal.beats != 1 || cal.resp != AxiRespOkay || cal.b_at == 0 || cal.r_at <= cal.b_at) begin
-    cal_scoreboard_pkg::fail($sformatf("cpl_timeout_queued_cpl: calibration read has %0d R beats (resp %0d) at %0d, B at %0d",
-                                       cal.beats, cal.resp, cal.r_at, cal.b_at));
-    return;
-  end
-  b_to_r = cal.r_at - cal.b_at;
-  overhead = cal.b_at - cal.write.cycle - QueuedCpuCalLatency;
-  $display("cpl_timeout_queued_cpl: calibration B %0d cycles after the write's beat (latency %0d), R %0d cycles after the B",
-           cal.b_at - cal.write.cycle, QueuedCpuCalLatency, b_to_r);
   latest = longint'(2 * TickCycles) - longint'(QueuedCpuMargin) - longint'(b_to_r);
   if (latest < longint'(QueuedCpuEarliest)) begin
     $display("cpl_timeout_queued_cpl: B to R takes %0d cycles, so a B after the later tick cannot leave the completion within two ticks; B placed at +%0d",

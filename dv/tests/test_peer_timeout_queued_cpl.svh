@@ -111,8 +111,8 @@ task automatic test_peer_timeout_queued_cpl();
   int unsigned q = NumPorts - 1;
   int unsigned others = NumPorts - 1;
   int unsigned answered;
-  longint unsigned last_arrival;
-  longint unsigned deadline;
+  int unsigned last_answered;
+  longint unsigned last_change;
   longint unsigned worst_wait = 0;
   int worst_read = -1;
   int unsigned count_case[3];
@@ -151,22 +151,22 @@ task automatic test_peer_timeout_queued_cpl();
     wait_cycles(QueuedCplGapMin + $urandom % (QueuedCplGapMax - QueuedCplGapMin + 1));
   end
 
-  // Every read answered, or the latest answer the rules allow has passed
+  // Every read answered, or none for two periods. The small build's reads wait for
+  // read slots, so a new answer can follow the last one by a period and the wait.
+  last_change = cal_scoreboard_pkg::now;
+  last_answered = 0;
   forever begin
     answered = 0;
-    last_arrival = 0;
-    foreach (queued_cpl_list[k]) begin
-      queued_cpl_read r = queued_cpl_list[k];
-      if (r.sent == 0) continue;
-      if (r.cpl.cycle > last_arrival) last_arrival = r.cpl.cycle;
-    end
-    deadline = (last_arrival == 0 ? cal_scoreboard_pkg::now : last_arrival) + 4 * MicroCycles;
     foreach (queued_cpl_list[k]) begin
       queued_cpl_outcome(queued_cpl_list[k]);
       if (queued_cpl_list[k].answers != 0) answered++;
     end
+    if (answered != last_answered) begin
+      last_answered = answered;
+      last_change = cal_scoreboard_pkg::now;
+    end
     if (answered == QueuedCplReads) break;
-    if (cal_scoreboard_pkg::now > deadline && last_arrival != 0 && links_idle()) break;
+    if (cal_scoreboard_pkg::now > last_change + 2 * QueuedCplPeriod) break;
     if (cal_scoreboard_pkg::now > started + QueuedCplLimit) break;
     wait_cycles(64);
   end
