@@ -82,6 +82,7 @@ task automatic test_cpl_timeout_queued_cpl();
   longint latest;
   longint unsigned deadline;
   int unsigned slverrs = 0;
+  string problems[$];
   int idx;
   bit to;
   longint unsigned acc;
@@ -171,33 +172,33 @@ task automatic test_cpl_timeout_queued_cpl();
     must = k == 0 || (rd.cpl.cycle <= rd.expiry_early + 1 && rd.b_at != 0
                       && left_by <= rd.expiry_early + 2 * TickCycles);
     if (k != 0) begin
-      $display({"%s: MemRd at %0d, CplD in at %0d (expiry tick %0d or %0d), B at tick +%0d, completion out by tick +%0d, ",
-                "R at tick +%0d with resp %0d: %s"},
+      $display("%s", $sformatf({"%s: MemRd at %0d, CplD in at %0d (expiry tick %0d or %0d), B at tick +%0d, ",
+                                "completion out by tick +%0d, R at tick +%0d with resp %0d: %s"},
                what, rd.sent, rd.cpl.cycle, rd.expiry_early, rd.expiry_early + TickCycles,
                longint'(rd.b_at) - longint'(rd.expiry_early), longint'(left_by) - longint'(rd.expiry_early),
                longint'(rd.r_at) - longint'(rd.expiry_early), rd.resp,
                pick_text(must, "completion in by the expiry and out within two ticks of it, data required",
-                         "either answer allowed"));
+                         "either answer allowed")));
     end
     if (rd.cpl.cycle != rd.sent + (k == 0 ? QueuedCpuCalReply : QueuedCpuReply)) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: CplD in at cycle %0d, placed for %0d", what, rd.cpl.cycle,
+      problems.push_back($sformatf("%s: CplD in at cycle %0d, placed for %0d", what, rd.cpl.cycle,
                                          rd.sent + (k == 0 ? QueuedCpuCalReply : QueuedCpuReply)));
     end
     if (rd.beats != 1) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: %0d R beats, expected one", what, rd.beats));
+      problems.push_back($sformatf("%s: %0d R beats, expected one", what, rd.beats));
       continue;
     end
     if (rd.resp != AxiRespOkay) begin
       slverrs++;
       if (must) begin
-        cal_scoreboard_pkg::fail($sformatf({"%s: resp %0d at cycle %0d, but its CplD came in at %0d, before the expiry ",
+        problems.push_back($sformatf({"%s: resp %0d at cycle %0d, but its CplD came in at %0d, before the expiry ",
                                             "cycle %0d or %0d, and waited behind the write whose B was at %0d, so it left ",
                                             "the queue by %0d, within two ticks of the expiry; expected OKAY with data"},
                                            what, rd.resp, rd.r_at, rd.cpl.cycle, rd.expiry_early + 1,
                                            rd.expiry_early + TickCycles + 1, rd.b_at, left_by));
       end
     end else if (rd.data != want) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: data %h, expected %h", what, rd.data, want));
+      problems.push_back($sformatf("%s: data %h, expected %h", what, rd.data, want));
     end
   end
 
@@ -206,15 +207,17 @@ task automatic test_cpl_timeout_queued_cpl();
     int unsigned count;
     read_err_count(p, ErrCplTimeout, count);
     if (count != slverrs) begin
-      cal_scoreboard_pkg::fail($sformatf("cpl_timeout_queued_cpl: port %0d counts %0d completion timeouts, expected %0d",
+      problems.push_back($sformatf("cpl_timeout_queued_cpl: port %0d counts %0d completion timeouts, expected %0d",
                                          p, count, slverrs));
     end
     read_err_count(p, ErrUnexpCpl, count);
     if (count != slverrs) begin
-      cal_scoreboard_pkg::fail($sformatf("cpl_timeout_queued_cpl: port %0d counts %0d unexpected completions, expected %0d",
+      problems.push_back($sformatf("cpl_timeout_queued_cpl: port %0d counts %0d unexpected completions, expected %0d",
                                          p, count, slverrs));
     end
   end
+  // Every case above is printed before the first failure ends the run
+  foreach (problems[i]) cal_scoreboard_pkg::fail(problems[i]);
   mem_b_latency[QueuedCpuChan] = 4;
   wait_idle(20000);
   check_credits_returned();

@@ -120,6 +120,7 @@ task automatic test_peer_timeout_queued_cpl();
   int unsigned aborts_at[MaxPorts];
   int unsigned unexpected;
   longint unsigned started;
+  string problems[$];
 
   reset_block();
   configure(1);
@@ -189,7 +190,7 @@ task automatic test_peer_timeout_queued_cpl();
     string what = $sformatf("peer_timeout_queued_cpl: read %0d of port %0d, tag 0x%02h", k, r.requester,
                             ref_tag(r.rd.hdr));
     if (r.sent == 0 || r.arrived == 0) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: sent to port %0d at cycle %0d, completion in at %0d", what, q, r.sent,
+      problems.push_back($sformatf("%s: sent to port %0d at cycle %0d, completion in at %0d", what, q, r.sent,
                                          r.arrived));
       continue;
     end
@@ -217,7 +218,7 @@ task automatic test_peer_timeout_queued_cpl();
     count_case[r.kind]++;
 
     if (r.answers != 1) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: %0d completions at the requester, expected one", what, r.answers));
+      problems.push_back($sformatf("%s: %0d completions at the requester, expected one", what, r.answers));
     end
     if (r.aborted != 0) begin
       aborts++;
@@ -226,14 +227,14 @@ task automatic test_peer_timeout_queued_cpl();
                what, r.aborted, r.sent, r.arrived, r.expiry_early, r.expiry_early + TickCycles, r.left_by,
                queued_cpl_case_name(r.kind));
       if (r.kind == QueuedCplMustData) begin
-        cal_scoreboard_pkg::fail($sformatf({"%s: Completer Abort at cycle %0d, but its completion came in at %0d, by the ",
+        problems.push_back($sformatf({"%s: Completer Abort at cycle %0d, but its completion came in at %0d, by the ",
                                             "expiry cycle %0d or %0d, and left the queue by %0d, within two ticks of the ",
                                             "expiry; it must complete the read"},
                                            what, r.aborted, r.arrived, r.expiry_early + 1, r.expiry_early + TickCycles + 1,
                                            r.left_by));
       end
       if (r.aborted < r.sent + QueuedCplPeriod || r.aborted > r.sent + QueuedCplPeriod + MicroCycles) begin
-        cal_scoreboard_pkg::fail($sformatf("%s: Completer Abort %0d cycles after the read left, expected %0d to %0d", what,
+        problems.push_back($sformatf("%s: Completer Abort %0d cycles after the read left, expected %0d to %0d", what,
                                            r.aborted - r.sent, QueuedCplPeriod, QueuedCplPeriod + MicroCycles));
       end
       // The model expects the completion forwarded, which the timeout cancelled
@@ -246,7 +247,7 @@ task automatic test_peer_timeout_queued_cpl();
         end
       end
     end else if (r.forwarded == 0) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: no data and no Completer Abort (%s)", what, queued_cpl_case_name(r.kind)));
+      problems.push_back($sformatf("%s: no data and no Completer Abort (%s)", what, queued_cpl_case_name(r.kind)));
     end
   end
 
@@ -267,15 +268,17 @@ task automatic test_peer_timeout_queued_cpl();
     int unsigned count;
     read_err_count(p, ErrCplTimeout, count);
     if (count != aborts_at[p]) begin
-      cal_scoreboard_pkg::fail($sformatf("peer_timeout_queued_cpl: port %0d counts %0d completion timeouts, expected %0d",
+      problems.push_back($sformatf("peer_timeout_queued_cpl: port %0d counts %0d completion timeouts, expected %0d",
                                          p, count, aborts_at[p]));
     end
   end
   read_err_count(q, ErrUnexpCpl, unexpected);
   if (unexpected != aborts) begin
-    cal_scoreboard_pkg::fail($sformatf("peer_timeout_queued_cpl: port %0d counts %0d unexpected completions, expected %0d",
+    problems.push_back($sformatf("peer_timeout_queued_cpl: port %0d counts %0d unexpected completions, expected %0d",
                                        q, unexpected, aborts));
   end
+  // Every case above is printed before the first failure ends the run
+  foreach (problems[i]) cal_scoreboard_pkg::fail(problems[i]);
   wait_idle(20000);
   check_credits_returned();
 endtask

@@ -15,6 +15,19 @@ localparam longint unsigned HeldQueueAfter = 2000;               // credits held
 localparam longint unsigned HeldQueueQuiet = 600;
 localparam bit [47:0] HeldQueueCpuArea = 48'h0040_0000;
 
+// The cycle in which the target's completion header credits are all back, which is
+// when the one completion it received has left its receive queue
+bit              held_queue_watch;
+int unsigned     held_queue_target;
+longint unsigned held_queue_left;
+
+always @(posedge clk) begin
+  if (rst_n && held_queue_watch && held_queue_left == 0 && fc_used[held_queue_target][FcCplh] != 0
+      && fc_adv[held_queue_target][FcCplh] - fc_init[held_queue_target][FcCplh] >= fc_used[held_queue_target][FcCplh]) begin
+    held_queue_left = cal_scoreboard_pkg::now + 1;
+  end
+end
+
 // Completions of a peer read on its requester's link
 function automatic void held_queue_cpls(int unsigned p, cal_tlp rd, ref cal_tlp cpls[$]);
   cpls.delete();
@@ -31,9 +44,10 @@ function automatic longint unsigned held_queue_sent(int unsigned q, cal_tlp rd);
 endfunction
 
 // An answer in the window from the programmed time to 1 us after it
-function automatic void held_queue_window(string what, longint unsigned sent, longint unsigned answered);
+function automatic void held_queue_window(string what, longint unsigned sent, longint unsigned answered,
+                                          ref string problems[$]);
   if (answered < sent + HeldQueuePeriod || answered > sent + HeldQueuePeriod + MicroCycles) begin
-    cal_scoreboard_pkg::fail($sformatf("%s: answered at cycle %0d, %0d cycles after its first beat at the target (cycle %0d), expected %0d to %0d",
+    problems.push_back($sformatf("%s: answered at cycle %0d, %0d cycles after its first beat at the target (cycle %0d), expected %0d to %0d",
                                        what, answered, longint'(answered) - longint'(sent), sent, HeldQueuePeriod,
                                        HeldQueuePeriod + MicroCycles));
   end else begin
@@ -55,6 +69,13 @@ task automatic test_timeout_bound_held_queue();
   longint unsigned cpu_sent[$];
   longint unsigned held_sent;
   longint unsigned last_bound;
+  longint unsigned first_bound;
+  longint unsigned held_left_before;
+  longint unsigned held_expiry;
+  queued_cpl_case_e held_kind;
+  int unsigned unexpected_at_q;
+  int unsigned timeouts_at_r;
+  string problems[$];
   longint unsigned credits_at;
   cal_tlp cpls[$];
   int idx;
@@ -65,6 +86,9 @@ task automatic test_timeout_bound_held_queue();
   own_req_clear();
   cam_open_all();
   u_apb.apb_write(RegCplTimeout, 200);
+  held_queue_target = q;
+  held_queue_left = 0;
+  held_queue_watch = 1;
   cal_scoreboard_pkg::cpl_abort_by_test[r] = 1;
   cal_scoreboard_pkg::cpl_abort_by_test[p] = 1;
   // The held requester's egress stall is not a trigger, so it stays normal
@@ -115,18 +139,21 @@ task automatic test_timeout_bound_held_queue();
 
   // First beats at q
   last_bound = 0;
+  first_bound = 0;
   foreach (peer_rd[i]) begin
     longint unsigned sent;
     wait_tx_match(q, peer_rd[i].hdr, 2000, idx);
     sent = idx < 0 ? 0 : link_tx_rec[q][idx].cycle;
     if (sent == 0) cal_scoreboard_pkg::fail($sformatf("timeout_bound_held_queue: peer read %0d of port %0d never reached port %0d", i, p, q));
     if (sent + HeldQueuePeriod + MicroCycles > last_bound) last_bound = sent + HeldQueuePeriod + MicroCycles;
+    if (first_bound == 0 || sent + HeldQueuePeriod < first_bound) first_bound = sent + HeldQueuePeriod;
   end
   foreach (cpu_addrs[i]) begin
     wait_own_req(q, 64'(cpu_addrs[i]), 2000, idx);
     cpu_sent.push_back(idx < 0 ? 0 : own_req_cycle[q][idx]);
     if (idx < 0) cal_scoreboard_pkg::fail($sformatf("timeout_bound_held_queue: MMIO read %0d never left port %0d", i, q));
     if (cpu_sent[i] + HeldQueuePeriod + MicroCycles > last_bound) last_bound = cpu_sent[i] + HeldQueuePeriod + MicroCycles;
+    if (first_bound == 0 || cpu_sent[i] + HeldQueuePeriod < first_bound) first_bound = cpu_sent[i] + HeldQueuePeriod;
   end
 
   // Credits come back well after every bound
@@ -137,11 +164,11 @@ task automatic test_timeout_bound_held_queue();
     held_queue_cpls(p, peer_rd[i], cpls);
     if (cpls.size() != 1 || cpls[0].hdr[0][31:24] != TlpCpl || cpls[0].hdr[1][15:13] != CplCa
         || int'(cpls[0].hdr[1][11:0]) != HeldQueueBytes) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: %0d completions by cycle %0d (first hdr %h), expected one Completer Abort for %0d bytes",
+      problems.push_back($sformatf("%s: %0d completions by cycle %0d (first hdr %h), expected one Completer Abort for %0d bytes",
                                          what, cpls.size(), cal_scoreboard_pkg::now, cpls.size() != 0 ? cpls[0].hdr : '0,
                                          HeldQueueBytes));
     end
-    if (cpls.size() != 0) held_queue_window(what, held_queue_sent(q, peer_rd[i]), cpls[0].cycle);
+    if (cpls.size() != 0) held_queue_window(what, held_queue_sent(q, peer_rd[i]), cpls[0].cycle, problems);
   end
   foreach (cpu_ids[i]) begin
     string what = $sformatf("timeout_bound_held_queue: MMIO read ID 0x%02h to port %0d", cpu_ids[i], q);
@@ -149,21 +176,24 @@ task automatic test_timeout_bound_held_queue();
     longint unsigned at[$];
     cpu_r_beats(cpu_ids[i], beats, at);
     if (beats.size() != 1 || beats[0].resp != AxiRespSlvErr || beats[0].data != '1) begin
-      cal_scoreboard_pkg::fail($sformatf("%s: %0d R beats by cycle %0d%s, expected one SLVERR with all ones", what,
+      problems.push_back($sformatf("%s: %0d R beats by cycle %0d%s, expected one SLVERR with all ones", what,
                                          beats.size(), cal_scoreboard_pkg::now,
                                          pick_text(beats.size() != 0, $sformatf(", first resp %0d",
                                                                                   beats.size() != 0 ? beats[0].resp : AxiRespOkay), "")));
     end
-    if (beats.size() != 0) held_queue_window(what, cpu_sent[i], at[0]);
+    if (beats.size() != 0) held_queue_window(what, cpu_sent[i], at[0], problems);
   end
 
-  // The held read: its completion waited past two ticks after the expiry, so the
-  // read is answered as timed out, with one Completer Abort once r takes completions
+  // The held read. Its completion came in long before the expiry, so it completes
+  // the read if it left q's receive queue within two ticks of the expiry. Held there
+  // longer, the read is answered as timed out, with one Completer Abort once r takes
+  // completions, and the completion is unexpected at q when it leaves.
   held_queue_cpls(r, held_rd, cpls);
   if (cpls.size() != 0) begin
-    cal_scoreboard_pkg::fail($sformatf("timeout_bound_held_queue: the held read has %0d completions at port %0d while its partner withholds credits",
+    problems.push_back($sformatf("timeout_bound_held_queue: the held read has %0d completions at port %0d while its partner withholds credits",
                                        cpls.size(), r));
   end
+  held_left_before = held_queue_left;
   link_fc_hold_class[r] = '0;
   credits_at = cal_scoreboard_pkg::now;
   for (int w = 0; w < 4000; w++) begin
@@ -172,25 +202,62 @@ task automatic test_timeout_bound_held_queue();
     @(posedge clk);
   end
   wait_cycles(HeldQueueQuiet);
+  held_queue_watch = 0;
   held_queue_cpls(r, held_rd, cpls);
-  if (cpls.size() != 1 || cpls[0].hdr[0][31:24] != TlpCpl || cpls[0].hdr[1][15:13] != CplCa
-      || int'(cpls[0].hdr[1][11:0]) != HeldQueueBytes) begin
-    cal_scoreboard_pkg::fail($sformatf({"timeout_bound_held_queue: held read of port %0d sent at %0d, completion in at %0d, ",
-                                        "credits back at %0d: %0d completions (first hdr %h), expected one Completer Abort for %0d bytes"},
-                                       r, held_sent, held_cpl.cycle, credits_at, cpls.size(),
-                                       cpls.size() != 0 ? cpls[0].hdr : '0, HeldQueueBytes));
+  held_expiry = queued_cpl_tick_after(held_sent + HeldQueuePeriod);
+  if (held_left_before != 0 && held_left_before <= held_expiry + 2 * TickCycles) held_kind = QueuedCplMustData;
+  else if (held_left_before != 0 && held_left_before <= held_expiry + 3 * TickCycles) held_kind = QueuedCplEither;
+  else held_kind = QueuedCplMayAbort;
+  $display("%s", $sformatf({"timeout_bound_held_queue: held read of port %0d sent at %0d, completion in at %0d, expiry tick %0d or %0d, ",
+                            "completion left port %0d's receive queue at %0d%s, credits back at %0d, %0d completion(s) at port %0d, first at %0d hdr %h"},
+           r, held_sent, held_cpl.cycle, held_expiry, held_expiry + TickCycles, q, held_queue_left,
+           pick_text(held_left_before == 0, " (after the credits came back)", ""), credits_at, cpls.size(), r,
+           cpls.size() != 0 ? cpls[0].cycle : 0, cpls.size() != 0 ? cpls[0].hdr : '0));
+  if (held_queue_left == 0) begin
+    problems.push_back($sformatf("timeout_bound_held_queue: port %0d never gave back the held completion's credits", q));
+  end
+  if (held_left_before != 0 && held_left_before <= first_bound) begin
+    problems.push_back($sformatf({"timeout_bound_held_queue: the held completion left port %0d's receive queue at %0d, ",
+                                        "before the other reads could expire (from %0d), so the queue was not held while they timed out"},
+                                       q, held_left_before, first_bound));
+  end
+  if (held_kind == QueuedCplMustData) begin
+    if (cpls.size() != 1 || cpls[0].hdr != held_cpl.hdr || cpls[0].data != held_cpl.data) begin
+      problems.push_back($sformatf({"timeout_bound_held_queue: held read: its completion left port %0d's queue at %0d, ",
+                                          "within two ticks of the expiry, so it must complete the read; %0d completions (first hdr %h)"},
+                                         q, held_left_before, cpls.size(), cpls.size() != 0 ? cpls[0].hdr : '0));
+    end
+    unexpected_at_q = 0;
+    timeouts_at_r = 0;
+  end else if (held_kind == QueuedCplMayAbort) begin
+    if (cpls.size() != 1 || cpls[0].hdr[0][31:24] != TlpCpl || cpls[0].hdr[1][15:13] != CplCa
+        || int'(cpls[0].hdr[1][11:0]) != HeldQueueBytes) begin
+      problems.push_back($sformatf({"timeout_bound_held_queue: held read: its completion was still in port %0d's receive ",
+                                          "queue two ticks after the later expiry tick (%0d), so the read is timed out; %0d ",
+                                          "completions (first hdr %h), expected one Completer Abort for %0d bytes"},
+                                         q, held_expiry + 3 * TickCycles, cpls.size(),
+                                         cpls.size() != 0 ? cpls[0].hdr : '0, HeldQueueBytes));
+    end
+    unexpected_at_q = 1;
+    timeouts_at_r = 1;
   end else begin
-    $display("timeout_bound_held_queue: held read sent at %0d, completion in at %0d, credits back at %0d, Completer Abort at %0d",
-             held_sent, held_cpl.cycle, credits_at, cpls[0].cycle);
+    $display("timeout_bound_held_queue: the held completion left between two ticks after the earlier and the later expiry tick, so either answer is allowed");
+    if (cpls.size() != 1) begin
+      problems.push_back($sformatf("timeout_bound_held_queue: held read has %0d completions, expected one", cpls.size()));
+    end
+    unexpected_at_q = (cpls.size() != 0 && cpls[0].hdr[1][15:13] == CplCa) ? 1 : 0;
+    timeouts_at_r = unexpected_at_q;
   end
 
-  // The model expects the held completion forwarded, which the timeout cancelled
-  for (int i = 0; i < cal_scoreboard_pkg::exp_tx[r].size(); i++) begin
-    if (cal_scoreboard_pkg::exp_tx[r][i].hdr == held_cpl.hdr) begin
-      cal_scoreboard_pkg::exp_tx[r].delete(i);
-      cal_scoreboard_pkg::exp_tx_src[r].delete(i);
-      cal_scoreboard_pkg::exp_tx_opt[r].delete(i);
-      break;
+  // The model expects the held completion forwarded, which a timeout cancels
+  if (timeouts_at_r != 0) begin
+    for (int i = 0; i < cal_scoreboard_pkg::exp_tx[r].size(); i++) begin
+      if (cal_scoreboard_pkg::exp_tx[r][i].hdr == held_cpl.hdr) begin
+        cal_scoreboard_pkg::exp_tx[r].delete(i);
+        cal_scoreboard_pkg::exp_tx_src[r].delete(i);
+        cal_scoreboard_pkg::exp_tx_opt[r].delete(i);
+        break;
+      end
     end
   end
 
@@ -198,25 +265,30 @@ task automatic test_timeout_bound_held_queue();
   begin
     int unsigned count;
     read_err_count(r, ErrCplTimeout, count);
-    if (count != 1) cal_scoreboard_pkg::fail($sformatf("timeout_bound_held_queue: port %0d counts %0d completion timeouts, expected 1", r, count));
+    if (count != timeouts_at_r) begin
+      problems.push_back($sformatf("timeout_bound_held_queue: port %0d counts %0d completion timeouts, expected %0d", r,
+                                         count, timeouts_at_r));
+    end
     if (with_peer) begin
       read_err_count(p, ErrCplTimeout, count);
       if (count != HeldQueuePeerReads) begin
-        cal_scoreboard_pkg::fail($sformatf("timeout_bound_held_queue: port %0d counts %0d completion timeouts, expected %0d", p,
+        problems.push_back($sformatf("timeout_bound_held_queue: port %0d counts %0d completion timeouts, expected %0d", p,
                                            count, HeldQueuePeerReads));
       end
     end
     read_err_count(q, ErrCplTimeout, count);
     if (count != HeldQueueCpuReads) begin
-      cal_scoreboard_pkg::fail($sformatf("timeout_bound_held_queue: port %0d counts %0d completion timeouts, expected %0d", q,
+      problems.push_back($sformatf("timeout_bound_held_queue: port %0d counts %0d completion timeouts, expected %0d", q,
                                          count, HeldQueueCpuReads));
     end
     read_err_count(q, ErrUnexpCpl, count);
-    if (count != 1) begin
-      cal_scoreboard_pkg::fail($sformatf("timeout_bound_held_queue: port %0d counts %0d unexpected completions, expected 1 (the held one)",
-                                         q, count));
+    if (count != unexpected_at_q) begin
+      problems.push_back($sformatf("timeout_bound_held_queue: port %0d counts %0d unexpected completions, expected %0d",
+                                         q, count, unexpected_at_q));
     end
   end
+  // Every case above is printed before the first failure ends the run
+  foreach (problems[i]) cal_scoreboard_pkg::fail(problems[i]);
   wait_idle(20000);
   check_credits_returned();
 endtask
