@@ -513,6 +513,9 @@ module tb_top
       "test_peer_timeout_flush_count": return 1'b1;
       "test_cpl_timeout_port_arrival": return 1'b1;
       "test_peer_timeout_port_arrival": return 1'b1;
+      "test_peer_timeout_queued_cpl": return 1'b1;
+      "test_cpl_timeout_queued_cpl": return 1'b1;
+      "test_timeout_bound_held_queue": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -683,5 +686,11 @@ module tb_top
   `CAL_TEST_PROCESS(test_cpl_timeout_port_arrival)
   `include "test_peer_timeout_port_arrival.svh"
   `CAL_TEST_PROCESS(test_peer_timeout_port_arrival)
+  `include "test_peer_timeout_queued_cpl.svh"
+  `CAL_TEST_PROCESS(test_peer_timeout_queued_cpl)
+  `include "test_cpl_timeout_queued_cpl.svh"
+  `CAL_TEST_PROCESS(test_cpl_timeout_queued_cpl)
+  `include "test_timeout_bound_held_queue.svh"
+  `CAL_TEST_PROCESS(test_timeout_bound_held_queue)
 
 endmodule
