@@ -511,14 +511,6 @@ module cal_outb
   assign posted_start_sent = out_start_posted && push_ready_i;
 
   // ASSERTIONS
-  logic [NumPorts-1:0] cpl_sop;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      cpl_sop[p] = cpl_i[p].sop;
-    end
-  end
-
   // Only a start beat that does not fit is ever withdrawn
   `CAL_ASSERT(outb_push_handshake,
               push_valid_o && !push_ready_i && !push_bounce |=> push_valid_o && $stable(push_o))
@@ -528,11 +520,22 @@ module cal_outb
   `CAL_COVER(outb_cover_bounce, posted_bounce)
   `CAL_COVER(outb_cover_park, tagged_bounce)
   `CAL_COVER(outb_cover_park_grant, (tagged_grant & park_valid_q) != '0)
-  // A CPU completion's start beat is taken only while the ingress side counts it pending
-  `CAL_ASSERT(outb_cpl_start_waits, (cpl_valid_i & cpl_ready_o & cpl_sop & ~cpl_wait_i) == '0)
   `CAL_ASSERT(outb_one_grant, $onehot0({posted_grant, issue_grant}))
   `CAL_ASSERT(outb_cfgbus_one_source, !(wr_cfg_grant && rd_cfg_grant))
   `CAL_ASSERT_KNOWN(outb_push_known, push_o, push_valid_o)
   `CAL_ASSERT_KNOWN(outb_r_known, cpu_r_o.resp, cpu_rvalid_o)
+
+`ifndef SYNTHESIS
+  // A CPU completion's start beat is taken only while the ingress side still counts it
+  logic [NumPorts-1:0] cpl_sop;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      cpl_sop[p] = cpl_i[p].sop;
+    end
+  end
+
+  `CAL_ASSERT(outb_cpl_start_waits, (cpl_valid_i & cpl_ready_o & cpl_sop & ~cpl_wait_i) == '0)
+`endif
 
 endmodule

@@ -641,6 +641,7 @@ module cal_outb_port
   `CAL_ASSERT(port_alloc_unqueued, issue_grant_i |-> !queued_q[alloc_idx])
   `CAL_COVER(port_cover_withdraw, withdraw_q != '0)
 
+`ifndef SYNTHESIS
   // Only a sent request past its expiry waits for the fence, and no longer than its bound
   logic [NumSlots-1:0] fence_waiting;
   logic [NumSlots-1:0] fence_aged;
@@ -662,6 +663,7 @@ module cal_outb_port
   `CAL_ASSERT(port_fence_overdue_answered, ($past(fence_overdue) & slot_wait) == '0)
   `CAL_COVER(port_cover_fence_wait, fence_waiting != '0)
   `CAL_COVER(port_cover_fence_overdue, fence_overdue != '0)
+`endif
 
   // Tag ownership: a slot leaves free only by a grant, waits only after one,
   // and a completion closes only a waiting slot. The tag value given out is
