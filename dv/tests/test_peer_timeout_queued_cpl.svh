@@ -278,6 +278,7 @@ task automatic test_peer_timeout_queued_cpl();
                                        q, unexpected, aborts));
   end
   // Every case above is printed before the first failure ends the run
+  foreach (problems[i]) $display("peer_timeout_queued_cpl: failed check: %s", problems[i]);
   foreach (problems[i]) cal_scoreboard_pkg::fail(problems[i]);
   wait_idle(20000);
   check_credits_returned();
