@@ -828,16 +828,21 @@ that is more than the programmed time and at most the programmed time plus
 tick.
 
 A completion whose first beat is on ``link_rx_i`` of the request's port in
-or before the expiry cycle completes its request, however long it then waits
-in that port's receive queue (behind posted writes, or for a requester that
-withholds credits), up to two ticks after the expiry. A request that has
-expired is answered as timed out once every completion that its port
-received by the expiry cycle has left the port's receive queue without
-completing it, and at the second tick after the expiry at the latest, so
-every timeout is answered within 1 us of the programmed time. A completion
-of the request that the port receives after the expiry cycle completes the
-request if it is checked before that answer, and is dropped as unexpected
-otherwise. Which of the two happens is not specified.
+or before the expiry cycle completes its request if it is checked against
+the request no later than the second tick after the expiry. A peer
+completion is checked when it reaches the head of the port's receive
+queue, and a CPU completion when its first beat reaches the CPU path, so
+a completion can wait behind posted writes, behind other completions and
+behind TLPs for a port whose partner withholds credits. A peer completion
+that has been checked completes its read however long it then waits for
+its requester's credits. A request that has expired is answered as timed
+out once every completion that its port received by the expiry cycle has
+left the port's receive queue without completing it, and at the second
+tick after the expiry at the latest, so every timeout is answered within
+1 us of the programmed time. A completion of the request that the port
+receives after the expiry cycle completes the request if it is checked
+before that answer, and is dropped as unexpected otherwise. Which of the
+two happens is not specified.
 
 Until the port starts to send it, the same period bounds the request's
 wait, from its tag grant for a CPU request (a few cycles after its AR or AW
@@ -1223,8 +1228,8 @@ Requests that meet
      - Ignored.
    * - A completion and its timeout in the same cycle
      - The completion wins, and so does every completion that the port
-       received by the expiry cycle and that leaves the receive queue
-       within two ticks of the expiry.
+       received by the expiry cycle and that is checked within two ticks
+       of the expiry.
    * - Containment of q while a peer read to q is split
      - The read's requester gets one UR completion for the bytes not yet
        sent, and nothing after it.

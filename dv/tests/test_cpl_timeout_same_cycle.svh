@@ -1,12 +1,16 @@
 // A completion that meets its timeout's expiry: the cycle before, the same cycle and
-// the cycle after, inside a sweep of nine arrival cycles
+// the cycles after, inside a sweep of nine arrival cycles
 //
 // The expiry is inside the block, so the test calibrates it. A read to the silent
 // device gives the SLVERR cycle, a read answered early gives the cycles from a
 // completion's last beat to its R beat, and the arrival that would put R in the
-// SLVERR's cycle is taken as the expiry cycle. This assumes that R leaves the same
-// number of cycles after the expiry as after a completion that reaches the tag in that
-// cycle. Every read of the sweep leaves at the same tick phase as the calibration read.
+// SLVERR's cycle is taken as the latest cycle the expiry can be in. The expiry cycle
+// is the cycle after a tick, so it is taken as the last such cycle at or before that
+// estimate, which assumes that the SLVERR follows the expiry by less than a tick.
+// A completion that arrives by the expiry cycle must complete its read. One that
+// arrives later may complete it or be unexpected, but the answers must stay data up
+// to one arrival cycle and SLVERR after it. Every read of the sweep leaves at the same
+// tick phase as the calibration read.
 localparam int unsigned SameCycleSweep = 9;
 
 task automatic test_cpl_timeout_same_cycle();
@@ -27,7 +31,7 @@ task automatic test_cpl_timeout_same_cycle();
   axi_r_t r[$];
   longint unsigned c[$];
   int unsigned slverr_count = 0;
-  int boundary = -1;
+  int boundary = -int'(SameCycleSweep);  // below every shift until a read gets data
   bit monotone = 1;
 
   cpu_setup();
@@ -140,9 +144,18 @@ task automatic test_cpl_timeout_same_cycle();
              slverr ? "SLVERR" : "data");
   end
   if (!monotone) cal_scoreboard_pkg::fail("sweep: answers are not data up to one arrival cycle and SLVERR after it");
-  if (boundary != 0) begin
-    cal_scoreboard_pkg::fail($sformatf("sweep: last completion with data at shift %0d, expected 0 (the expiry cycle)",
-                                       boundary));
+  begin
+    longint unsigned estimate = sent[0] + expiry_offset;
+    longint unsigned zero = reset_cycle + RefCounterStart;
+    int expiry_shift;
+    // Last cycle after a tick at or before the estimate, as a shift of the sweep
+    expiry_shift = -int'((estimate - zero + TickCycles - 1) % TickCycles);
+    $display("cpl_timeout_same_cycle: expiry cycle taken at shift %0d, last completion with data at shift %0d",
+             expiry_shift, boundary);
+    if (boundary < expiry_shift) begin
+      cal_scoreboard_pkg::fail($sformatf("sweep: last completion with data at shift %0d, before the expiry cycle at shift %0d",
+                                         boundary, expiry_shift));
+    end
   end
 
   // Every SLVERR is a logged timeout whose late completion is unexpected

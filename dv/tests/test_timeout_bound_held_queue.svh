@@ -72,9 +72,6 @@ task automatic test_timeout_bound_held_queue();
   longint unsigned first_bound;
   longint unsigned held_left_before;
   longint unsigned held_expiry;
-  queued_cpl_case_e held_kind;
-  int unsigned unexpected_at_q;
-  int unsigned timeouts_at_r;
   string problems[$];
   longint unsigned credits_at;
   cal_tlp cpls[$];
@@ -184,10 +181,9 @@ task automatic test_timeout_bound_held_queue();
     if (beats.size() != 0) held_queue_window(what, cpu_sent[i], at[0], problems);
   end
 
-  // The held read. Its completion came in long before the expiry, so it completes
-  // the read if it left q's receive queue within two ticks of the expiry. Held there
-  // longer, the read is answered as timed out, with one Completer Abort once r takes
-  // completions, and the completion is unexpected at q when it leaves.
+  // The held read. Its completion came in long before the expiry and was the only
+  // completion in q's receive queue, so it reached the head and was checked at once.
+  // It therefore completes the read however long it then waits for r's credits.
   held_queue_cpls(r, held_rd, cpls);
   if (cpls.size() != 0) begin
     problems.push_back($sformatf("timeout_bound_held_queue: the held read has %0d completions at port %0d while its partner withholds credits",
@@ -205,9 +201,6 @@ task automatic test_timeout_bound_held_queue();
   held_queue_watch = 0;
   held_queue_cpls(r, held_rd, cpls);
   held_expiry = queued_cpl_tick_after(held_sent + HeldQueuePeriod);
-  if (held_left_before != 0 && held_left_before <= held_expiry + 2 * TickCycles) held_kind = QueuedCplMustData;
-  else if (held_left_before != 0 && held_left_before <= held_expiry + 3 * TickCycles) held_kind = QueuedCplEither;
-  else held_kind = QueuedCplMayAbort;
   $display("%s", $sformatf({"timeout_bound_held_queue: held read of port %0d sent at %0d, completion in at %0d, expiry tick %0d or %0d, ",
                             "completion left port %0d's receive queue at %0d%s, credits back at %0d, %0d completion(s) at port %0d, first at %0d hdr %h"},
            r, held_sent, held_cpl.cycle, held_expiry, held_expiry + TickCycles, q, held_queue_left,
@@ -221,53 +214,19 @@ task automatic test_timeout_bound_held_queue();
                                         "before the other reads could expire (from %0d), so the queue was not held while they timed out"},
                                        q, held_left_before, first_bound));
   end
-  if (held_kind == QueuedCplMustData) begin
-    if (cpls.size() != 1 || cpls[0].hdr != held_cpl.hdr || cpls[0].data != held_cpl.data) begin
-      problems.push_back($sformatf({"timeout_bound_held_queue: held read: its completion left port %0d's queue at %0d, ",
-                                          "within two ticks of the expiry, so it must complete the read; %0d completions (first hdr %h)"},
-                                         q, held_left_before, cpls.size(), cpls.size() != 0 ? cpls[0].hdr : '0));
-    end
-    unexpected_at_q = 0;
-    timeouts_at_r = 0;
-  end else if (held_kind == QueuedCplMayAbort) begin
-    if (cpls.size() != 1 || cpls[0].hdr[0][31:24] != TlpCpl || cpls[0].hdr[1][15:13] != CplCa
-        || int'(cpls[0].hdr[1][11:0]) != HeldQueueBytes) begin
-      problems.push_back($sformatf({"timeout_bound_held_queue: held read: its completion was still in port %0d's receive ",
-                                          "queue two ticks after the later expiry tick (%0d), so the read is timed out; %0d ",
-                                          "completions (first hdr %h), expected one Completer Abort for %0d bytes"},
-                                         q, held_expiry + 3 * TickCycles, cpls.size(),
-                                         cpls.size() != 0 ? cpls[0].hdr : '0, HeldQueueBytes));
-    end
-    unexpected_at_q = 1;
-    timeouts_at_r = 1;
-  end else begin
-    $display("timeout_bound_held_queue: the held completion left between two ticks after the earlier and the later expiry tick, so either answer is allowed");
-    if (cpls.size() != 1) begin
-      problems.push_back($sformatf("timeout_bound_held_queue: held read has %0d completions, expected one", cpls.size()));
-    end
-    unexpected_at_q = (cpls.size() != 0 && cpls[0].hdr[1][15:13] == CplCa) ? 1 : 0;
-    timeouts_at_r = unexpected_at_q;
+  if (cpls.size() != 1 || cpls[0].hdr != held_cpl.hdr || cpls[0].data != held_cpl.data) begin
+    problems.push_back($sformatf({"timeout_bound_held_queue: held read: its completion was checked at the head of port %0d's queue ",
+                                        "before the expiry, so it must complete the read; %0d completions (first hdr %h)"},
+                                       q, cpls.size(), cpls.size() != 0 ? cpls[0].hdr : '0));
   end
 
-  // The model expects the held completion forwarded, which a timeout cancels
-  if (timeouts_at_r != 0) begin
-    for (int i = 0; i < cal_scoreboard_pkg::exp_tx[r].size(); i++) begin
-      if (cal_scoreboard_pkg::exp_tx[r][i].hdr == held_cpl.hdr) begin
-        cal_scoreboard_pkg::exp_tx[r].delete(i);
-        cal_scoreboard_pkg::exp_tx_src[r].delete(i);
-        cal_scoreboard_pkg::exp_tx_opt[r].delete(i);
-        break;
-      end
-    end
-  end
-
-  // Logs: a timeout for every read, and the held completion unexpected at q
+  // Logs: a timeout for every read that timed out, and no unexpected completion at q
   begin
     int unsigned count;
     read_err_count(r, ErrCplTimeout, count);
-    if (count != timeouts_at_r) begin
-      problems.push_back($sformatf("timeout_bound_held_queue: port %0d counts %0d completion timeouts, expected %0d", r,
-                                         count, timeouts_at_r));
+    if (count != 0) begin
+      problems.push_back($sformatf("timeout_bound_held_queue: port %0d counts %0d completion timeouts, expected 0", r,
+                                         count));
     end
     if (with_peer) begin
       read_err_count(p, ErrCplTimeout, count);
@@ -282,9 +241,9 @@ task automatic test_timeout_bound_held_queue();
                                          count, HeldQueueCpuReads));
     end
     read_err_count(q, ErrUnexpCpl, count);
-    if (count != unexpected_at_q) begin
-      problems.push_back($sformatf("timeout_bound_held_queue: port %0d counts %0d unexpected completions, expected %0d",
-                                         q, count, unexpected_at_q));
+    if (count != 0) begin
+      problems.push_back($sformatf("timeout_bound_held_queue: port %0d counts %0d unexpected completions, expected 0",
+                                         q, count));
     end
   end
   // Every case above is printed before the first failure ends the run
