@@ -95,14 +95,16 @@ task automatic quar_end_batch(int unsigned requester, int unsigned target, bit h
       ends[k] = 0;
       continue;
     end
-    // The abort leaves after the tick at which the timeout fires, and the
-    // test takes the latest tick before it as that tick
+    // The abort leaves after the tick at which the read expires, and the test
+    // takes the latest tick before it as that tick. The read is closed after
+    // that tick and before the abort, so its quarantine ends at the first tick
+    // one timeout period and one tick after it.
     closed = quar_end_tick_before(abort_at[k]);
     if (closed < first[k].cycle + limit) begin
       cal_scoreboard_pkg::fail($sformatf("quarantine_end: tag 0x%02h closed at tick %0d, before %0d", ref_tag(first[k].hdr),
                                          closed, first[k].cycle + limit));
     end
-    ends[k] = closed + longint'(QuarEndTicks) * TickCycles;
+    ends[k] = closed + longint'(QuarEndTicks + 1) * TickCycles;
     $display("quarantine_end: tag 0x%02h read at %0d, abort at %0d, closed at tick %0d, quarantine ends at %0d",
              ref_tag(first[k].hdr), first[k].cycle, abort_at[k], closed, ends[k]);
 
