@@ -16,7 +16,8 @@ R6-14 to R6-16 by reading the RTL, R6-14 and R6-16 confirmed by a probe
 simulation before the fix, R6-17 by ``test_stuck_credits``, and R6-18
 by reading the RTL, confirmed by its unit-test phase before the fix.
 R7-1 to R7-12 were found at the ports of release 1.3 and by reading its RTL
-and constraints, each shown by a case at the ports or in the source.
+and constraints, each shown by a case at the ports or in the source, and
+R7-13 to R7-15 at the ports and in synthesis after their mends.
 The table keeps the failing case, its severity, the fix and the test or run
 that covers it.
 
@@ -1026,6 +1027,36 @@ Faults at the ports after release 1.3
      - medium
      - None. Paths between units are timed only by synthesis, listed as a
        known issue.
+     - ``make synth``
+   * - R7-13
+     - A peer read that timed out was not counted as ``ErrCplTimeout``
+       when its requester was flushed before its Completer Abort was
+       taken: three such reads read one in ``ERR_COUNT``.
+     - medium
+     - A closure with an error keeps its slot at the requester's flush,
+       and its error is reported without a completion, as R errors were.
+     - ``test_peer_timeout_flush_count``; ``tb_drd``
+   * - R7-14
+     - A completion that reached the port before its request expired lost
+       to the timeout, when the request's first beat had moved just before
+       a tick or when the completion waited in the receive queue, because
+       the expiry was decided against the completion's arrival at the
+       slot.
+     - high
+     - Each port's receive unit keeps a fence per recent tick. A request
+       that expired is answered as timed out only once the completions
+       that its port received by the expiry cycle have left the receive
+       queue, or two ticks after the expiry at the latest.
+     - ``test_cpl_timeout_port_arrival``,
+       ``test_peer_timeout_port_arrival``,
+       ``test_peer_timeout_queued_cpl``, ``test_cpl_timeout_queued_cpl``,
+       ``test_timeout_bound_held_queue``; ``tb_rx``, ``tb_drd``, ``tb_outb``
+   * - R7-15
+     - The large build missed 360 MHz by 136.6 ps in synthesis, in the read
+       park's next pick, the receive unit's data credit count and the read
+       slot table's check stage.
+     - medium
+     - The paths are split in the RTL.
      - ``make synth``
 
 PTM root

@@ -200,12 +200,14 @@ the slot closes with a Completer Abort for the request's full byte count and
 lower address on ``syn_o``, no data is pushed, and ``ErrAxiR`` is reported
 for the requester port on ``err_o``.
 
-Every read with an R error is reported once as ``ErrAxiR``, also when its
+Every read with an R error is reported once as ``ErrAxiR``, and every
+peer read answered as timed out once as ``ErrCplTimeout``, also when its
 requester is flushed. A read whose requester was flushed while its beats
 were under way gets no completion, but if any beat was in error its slot
 goes to the Syn state with ``drop`` set when the last beat lands. A closure
-that waits in the Syn state with ``ErrAxiR`` when its requester is flushed
-stays there and gets ``drop`` set too. Such a closure is never offered on
+with an error that waits in the Closing or Syn state when its requester is
+flushed goes to or stays in the Syn state and gets ``drop`` set too. A read
+that waits for its fence at the flush closes without a report. Such a closure is never offered on
 ``syn_o`` (see Synthesized completions) and is only reported.
 
 Peer slots
@@ -222,11 +224,15 @@ target, and it is taken again when the request moves on the target's link
 (see Requests at the target), so the timeout runs from the send.
 
 A completion arriving from port q is registered from ``peer_chk_i[q]`` and
-matched in the slot update stage against the open peer slots of its
-requester port. It is accepted when requester ID and tag match and the
-slot's target is q. The answer appears on ``peer_rsp_o[q]`` two cycles after
-the handshake, in order, and names the slot and its allocation count
-(``peer_ref_t``). ``peer_chk_ready_o`` is always high.
+matched in the next cycle against the open peer slots of its requester
+port. It is accepted when requester ID and tag match and the slot's target
+is q. The match (slot, allocation count, new remaining count and lower
+address) is registered and applied in the slot update stage one cycle
+later, only if the slot still holds the same open read and neither port is
+being flushed, so the match never feeds the slot table directly. The
+answer appears on ``peer_rsp_o[q]`` three cycles after the handshake, in
+order, and names the slot and its allocation count (``peer_ref_t``).
+``peer_chk_ready_o`` is always high.
 
 * The bytes carried by a completion are its length in dwords times four,
   less the lower address bits [1:0]. The slot's remaining count and lower
@@ -237,9 +243,14 @@ the handshake, in order, and names the slot and its allocation count
   wrong tag, a slot already closed, or a port being flushed).
 
 A slot is closed only in the slot update stage, by the first of the last
-real completion, a synthesized completion or the timeout. A completion
-accepted in the cycle of expiry wins, and the expiry closes the slot in the
-next cycle if bytes are still owed.
+real completion, a synthesized completion or the timeout. A read whose
+request was sent stays open after its expiry tick until its target's
+completion fence for that tick is done (``cpl_fence_i``, done[0] until the
+next tick and done[1] until the one after), and closes at the second tick
+after the expiry without it. A two-bit tick count per slot selects the
+fence entry. Completions are still accepted while the read waits, and
+one that carries the last bytes frees the slot. A request withdrawn before
+it was sent, or dropped unsent, closes without waiting.
 
 * Timeout, or the wait bound of a request not yet sent: Completer Abort for
   the bytes not yet sent, ``ErrCplTimeout``.
@@ -452,8 +463,8 @@ first), and the slot is freed when ``cal_err`` takes the offer. The error
 report for that closure, if any, is given on ``err_o`` in the next cycle.
 A closure with ``drop`` set is picked in the same way but loaded quietly:
 ``syn_valid_o`` stays low, it counts as taken in the cycle after it is
-picked, its slot is freed and its ``ErrAxiR`` is given on ``err_o`` in the
-next cycle. Because every report goes through this one register, at most
+picked, its slot is freed and its error is given on ``err_o`` in the next
+cycle. Because every report goes through this one register, at most
 one report a cycle leaves the unit, and each waits in its own slot until
 then, so none is lost however many reads fail together.
 
@@ -462,7 +473,7 @@ last until that port is contained if its partner grants no completion
 credits. An offer refused for 4 cycles therefore makes way for another
 waiting closure, and the refused one is offered again later. An offer whose
 requester is flushed is withdrawn, because the flush frees its slot or,
-for an R error, marks it to be reported quietly. An offer taken in the cycle
+for a closure with an error, marks it to be reported quietly. An offer taken in the cycle
 of its requester's flush frees its slot and is reported. These are the only
 cases in which an offer on ``syn_o`` changes before it is taken (assertion
 ``syn_stable``).

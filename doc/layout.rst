@@ -2947,6 +2947,87 @@ removal at BC in ``cal_route``.
 ``0c10fd7``, and ``cal_drd`` meets BC hold by 8.4 ps, under the 10 ps margin
 of hold repair. Their worst paths were not read.
 
+Timeouts against the port on commit ``070f42b``
+-----------------------------------------------
+
+Commit ``070f42b`` adds the completion fence of the receive unit
+(``cal_rx_fence``), the fence waits of the read slots and CPU tags, the
+count of CPU completions between the ingress push engine and the CPU path
+(``cal_order_ingress``), the timeout reports at a requester's flush and the
+registered peer completion match of ``cal_drd``, and the timing mends of
+the read park and the receive credit counts. The four units whose RTL
+changed were laid out again with their proofs, with ``make -j4
+pnr-check-rx pnr-check-drd pnr-check-outb pnr-check-order_ingress
+PNR_CORES=2 SYNTH_THREADS=2``, on a machine that tests loaded to about 10
+on eight cores. Each met setup and hold at both corners in its first run,
+routed every net with no router violation, and was proved equal to its RTL.
+The other units keep their layouts of ``12dc1cb`` and ``8f1fbaf``, because
+their RTL is unchanged (the ordering unit's top module ``cal_order`` only
+passes the new count through and is not laid out on its own).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Target
+   * - ``cal_rx``, whole, at reduced sizes
+     - 34,085
+     - 53,423
+     - +523.4
+     - +51.1
+     - +1,120.5
+     - +12.4
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-rx``
+   * - ``cal_order_ingress``, port 0
+     - 19,813
+     - 32,304
+     - +128.5
+     - +24.0
+     - +917.7
+     - +15.4
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-order_ingress``
+   * - ``cal_drd``, whole, at reduced sizes
+     - 38,937
+     - 67,909
+     - +164.8
+     - +45.1
+     - +996.1
+     - +6.1
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-drd``
+   * - ``cal_outb``, whole, at reduced sizes
+     - 73,258
+     - 126,332
+     - +92.9
+     - +33.4
+     - +943.8
+     - +10.9
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-outb``
+
+``cal_drd`` meets BC hold by 6.1 ps, under the 10 ps margin of hold repair,
+and ``cal_outb`` meets WC setup by 92.9 ps. Their worst paths were not
+read. No ECO or metal change was used, so no such script is kept.
+
 Known issues
 ------------
 
@@ -2977,7 +3058,7 @@ Known issues
   holds its payload RAMs as four ``fakeregfile_64x64`` each, so it does
   not cover the build's posted payload RAM of eight ``fakeregfile_128x64``.
   Only port 0 of ``cal_rx`` is laid out.
-* On commit ``12dc1cb`` the whole ``cal_drd`` meets hold at BC by 8.4 ps,
+* On commit ``070f42b`` the whole ``cal_drd`` meets hold at BC by 6.1 ps,
   below the 10 ps margin of hold repair.
 * The units are laid out apart. Paths between units are timed only against
   the port budgets above, and no layout of ``cal_top`` exists.

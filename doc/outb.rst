@@ -326,12 +326,20 @@ waits and has not been withdrawn.
   While the port is not normal its queue is flushed, so every slot counts
   its request as gone.
 
-A completion whose first beat is taken in the expiry cycle, or in any
-earlier cycle, wins: it completes the request normally and no timeout is
-reported. One whose first beat comes a cycle after the expiry finds the
-slot already answered with SLVERR and its tag value quarantined, so it is
-dropped as unexpected. A multi-beat completion in progress delays the
-expiry until its last beat.
+A sent request is not answered at its expiry cycle. It waits in its slot
+until its port's completion fence for the expiry tick is done
+(``cpl_fence_i``, done[0] until the next tick pulse and done[1] until the
+one after) while no CPU completion of the port is between the receive
+queue and ``cal_outb_cpl`` (``cpl_wait_i`` from the ingress side of
+``cal_order``, a count of completions given to its push engine whose first
+beat has not been taken). At the second tick pulse after the expiry it is
+answered without them. A two-bit tick count per slot selects the fence
+entry. A completion whose first beat is taken while the slot waits wins:
+it completes the request normally and no timeout is reported. One whose
+first beat comes after the answer finds the tag value quarantined, so it
+is dropped as unexpected. A multi-beat completion in progress delays the
+answer until its last beat. A request withdrawn before it was sent is
+answered without waiting.
 
 Error reports
 -------------

@@ -431,6 +431,21 @@ we checked:
   a stale mark that it gets while parked is not read, and the egress side
   drops it if its requester has left normal.
 
+Completion fence
+----------------
+
+``cal_rx_fence`` keeps one entry per recent tick for the timeouts of the
+read slots and the CPU tags (``cpl_fence_o``, done[0] for the newest tick).
+An entry is made at each tick pulse and covers every TLP whose first beat
+is on the link in the cycle after the pulse (the expiry cycle) or earlier.
+Its mark is the commit count sampled ``RxCommitLatency`` cycles after the
+first cycle from the expiry cycle on that ends with no TLP open, so it
+counts every covered completion that committed. A link down or a port
+leaving normal ends an open TLP at once. An entry is done once the oldest
+index has reached its mark, and stays done until it is dropped at the
+second tick after its own. Over an empty queue done[0] rises three cycles
+after the expiry cycle.
+
 Completions for a port that left normal
 ---------------------------------------
 

@@ -556,6 +556,66 @@ channels' new head registers into the read slot table, from +196.5 ps. In
 the small build every other listed path has +314 ps or more. The small
 build's netlist passed ``make gatesim`` (smoke and reset tests).
 
+Timeouts against the port and the large build's paths, commit ``070f42b``
+--------------------------------------------------------------------------
+
+Commit ``070f42b`` adds the completion fence of the receive unit and the
+waits of the read slots and CPU tags on it, reports peer read timeouts at a
+requester's flush, and mends the three groups of failing paths of
+``12dc1cb`` in the RTL:
+
+* the read park's next pick (``u_park.ptr_q`` to ``u_park.pick_q``) now
+  takes the lowest ready entry at or after the pointer, else the lowest
+  one, from two parallel searches, so the pointer only masks the
+  candidates;
+* the receive unit's free credit counts add the credits of the return
+  register instead of those released in the same cycle, so the late pops
+  end at that register;
+* ``cal_drd`` registers the match of a peer completion and applies it to
+  the slot table one cycle later, after a check that the slot still holds
+  the same open read. The answer to the ordering unit comes one cycle
+  later.
+
+``make synth SYN_DIR=... SYNTH_THREADS=3`` ran both builds, large first, on
+a machine loaded to 8 to 11 by tests and layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (commit)
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Worst setup slack
+     - Failing endpoints
+     - Worst recovery slack
+     - Make target
+   * - Large (``070f42b``)
+     - 2,748,088
+     - 524,560
+     - 502,804
+     - +146.2 ps
+     - 0
+     - +2,308.5 ps
+     - ``make synth BUILDS=large``
+   * - Small (``070f42b``)
+     - 545,999
+     - 126,008
+     - 107,315
+     - +285.7 ps
+     - 0
+     - +2,422.5 ps
+     - ``make synth BUILDS=small``
+
+Both builds meet the clock. The large build's worst paths now run from the
+egress side's sequence register into its queue counts and the transmit
+unit's command registers (+146.2 ps to +232 ps). The three groups of
+``12dc1cb`` and the new apply stage of ``cal_drd`` are not among the
+200 worst endpoints of the path report, whose last has +256.2 ps. The small build's worst path runs from the CPU read
+register into the read queues of ``cal_outb``. The estimates of the layout
+give +410 ps (large) and +481 ps (small). The small build's netlist passed
+``make gatesim`` (smoke and reset tests).
+
 Port faults mended after release 1.3, commit ``12dc1cb``
 ---------------------------------------------------------
 

@@ -597,8 +597,9 @@ Tests
        reads leave at whole ticks after it. Each gets one completion whose
        beat is placed from four cycles before the calibrated expiry to four
        after.
-     - One R beat per read, data up to the expiry cycle and SLVERR after
-       it. Timeouts counted equal SLVERR answers plus the calibration read,
+     - One R beat per read, data for every completion placed by the expiry
+       cycle (the cycle after the last tick at or before the calibrated
+       estimate), data up to one placement and SLVERR after it. Timeouts counted equal SLVERR answers plus the calibration read,
        and each late completion is counted as unexpected. The log holds the
        calibration read's header.
      - Completion timeout
@@ -1186,6 +1187,58 @@ Tests
        counter moves.
      -
 
+   * - ``test_peer_timeout_flush_count``
+     - Both builds, CPL_TIMEOUT of 200 ticks. Port 0's partner returns no
+       completion credits after its initial grant. Three one-dword peer
+       reads of port 0 to port 1, which port 1's device never answers, then
+       unsupported reads of port 0 every 10 cycles until ``SYN_FULL``
+       counts. Port 0's link goes down 1,000 cycles after the last read's
+       latest timeout, with the link down trigger disabled, and comes back.
+     - ``ERR_COUNT`` of ``ErrCplTimeout`` on port 0 reads 3, no Completer
+       Abort is sent, and port 0 drains and returns to normal.
+     -
+   * - ``test_cpl_timeout_port_arrival``
+     - Both builds, CPL_TIMEOUT of 200 ticks. One-dword MMIO reads whose
+       MemRd leaves at every tick phase (the 16 phases around the tick in
+       the small build), each answered by one CplD that starts 17,999 or
+       18,000 cycles after the MemRd's first beat.
+     - OKAY with the device's data for every read, no timeout and no
+       unexpected completion logged.
+     -
+   * - ``test_peer_timeout_port_arrival``
+     - Both builds, CPL_TIMEOUT of 200 ticks. 90 one-dword peer reads to
+       port 1, one every 97 cycles, so that they leave port 1's link at
+       every tick phase, each answered by one CplD that starts 17,999
+       cycles after the read's first beat on port 1's link.
+     - Every read gets its data at its requester, no Completer Abort and
+       nothing logged.
+     -
+   * - ``test_peer_timeout_queued_cpl``
+     - Both builds, CPL_TIMEOUT of 200 ticks. 100 one-dword peer reads to
+       one port, 3 to 9 cycles apart, each answered 17,999 cycles after its
+       first beat on the target's link.
+     - Every read whose completion arrived by its expiry cycle and left the
+       target's queue within two ticks of it gets its data. The largest
+       time from a completion's arrival to its first beat at the requester
+       is printed.
+     -
+   * - ``test_cpl_timeout_queued_cpl``
+     - Both builds, CPL_TIMEOUT of 200 ticks. MMIO reads whose CplD starts
+       17,999 cycles after the MemRd, one beat behind a posted write of the
+       same device whose B the memory model delays past the expiry tick.
+     - OKAY with the device's data for every read.
+     -
+   * - ``test_timeout_bound_held_queue``
+     - Both builds, CPL_TIMEOUT of 200 ticks. A port withholds completion
+       credits, with its stall trigger disabled, while its peer read's
+       completion waits at the target. Peer reads of another port (large
+       build) and MMIO reads to the same target are never answered.
+     - Each unanswered read gets its Completer Abort or SLVERR 18,000 to
+       18,360 cycles after its first beat on the target's link. The held
+       completion, checked before its read expired, reaches its requester
+       with its data once credits return, and no unexpected completion is
+       logged.
+     -
 PTM model
 ---------
 
