@@ -111,6 +111,40 @@ R7-10 in ``design_review.rst``). Its checks:
        drops and lists in the README. On ``53e52f5``: 428 passed, 0 failed,
        in 1,613 s on 8 cores, with 83 of 83 cover points hit
 
+Commit ``070f42b`` mends R7-13 to R7-15. Its checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Commit
+     - Outcome
+   * - Synthesis of both builds at 360 MHz, recovery timed
+     - ``make synth BUILDS=large``, ``BUILDS=small``
+     - ``070f42b``
+     - Large met by +146.2 ps, small by +285.7 ps, recovery met in both
+       (``synthesis.rst``)
+   * - Netlist tests of the small build
+     - ``make gatesim``
+     - ``070f42b``
+     - Smoke and reset tests passed
+   * - Layout and proof of the four units whose RTL changed
+     - ``make pnr-check-<unit>``
+     - ``070f42b``
+     - Every unit routed with no router violation, met setup and hold at
+       WC and BC and was proved equal to its RTL (``layout.rst``).
+       ``make pnr-report`` was not run, because the other units were not
+       laid out again in the same folder
+   * - Completion timeout at 200 ticks (18,000 cycles), SLVERR after the
+       MemRd, reads at four tick phases on the first and last port
+     - ``make test`` (``test_cpl_timeout_range``, Verilator, seed 1)
+     - ``070f42b``
+     - 18,013 to 18,076 cycles small, 18,025 to 18,088 large, and 90,020
+       to 90,079 at 1,000 ticks in both builds. The answer now waits for
+       the completion fence, three cycles after the expiry cycle over an
+       empty queue
+
 In the CI run of ``2735f81`` the tests of the figures below printed the
 same figures as on ``8ac863b`` in both builds (timeouts, link disable, the
 contained port's URs, SLVERRs and drain, throughput, latency and the PTM
