@@ -216,9 +216,10 @@ class Runner:
             if not words:
                 continue
             test, build, seed = words[0], words[1], int(words[2])
-            # "known" marks a listed known issue; "known-verilator" one seen in Verilator only
+            # "known" marks a listed known issue; "known-verilator" and "known-alt" one
+            # seen in that simulator only
             mark = words[3] if len(words) > 3 else ""
-            known = mark == "known" or (mark == "known-verilator" and self.args.sim == "verilator")
+            known = mark == "known" or (mark == "known-%s" % self.args.sim)
             files = ["-f", "rtl/cal_%s.f" % build, "-f", "rtl/macros.f", "-f", "dv/tb/files.f"]
             params = ["-GBuild=%s" % BUILD_DEFINE[build]]
             jobs.append(("top/%s/%s" % (build, test), files, "tb_top", params, [seed],
