@@ -144,6 +144,14 @@ Commit ``070f42b`` mends R7-13 to R7-15. Its checks:
        to 90,079 at 1,000 ticks in both builds. The answer now waits for
        the completion fence, three cycles after the expiry cycle over an
        empty queue
+   * - CI
+     - ``bash .ci/run``
+     - ``a5ae08f`` on 8 cores
+     - 445 passed and 1 failed in 2,171 s, the failure
+       ``test_peer_timeout_queued_cpl`` of the small build in the second
+       simulator, which ``a542a6f`` lists as a known issue of that
+       simulator. Coverage 99.41% of lines and 97.91% of branch arms, 87 of
+       87 cover points
 
 In the CI run of ``2735f81`` the tests of the figures below printed the
 same figures as on ``8ac863b`` in both builds (timeouts, link disable, the
