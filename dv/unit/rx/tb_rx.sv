@@ -1122,21 +1122,26 @@ module tb_rx;
     cpl_ooo = 1'b1;
   endtask
 
-  // The pass mask keeps the ports held so far until every completion has left,
-  // because a head that passed their completions may still pop.
-  task automatic end_cpl_ooo(string where);
-    int waited;
-    cpl_mask_percent = 0;
-    cpl_hold_mask = '0;
-    cpl_ooo_percent = 100;
+  // Waits until every expected completion has left and the issue side is idle
+  task automatic wait_cpls_left(string where, int unsigned limit);
+    int unsigned waited;
     waited = 0;
     while (expected[ClassCpl].size() != 0 || issue_busy[ClassCpl]) begin
       @(negedge clk);
       waited++;
-      if (waited > 20000) begin
+      if (waited > limit) begin
         fail($sformatf("%s: %0d completions did not leave", where, expected[ClassCpl].size()));
       end
     end
+  endtask
+
+  // The pass mask keeps the ports held so far until every completion has left,
+  // because a head that passed their completions may still pop.
+  task automatic end_cpl_ooo(string where);
+    cpl_mask_percent = 0;
+    cpl_hold_mask = '0;
+    cpl_ooo_percent = 100;
+    wait_cpls_left(where, 20000);
     cpl_ooo = 1'b0;
     cpl_pass_mask = '0;
     cpl_mask_mode = 1'b0;
@@ -2838,7 +2843,6 @@ module tb_rx;
     begin_guard_check();
     cpl_mask_ports = PeerPorts;
     for (int round = 0; round < 2; round++) begin
-      int waited;
       if (beats_free() != RxCplBeats || u_rx.u_cpl_beats.empty_q) begin
         fail($sformatf("fill %0d: %0d payload beats free before, empty %0d", round, beats_free(),
                        u_rx.u_cpl_beats.empty_q));
@@ -2869,14 +2873,7 @@ module tb_rx;
           send_ooo_cpl(pick_requester(), dwords);
         end
       end
-      waited = 0;
-      while (expected[ClassCpl].size() != 0 || issue_busy[ClassCpl]) begin
-        @(negedge clk);
-        waited++;
-        if (waited > 20000) begin
-          fail($sformatf("%0d completions did not leave the full queue", expected[ClassCpl].size()));
-        end
-      end
+      wait_cpls_left("full queue", 20000);
       cpl_mask_percent = 0;
       cpl_hold_mask = '0;
       cpl_pass_mask = '0;
@@ -3504,16 +3501,8 @@ module tb_rx;
 
   // Serves every queued completion, then withholds the pops again
   task automatic fence_release(string where);
-    int waited;
     cpl_ooo_percent = 100;
-    waited = 0;
-    while (expected[ClassCpl].size() != 0 || issue_busy[ClassCpl]) begin
-      @(negedge clk);
-      waited++;
-      if (waited > 5000) begin
-        fail($sformatf("%s: %0d completions did not leave", where, expected[ClassCpl].size()));
-      end
-    end
+    wait_cpls_left(where, 5000);
     cpl_ooo_percent = 0;
     repeat (8) @(negedge clk);
   endtask
