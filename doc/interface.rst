@@ -687,8 +687,8 @@ closed. At a flush of its requester or its target, C is the first cycle in
 which that port is not normal (the first cycle with ``link_disable_o``
 high, or the cycle after the first cycle with ``link_up_i`` low). At a
 timeout, C is the cycle in which the read is answered as timed out, which
-is the cycle after its expiry tick or a later one up to the second tick
-after it ("Timeouts and timestamps"). The quarantine ends at the first tick in cycle
+is the cycle after its expiry tick or a later one ("Timeouts and
+timestamps"). The quarantine ends at the first tick in cycle
 C + 90 x ``CPL_TIMEOUT`` or later, which is that cycle itself when C is a
 tick. A completion was received before the quarantine ended when its last
 beat is on the target's ``link_rx_i`` in the cycle of that tick or earlier.
@@ -827,22 +827,26 @@ that is more than the programmed time and at most the programmed time plus
 0.5 us after that cycle. Its port's expiry cycle is the cycle after that
 tick.
 
-A completion whose first beat is on ``link_rx_i`` of the request's port in
-or before the expiry cycle completes its request if it is checked against
-the request no later than the second tick after the expiry. A peer
-completion is checked when it reaches the head of the port's receive
-queue, and a CPU completion when its first beat reaches the CPU path, so
-a completion can wait behind posted writes, behind other completions and
-behind TLPs for a port whose partner withholds credits. A peer completion
-that has been checked completes its read however long it then waits for
-its requester's credits. A request that has expired is answered as timed
-out once every completion that its port received by the expiry cycle has
-left the port's receive queue without completing it, and at the second
-tick after the expiry at the latest, so every timeout is answered within
-1 us of the programmed time. A completion of the request that the port
-receives after the expiry cycle completes the request if it is checked
-before that answer, and is dropped as unexpected otherwise. Which of the
-two happens is not specified.
+A completion is received by a port when its first beat is on the port's
+``link_rx_i`` and it passes the receive checks, so that it is queued. A
+completion of the request that its port receives in or before the expiry
+cycle completes its request, however long it then waits in the block (behind
+posted writes of its port and their B responses, behind other completions,
+or behind TLPs for a port whose partner withholds credits). A request for
+which its port has received no completion by the expiry cycle is answered
+as timed out by the second tick after the expiry, so within 1 us of the
+programmed time. A completion of the request that the port receives after
+the expiry cycle completes the request if it is checked before that answer,
+and is dropped as unexpected otherwise. Which of the two happens is not
+specified.
+
+A peer read whose completions received by the expiry cycle carry only part
+of its bytes gets those completions, and then one Completer Abort for the
+bytes still owed. The Completer Abort follows the last of them, once each
+has been checked (at the head of the port's receive queue). A 128-byte piece
+of a CPU read is one request, so a piece with only part of its data
+received by the expiry cycle is answered as timed out once that part has
+reached the CPU path.
 
 Until the port starts to send it, the same period bounds the request's
 wait, from its tag grant for a CPU request (a few cycles after its AR or AW
@@ -1228,8 +1232,7 @@ Requests that meet
      - Ignored.
    * - A completion and its timeout in the same cycle
      - The completion wins, and so does every completion that the port
-       received by the expiry cycle and that is checked within two ticks
-       of the expiry.
+       received by the expiry cycle, however long it waits in the block.
    * - Containment of q while a peer read to q is split
      - The read's requester gets one UR completion for the bytes not yet
        sent, and nothing after it.
@@ -1421,10 +1424,11 @@ answered at once without a tag (SLVERR, with all-ones data for reads).
 When a 128-byte piece of a CPU read times out, its beats return SLVERR
 with all-ones data, and the other beats of a longer read carry their data.
 The piece's tag value is quarantined for one more timeout period while its
-slot is reused with a fresh value. A completion that starts in the expiry
-cycle or earlier completes its request normally, as "Timeouts and
-timestamps" states, and so can one that starts later while the piece still
-waits to be answered. Otherwise a completion after the expiry is unexpected.
+slot is reused with a fresh value. A completion that the port receives in
+the expiry cycle or earlier completes the piece normally however long it
+waits in the block, as "Timeouts and timestamps" states, and so can one
+received later while the piece still waits to be answered. Otherwise a
+completion after the expiry is unexpected.
 
 Completion errors of CPU requests are logged on the port of the request and
 counted:
