@@ -188,7 +188,6 @@ module cal_top
   logic          [NumPorts-1:0]                              cpu_cpl_valid;
   logic          [NumPorts-1:0]                              cpu_cpl_ready;
   egr_beat_t     [NumPorts-1:0]                              cpu_cpl;
-  logic          [NumPorts-1:0]                              cpu_cpl_wait;
   logic                                                      outb_push_valid;
   logic                                                      outb_push_ready;
   logic                                                      outb_push_full;
@@ -226,6 +225,7 @@ module cal_top
   logic          [NumPorts-1:0]                              rx_busy;
   rx_cpl_count_t [NumPorts-1:0]                              rx_cpl_count;
   rx_cpl_fence_t [NumPorts-1:0]                              rx_cpl_fence;
+  rx_cpl_note_t  [NumPorts-1:0]                              rx_cpl_note;
   logic          [NumPorts-1:0][               MaxPorts-1:0] route_busy_to;
   logic          [NumPorts-1:0][               MaxPorts-1:0] route_take_to;
   logic          [NumPorts-1:0]                              route_take;
@@ -302,6 +302,7 @@ module cal_top
         .cpl_count_o     (rx_cpl_count[port]),
         .tick_i          (tick_250ns),
         .cpl_fence_o     (rx_cpl_fence[port]),
+        .cpl_note_o      (rx_cpl_note[port]),
         .cpl_hold_ports_i(rx_cpl_hold_ports[port]),
         .cpl_pass_ports_i(rx_cpl_pass_ports[port]),
         .cpl_head_keep_i (rx_cpl_keep[port]),
@@ -440,7 +441,6 @@ module cal_top
       .cpu_cpl_valid_o    (cpu_cpl_valid),
       .cpu_cpl_ready_i    (cpu_cpl_ready),
       .cpu_cpl_o          (cpu_cpl),
-      .cpu_cpl_wait_o     (cpu_cpl_wait),
       .err_o              (order_err),
       .syn_valid_o        (order_syn_valid),
       .syn_ready_i        (order_syn_ready),
@@ -547,6 +547,7 @@ module cal_top
       .np_report_i     (tx_np),
       .cpl_count_i     (rx_cpl_count),
       .cpl_fence_i     (rx_cpl_fence),
+      .cpl_note_i      (rx_cpl_note),
       .mem_arvalid_o   (mem_arvalid_o),
       .mem_arready_i   (mem_arready_i),
       .mem_arid_o      (mem_arid_o),
@@ -602,7 +603,7 @@ module cal_top
       .cpl_ready_o  (cpu_cpl_ready),
       .cpl_i        (cpu_cpl),
       .cpl_fence_i  (rx_cpl_fence),
-      .cpl_wait_i   (cpu_cpl_wait),
+      .cpl_note_i   (rx_cpl_note),
       .tx_np_i      (tx_np),
       .tx_live_o    (outb_live),
       .cfgbus_req_o (cfgbus_req),

@@ -36,6 +36,9 @@ module cal_drd
     input  np_report_t    [   NumPorts-1:0]                 np_report_i,       // by target
     input  rx_cpl_count_t [   NumPorts-1:0]                 cpl_count_i,
     input  rx_cpl_fence_t [   NumPorts-1:0]                 cpl_fence_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  rx_cpl_note_t  [   NumPorts-1:0]                 cpl_note_i,
+    // verilator lint_on UNUSEDSIGNAL
     output logic          [NumChannels-1:0]                 mem_arvalid_o,
     input  logic          [NumChannels-1:0]                 mem_arready_i,
     output logic          [NumChannels-1:0][MemIdWidth-1:0] mem_arid_o,

@@ -47,7 +47,6 @@ module cal_order
     output logic [NumPorts-1:0] cpu_cpl_valid_o,
     input logic [NumPorts-1:0] cpu_cpl_ready_i,
     output egr_beat_t [NumPorts-1:0] cpu_cpl_o,
-    output logic [NumPorts-1:0] cpu_cpl_wait_o,  // a CPU completion left the queue, start not taken
     output err_report_t [NumPorts-1:0] err_o,
     output logic [NumPorts-1:0] syn_valid_o,
     input logic [NumPorts-1:0] syn_ready_i,
@@ -146,7 +145,6 @@ module cal_order
         .cpu_cpl_valid_o (cpu_cpl_valid_o[p]),
         .cpu_cpl_ready_i (cpu_cpl_ready_i[p]),
         .cpu_cpl_o       (cpu_cpl_o[p]),
-        .cpu_cpl_wait_o  (cpu_cpl_wait_o[p]),
         .push_valid_o    (ing_push_valid[p]),
         .push_ready_i    (ing_push_ready[p]),
         .push_full_i     (ing_push_full[p]),

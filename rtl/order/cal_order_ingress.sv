@@ -64,7 +64,6 @@ module cal_order_ingress
     output logic      cpu_cpl_valid_o,
     input  logic      cpu_cpl_ready_i,
     output egr_beat_t cpu_cpl_o,
-    output logic      cpu_cpl_wait_o,   // a CPU completion left the queue, start beat not taken
     output logic      push_valid_o,
     input  logic      push_ready_i,
     input  logic      push_full_i,      // the offered start beat does not fit its queue
@@ -312,32 +311,6 @@ module cal_order_ingress
       .cpu_ready_i  (cpu_cpl_ready_i),
       .cpu_o        (cpu_cpl_o)
   );
-
-  // CPU COMPLETIONS IN FLIGHT
-  // Count the CPU completions given to the engine whose start beat the CPU path has not
-  // taken. Such a beat can wait in the output queue behind beats for a full egress queue,
-  // and the CPU path holds its timeouts for it. At most one command waits for its first
-  // step, one step is registered and OutDepth beats are queued.
-  localparam int unsigned CpuStartMax = 5;
-  localparam int unsigned CpuStartWidth = $clog2(CpuStartMax + 1);
-
-  logic [CpuStartWidth-1:0] cpu_starts_q;
-  logic cpu_start_grant;
-  logic cpu_start_taken;
-
-  assign cpu_start_grant = engine_grant[ClsCpl] && engine_cpu;
-  assign cpu_start_taken = cpu_cpl_valid_o && cpu_cpl_ready_i && cpu_cpl_o.sop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cpu_starts_q <= '0;
-    end else begin
-      cpu_starts_q <= cpu_starts_q + CpuStartWidth'(cpu_start_grant) -
-          CpuStartWidth'(cpu_start_taken);
-    end
-  end
-
-  assign cpu_cpl_wait_o = (cpu_starts_q != '0);
 
   // A peer completion whose queue has no room is handed back while a posted or
   // non-posted TLP waits for the engine, a completion for another place waits
@@ -899,8 +872,6 @@ module cal_order_ingress
   `CAL_ASSERT(ingress_pop_valid, (pop_o & ~head_valid_i) == '0)
   `CAL_ASSERT(ingress_one_issue, $onehot0({host_load, msi_load, engine_grant[ClsP]}))
   `CAL_ASSERT(ingress_engine_onehot, $onehot0(engine_grant))
-  `CAL_ASSERT(ingress_cpu_start_counted, cpu_start_taken |-> (cpu_starts_q != '0))
-  `CAL_ASSERT(ingress_cpu_start_bound, 32'(cpu_starts_q) <= CpuStartMax)
   `CAL_ASSERT(ingress_np_clear_held, head_valid_i[ClsNp] && np_stamp_ok && !np_pop |=> np_stamp_ok)
 
   // A peer write routed while its target was not normal leaves at once, unlogged

@@ -44,7 +44,9 @@ module cal_outb
     output logic          [  NumPorts-1:0]               cpl_ready_o,
     input  egr_beat_t     [  NumPorts-1:0]               cpl_i,
     input  rx_cpl_fence_t [  NumPorts-1:0]               cpl_fence_i,
-    input  logic          [  NumPorts-1:0]               cpl_wait_i,
+    // verilator lint_off UNUSEDSIGNAL
+    input  rx_cpl_note_t  [  NumPorts-1:0]               cpl_note_i,
+    // verilator lint_on UNUSEDSIGNAL
     input  np_report_t    [  NumPorts-1:0]               tx_np_i,
     output logic          [  NumPorts-1:0][NumSlots-1:0] tx_live_o,
     output cfgbus_req_t                                  cfgbus_req_o,
@@ -105,16 +107,11 @@ module cal_outb
   end
 
   // COMPLETION FENCES
-  // A fence is done once the port's completions have left its receive queue, but a CPU
-  // completion can then wait in the ingress push engine behind beats for a full egress
-  // queue. So a fence counts only while no CPU completion of the port is on its way here.
-  // The receive unit must present its fence from registers, as the wait count is, so that
-  // both cover the pops and grants up to the cycle before.
   logic [NumPorts-1:0][CplFenceTicks-1:0] fence_done;
 
   always_comb begin
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      fence_done[p] = cpl_wait_i[p] ? '0 : cpl_fence_i[p].done;
+      fence_done[p] = cpl_fence_i[p].done;
     end
   end
 
@@ -524,18 +521,5 @@ module cal_outb
   `CAL_ASSERT(outb_cfgbus_one_source, !(wr_cfg_grant && rd_cfg_grant))
   `CAL_ASSERT_KNOWN(outb_push_known, push_o, push_valid_o)
   `CAL_ASSERT_KNOWN(outb_r_known, cpu_r_o.resp, cpu_rvalid_o)
-
-`ifndef SYNTHESIS
-  // A CPU completion's start beat is taken only while the ingress side still counts it
-  logic [NumPorts-1:0] cpl_sop;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumPorts; p++) begin
-      cpl_sop[p] = cpl_i[p].sop;
-    end
-  end
-
-  `CAL_ASSERT(outb_cpl_start_waits, (cpl_valid_i & cpl_ready_o & cpl_sop & ~cpl_wait_i) == '0)
-`endif
 
 endmodule

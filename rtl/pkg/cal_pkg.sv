@@ -422,10 +422,35 @@ package cal_pkg;
     logic [RxCplCountWidth-1:0] oldest;
   } rx_cpl_count_t;
 
+  // Completions of a port as the read slots and CPU tags count them: one that
+  // committed to the receive queue, and one that left it. cpu is set for a
+  // completion whose requester ID is the port's own and whose tag the CPU path
+  // can match (Cpl or CplD, tag bits 8 and 9 clear). Both are registered once
+  // more at the slot tables, so a completion whose last beat is on link_rx_i in
+  // cycle t is counted in its slot from cycle t + RxReceiptLatency.
+  localparam int unsigned RxReceiptLatency = 4;
+
+  typedef struct packed {
+    logic       valid;
+    logic       cpu;
+    pcie_id_t   requester_id;
+    logic [7:0] tag;
+  } rx_cpl_key_t;
+
+  typedef struct packed {
+    rx_cpl_key_t received;
+    rx_cpl_key_t left;
+  } rx_cpl_note_t;
+
+  // Completions received and not yet checked, per read slot or CPU tag. A
+  // port's queue holds at most RxCplHdrs, and the count saturates.
+  localparam int unsigned CplPendWidth = $clog2(RxCplHdrs) + 1;
+
   // Completion fence of a port. done[j] is set once every completion whose
-  // first beat reached link_rx_i by the cycle after the tick j ticks ago has
-  // left the port's completion queue. A request that timed out at a tick waits
-  // for that tick's fence, and for no more than CplFenceTicks further ticks.
+  // first beat reached link_rx_i by the cycle after the tick j ticks ago is
+  // counted in its slot. A request that timed out at a tick waits for that
+  // tick's fence, and for no more than CplFenceTicks further ticks, and then
+  // for the completions counted in its slot.
   localparam int unsigned CplFenceTicks = 2;
 
   typedef struct packed {logic [CplFenceTicks-1:0] done;} rx_cpl_fence_t;

@@ -55,7 +55,8 @@ module cal_rx
     output logic busy_o,  // a queue slot is in use
     output rx_cpl_count_t cpl_count_o,  // completion queue commit indices
     input logic tick_i,
-    output rx_cpl_fence_t cpl_fence_o,  // completions received by each recent tick have left
+    output rx_cpl_fence_t cpl_fence_o,  // completions received by each recent tick are counted
+    output rx_cpl_note_t cpl_note_o,  // completions committed and left, for the slot counts
     input logic [MaxPorts-1:0] cpl_hold_ports_i,  // skip completions for these requester ports
     input logic [MaxPorts-1:0] cpl_pass_ports_i,  // completions for these ports are not passable
     input logic cpl_head_keep_i,  // the issue logic serves the completion head
@@ -478,6 +479,43 @@ module cal_rx
 
   assign cpl_count_o = cpl_count_q;
 
+  // COMPLETION NOTES
+  // The read slots and CPU tags count each completion from its commit until it
+  // leaves the queue (peer) or reaches the CPU path, so that one received by a
+  // request's expiry holds off the timeout however long it waits.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rx_cpl_key_t cpl_key(logic valid, tlp_hdr_t hdr, logic [7:0] pri_bus);
+    tlp_dw0_t dw0;
+    tlp_cpl_dw2_t dw2;
+    tlp_fmt_type_e fmt_type;
+    rx_cpl_key_t key;
+    dw0 = tlp_dw0_t'(hdr[0]);
+    dw2 = tlp_cpl_dw2_t'(hdr[2]);
+    fmt_type = hdr_fmt_type(hdr);
+    key.valid = valid;
+    key.cpu = (dw2.requester_id.bus == pri_bus) && (dw2.requester_id.dev == 5'(PortIndex)) &&
+        (dw2.requester_id.func == 3'd0) && ((fmt_type == TlpCpl) || (fmt_type == TlpCplD)) &&
+        !dw0.tag9 && !dw0.tag8;
+    key.requester_id = dw2.requester_id;
+    key.tag = dw2.tag;
+    return key;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rx_cpl_note_t cpl_note_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_note_q <= '0;
+    end else begin
+      cpl_note_q.received <= cpl_key(class_commit[ClassCpl], tlp_hdr, port_cfg.pri_bus);
+      cpl_note_q.left <= cpl_key(pop_i[ClassCpl] && head_valid_o[ClassCpl], head_o[ClassCpl].hdr,
+                                 port_cfg.pri_bus);
+    end
+  end
+
+  assign cpl_note_o = cpl_note_q;
+
   // COMPLETION FENCE
   cal_rx_fence u_fence (
       .clk_i     (clk_i),
@@ -488,7 +526,6 @@ module cal_rx
       .rx_eop_i  (link_rx_i.eop),
       .link_up_i (link_up_i),
       .normal_i  ((ctl_i.state == PortNormal) && !ctl_i.flush),
-      .count_i   (cpl_count_q),
       .fence_o   (cpl_fence_o)
   );
 

@@ -12,24 +12,20 @@ module cal_rx_fence
     input  logic          rx_eop_i,
     input  logic          link_up_i,
     input  logic          normal_i,    // port normal and not flushed
-    input  rx_cpl_count_t count_i,
     output rx_cpl_fence_t fence_o
 );
 
-  // The entry of a tick in cycle t covers every TLP whose first beat is on
-  // the link in cycle t + 1 (the expiry cycle) or earlier. Its mark is the
-  // commit count sampled RxCommitLatency cycles after the first cycle from
-  // the expiry cycle on that ends with no TLP open, so it counts every covered
-  // completion that committed. A link down or a port leaving normal closes an
-  // open TLP at once, because its last beat may never come. An entry is done
-  // from the cycle after one in which its mark is known and the oldest index
-  // has reached it, and stays done until it is dropped. Entries shift at every
-  // tick, so done[0] belongs to the newest tick.
+  // The entry of a tick in cycle t covers every TLP whose first beat is on the
+  // link in cycle t + 1 (the expiry cycle) or earlier. It waits for the first
+  // cycle from the expiry cycle on that ends with no TLP open, and is done
+  // RxReceiptLatency cycles after it, when each covered completion that
+  // committed is counted in its slot. A link down or a port leaving normal
+  // closes an open TLP at once, because its last beat may never come. Entries
+  // shift at every tick, so done[0] belongs to the newest tick.
   localparam int unsigned Entries = CplFenceTicks;
-  localparam int unsigned CountWidth = RxCplCountWidth;
+  localparam int unsigned Stages = RxReceiptLatency - 1;
 
-  `CAL_STATIC_ASSERT((RxCommitLatency >= 2) && (Entries >= 2),
-                     "fence needs two sample stages and two entries")
+  `CAL_STATIC_ASSERT((Stages >= 2) && (Entries >= 2), "fence needs two sample stages and two entries")
 
   // LINK ACTIVITY
   logic tlp_start;
@@ -55,35 +51,24 @@ module cal_rx_fence
 
   // ENTRIES
   typedef struct packed {
-    logic                               waiting;  // for a quiet cycle
-    logic [RxCommitLatency-1:0] sample;           // quiet cycle seen, in flight to the commit count
-    logic                               marked;
-    logic [CountWidth-1:0]              mark;
-    logic                               done;
+    logic              waiting;  // for a quiet cycle
+    logic [Stages-1:0] sample;   // quiet cycle seen, in flight to the slot counts
+    logic              done;
   } entry_t;
 
   // After reset every entry reads done. A new entry waits for its quiet cycle.
-  localparam entry_t Idle = '{waiting: 1'b0, sample : '0, marked: 1'b1, mark: '0, done: 1'b1};
-  localparam entry_t Fresh = '{waiting: 1'b1, sample : '0, marked: 1'b0, mark: '0, done: 1'b0};
+  localparam entry_t Idle = '{waiting: 1'b0, sample : '0, done: 1'b1};
+  localparam entry_t Fresh = '{waiting: 1'b1, sample : '0, done: 1'b0};
 
   entry_t [Entries-1:0] entry_q;
   entry_t [Entries-1:0] entry_next;  // each entry's next state without a shift
   entry_t [Entries-1:0] entry_d;
-  logic   [Entries-1:0] behind;  // oldest index at or past the mark
 
   always_comb begin
     for (int j = 0; j < Entries; j++) begin
-      logic sampling;
-      logic [CountWidth-1:0] mark;
-      sampling = entry_q[j].sample[RxCommitLatency-1];
-      mark = sampling ? count_i.committed : entry_q[j].mark;
-      behind[j] = CountWidth'(count_i.committed - mark) >=
-          CountWidth'(count_i.committed - count_i.oldest);
       entry_next[j].waiting = entry_q[j].waiting && !quiet;
-      entry_next[j].sample = {entry_q[j].sample[RxCommitLatency-2:0], entry_q[j].waiting && quiet};
-      entry_next[j].marked = entry_q[j].marked || sampling;
-      entry_next[j].mark = mark;
-      entry_next[j].done = entry_q[j].done || ((entry_q[j].marked || sampling) && behind[j]);
+      entry_next[j].sample = {entry_q[j].sample[Stages-2:0], entry_q[j].waiting && quiet};
+      entry_next[j].done = entry_q[j].done || entry_q[j].sample[Stages-1];
     end
   end
 
@@ -111,26 +96,15 @@ module cal_rx_fence
 
   // ASSERTIONS
   for (genvar j = 0; j < Entries; j++) begin : gen_check
-    logic [CountWidth-1:0] mark_ahead;
-    logic [CountWidth-1:0] in_use;
-    assign mark_ahead = entry_q[j].mark - count_i.oldest;
-    assign in_use = count_i.committed - count_i.oldest;
-
     // Done never falls while the entry stays in place
     `CAL_ASSERT(fence_done_sticky, !tick_i && entry_q[j].done |=> entry_q[j].done)
-    // An entry is marked only through its sample and never waits once marked
-    `CAL_ASSERT(fence_one_state,
-                !(entry_q[j].marked && (entry_q[j].waiting || (entry_q[j].sample != '0))))
-    `CAL_ASSERT(fence_done_marked, entry_q[j].done |-> entry_q[j].marked)
-    // A mark lies between the oldest and the committed index until it is done
-    `CAL_ASSERT(fence_mark_in_use, entry_q[j].marked && !entry_q[j].done |-> mark_ahead <= in_use)
-    // When done rises, the oldest index is at or past the mark
-    `CAL_ASSERT(fence_done_behind,
-                !tick_i && !entry_q[j].done && entry_next[j].done |=>
-                CountWidth'(count_i.committed - entry_q[j].mark) >= in_use)
+    // An entry is in one phase at a time: waiting, sampling or done
+    `CAL_ASSERT(fence_one_phase,
+                $onehot0({entry_q[j].waiting, entry_q[j].sample != '0, entry_q[j].done}))
+    `CAL_ASSERT(fence_sample_single, $onehot0(entry_q[j].sample))
   end
 
-  // An older entry's mark is at or before a newer one's, so it is done first
+  // An older entry found its quiet cycle first, so it is done first
   for (genvar j = 0; j + 1 < Entries; j++) begin : gen_order_check
     `CAL_ASSERT(fence_done_in_order, entry_q[j].done |-> entry_q[j+1].done)
   end
@@ -138,6 +112,6 @@ module cal_rx_fence
   // At a shift the newest entry moves down with its state
   `CAL_ASSERT(fence_shift, tick_i && entry_next[0].done |=> entry_q[1].done && !entry_q[0].done)
   `CAL_COVER(fence_cover_wait_shift, tick_i && entry_q[0].waiting)
-  `CAL_COVER(fence_cover_held, entry_q[0].marked && !entry_q[0].done && (entry_q[0].sample == '0))
+  `CAL_COVER(fence_cover_sampling, entry_q[0].sample != '0)
 
 endmodule
