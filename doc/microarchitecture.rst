@@ -472,13 +472,16 @@ Time base
 
 ``cal_time`` pulses ``tick_250ns_o`` once every 90 cycles (250 ns at
 360 MHz). Completion and peer read timeouts count these ticks. Each
-``cal_rx`` also takes the tick and gives ``cal_drd`` and ``cal_outb`` a
-completion fence per recent tick (``rx_cpl_fence_t``), which tells when
-every completion that the port received by the cycle after that tick has
-left its receive queue. A request that expired at the tick is answered as
-timed out only then, or two ticks later at the latest. ``cal_order`` adds
-``cpu_cpl_wait`` for CPU completions that have left the queue but whose
-first beat has not reached ``cal_outb`` yet.
+``cal_rx`` reports every completion that commits to its queue and every one
+that leaves it (``rx_cpl_note_t``), and ``cal_drd`` and ``cal_outb`` count
+in each read slot and CPU tag the completions received for it and not yet
+checked. ``cal_rx`` also takes the tick and gives them a completion fence
+per recent tick (``rx_cpl_fence_t``), which tells when every completion
+that the port received by the cycle after that tick is counted. A request
+that expired at the tick is answered as timed out once its fence is done,
+or two ticks later at the latest, and only while its count is zero. A
+request with a completion received in time therefore waits for that
+completion however long it stays in the block.
 
 ``cal_err`` hands each port's events to ``cal_time`` on ``port_event_t``
 (error types, containment, release and cause) in the cycle they happen, and

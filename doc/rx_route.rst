@@ -431,20 +431,31 @@ we checked:
   a stale mark that it gets while parked is not read, and the egress side
   drops it if its requester has left normal.
 
-Completion fence
-----------------
+Completion notes and fence
+--------------------------
 
-``cal_rx_fence`` keeps one entry per recent tick for the timeouts of the
-read slots and the CPU tags (``cpl_fence_o``, done[0] for the newest tick).
-An entry is made at each tick pulse and covers every TLP whose first beat
-is on the link in the cycle after the pulse (the expiry cycle) or earlier.
-Its mark is the commit count sampled ``RxCommitLatency`` cycles after the
-first cycle from the expiry cycle on that ends with no TLP open, so it
-counts every covered completion that committed. A link down or a port
-leaving normal ends an open TLP at once. An entry is done once the oldest
-index has reached its mark, and stays done until it is dropped at the
-second tick after its own. Over an empty queue done[0] rises three cycles
-after the expiry cycle.
+``cal_rx`` reports each completion twice on ``cpl_note_o``
+(``rx_cpl_note_t``), from registers. ``received`` is valid two cycles
+after the last beat of a completion that commits to the queue, and
+``left`` one cycle after a completion is popped, for any destination.
+Both carry the requester ID and tag, and ``cpu`` tells a completion that
+the CPU path can match (requester ID {``PRI_BUS``, device = port, function
+0}, Cpl or CplD, tag bits 8 and 9 clear). ``cal_drd`` and ``cal_outb``
+register the notes once more and count each completion in the read slot
+or CPU tag that it names, from ``RxReceiptLatency`` (4) cycles after its
+last beat until it is checked.
+
+``cal_rx_fence`` keeps one entry per recent tick (``cpl_fence_o``, done[0]
+for the newest tick). An entry is made at each tick pulse and covers every
+TLP whose first beat is on the link in the cycle after the pulse (the
+expiry cycle) or earlier. It is done ``RxReceiptLatency`` cycles after the
+first cycle from the expiry cycle on that ends with no TLP open, when every
+covered completion that committed is counted in its slot. A link down or a
+port leaving normal ends an open TLP at once. An entry stays done until it
+is dropped at the second tick after its own. On an idle link done[0] rises
+four cycles after the expiry cycle. The fence does not wait for the queue,
+so a completion that stays queued, for example behind posted writes, is
+held in its slot's count instead.
 
 Completions for a port that left normal
 ---------------------------------------
