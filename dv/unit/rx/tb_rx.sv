@@ -87,6 +87,7 @@ module tb_rx;
   rx_cpl_count_t cpl_count;
   logic tick = 1'b0;
   rx_cpl_fence_t cpl_fence;
+  rx_cpl_note_t cpl_note;
   logic [RxCplCountWidth-1:0] cpl_pops_seen = '0;
   logic cpl_hold = 1'b0;
   logic [PortIdxWidth-1:0] cpl_hold_port = '0;
@@ -161,6 +162,7 @@ module tb_rx;
       .cpl_count_o     (cpl_count),
       .tick_i          (tick),
       .cpl_fence_o     (cpl_fence),
+      .cpl_note_o      (cpl_note),
       .cpl_hold_ports_i(cpl_hold_ports),
       .cpl_pass_ports_i(cpl_pass_ports),
       .cpl_head_keep_i (issue_busy[ClassCpl]),
@@ -234,6 +236,7 @@ module tb_rx;
   logic overlap_windows = 1'b0;
   logic [MaxPorts-1:0] mem_space_off = '0;  // ports whose Memory Space Enable is clear
   logic [35:0] host_limit_page = HostLimitPage;
+  logic [7:0] pri_bus = 8'h00;
 
   always_comb begin
     cfg = '0;
@@ -244,7 +247,7 @@ module tb_rx;
     for (int port = 0; port < NumPorts; port++) begin
       cfg.port[port].bus_master_en = 1'b1;
       cfg.port[port].mem_space_en = !mem_space_off[port];
-      cfg.port[port].pri_bus = 8'h00;
+      cfg.port[port].pri_bus = pri_bus;
       cfg.port[port].sec_bus = sec_bus(port);
       cfg.port[port].sub_bus = sub_bus(port);
       cfg.port[port].mem_base = mem_base(port);
@@ -384,10 +387,13 @@ module tb_rx;
     route = '0;
     route.dest = RouteUr;
     route.err = ErrUnsupported;
-    if (fmt_type == TlpCpl || fmt_type == TlpCplD) begin
+    // A locked completion is routed by its requester ID too, and the requester
+    // side drops it as unexpected
+    if (fmt_type == TlpCpl || fmt_type == TlpCplD || fmt_type == TlpCplLk ||
+        fmt_type == TlpCplDLk) begin
       route.dest = RouteDrop;
       route.err  = ErrUnexpCpl;
-      if (hdr[2][31:16] == {8'h00, 5'(PortIndex), 3'd0}) begin
+      if (hdr[2][31:16] == {pri_bus, 5'(PortIndex), 3'd0}) begin
         route.dest = RouteCpu;
         route.egress_port = PortIdxWidth'(PortIndex);
         route.err = ErrNone;
@@ -693,12 +699,83 @@ module tb_rx;
     return !((fmt_type[7:3] == 5'b00110 || fmt_type[7:3] == 5'b01110) && fmt_type[2:0] <= 3'd5);
   endfunction
 
+  // COMPLETION NOTES
+  // A completion committed to the queue is noted in the second cycle after its
+  // last beat on the link, and a pop of the completion head in the cycle after
+  // the pop, each with the completion's requester ID and tag. The CPU bit
+  // marks a Cpl or CplD with tag bits 8 and 9 clear whose requester ID is
+  // {primary bus, port index, function 0}. No other cycle carries a note.
+  localparam int ReceiptNoteLatency = 2;
+
+  typedef struct {
+    int due;  // cycle of the note
+    tlp_hdr_t hdr;
+  } note_due_t;
+
+  note_due_t receipts_due[$];
+  note_due_t exits_due[$];
+  tlp_hdr_t cpl_pop_hdr = '0;  // header of the completion popped in this cycle
+  int receipts_seen = 0;
+  int receipts_cpu = 0;
+  int exits_seen = 0;
+  int exits_cpu = 0;
+
+  function automatic logic cpu_completion(tlp_hdr_t hdr);
+    logic [7:0] fmt_type;
+    fmt_type = hdr[0][31:24];
+    return (hdr[2][31:16] == {pri_bus, 5'(PortIndex), 3'd0}) &&
+        (fmt_type == TlpCpl || fmt_type == TlpCplD) && !hdr[0][23] && !hdr[0][19];
+  endfunction
+
+  // Returns whether a note was due and seen
+  function automatic logic check_note(string kind, rx_cpl_key_t key, ref note_due_t due[$]);
+    logic want;
+    tlp_hdr_t hdr;
+    if (due.size() != 0 && due[0].due < int'(cycle)) begin
+      fail($sformatf("cycle %0d: no %s note for completion %h in cycle %0d", cycle, kind,
+                     due[0].hdr, due[0].due));
+    end
+    want = (due.size() != 0) && (due[0].due == int'(cycle));
+    if (key.valid !== want) begin
+      fail($sformatf("cycle %0d: %s note valid %0d, expected %0d (requester %h, tag %h)", cycle,
+                     kind, key.valid, want, key.requester_id, key.tag));
+    end
+    if (!want) begin
+      return 1'b0;
+    end
+    hdr = due[0].hdr;
+    void'(due.pop_front());
+    if (key.requester_id != hdr[2][31:16] || key.tag != hdr[2][15:8] ||
+        key.cpu !== cpu_completion(hdr)) begin
+      fail($sformatf("cycle %0d: %s note requester %h tag %h cpu %0d for completion %h", cycle,
+                     kind, key.requester_id, key.tag, key.cpu, hdr));
+    end
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (check_note("receipt", cpl_note.received, receipts_due)) begin
+        receipts_seen++;
+        receipts_cpu += int'(cpl_note.received.cpu);
+      end
+      if (check_note("exit", cpl_note.left, exits_due)) begin
+        exits_seen++;
+        exits_cpu += int'(cpl_note.left.cpu);
+      end
+      if (pop[ClassCpl]) begin
+        exits_due.push_back(note_due_t'{due: int'(cycle) + 1, hdr: cpl_pop_hdr});
+      end
+    end
+  end
+
   // LINK DRIVER
   logic ignore_credits = 1'b0;
 
   // inner_gap idle cycles follow every beat but the last
+  // With commits set, a completion is expected to be committed to the queue.
   task automatic send(tlp_hdr_t hdr, logic [31:0] payload[$], int gap = 0, int force_dwords = -1,
-                      int inner_gap = 0);
+                      int inner_gap = 0, logic commits = 1'b0);
     tlp_class_e cls;
     int dwords;
     int data_credits;
@@ -739,6 +816,9 @@ module tb_rx;
       link_rx = item;
       if (item.eop) begin
         last_beat_cycle = cycle;
+        if (commits && cls == ClassCpl) begin
+          receipts_due.push_back(note_due_t'{due: int'(cycle) + ReceiptNoteLatency, hdr: hdr});
+        end
       end
       @(negedge clk);
       if (!item.eop && inner_gap > 0) begin
@@ -778,7 +858,7 @@ module tb_rx;
       cpl_commits++;
     end
     expected[class_of(hdr)].push_back(item);
-    send(hdr, payload, gap, -1, inner_gap);
+    send(hdr, payload, gap, -1, inner_gap, 1'b1);
   endtask
 
   // Sends a TLP the unit must report and not commit
@@ -907,6 +987,7 @@ module tb_rx;
           end
           if (cls == ClassCpl) begin
             cpl_pop_seq = item.cpl_seq;
+            cpl_pop_hdr = item.hdr;
           end
           pop[cls] = 1'b1;
           @(negedge clk);
@@ -1078,6 +1159,7 @@ module tb_rx;
     expected[ClassCpl].delete(index);
     cpl_pop_credits = hdr_data_credits(item.hdr);
     cpl_pop_seq = item.cpl_seq;
+    cpl_pop_hdr = item.hdr;
     pop[ClassCpl] = 1'b1;
     @(negedge clk);
     pop[ClassCpl] = 1'b0;
@@ -1936,6 +2018,7 @@ module tb_rx;
       check_route(expected[ClassCpl][index], head[ClassCpl].route);
       expected[ClassCpl].delete(index);
     end
+    cpl_pop_hdr = want;
     pop[ClassCpl] = 1'b1;
     @(negedge clk);
     pop[ClassCpl] = 1'b0;
@@ -2578,7 +2661,7 @@ module tb_rx;
     logic [15:0] rid;
     tlp_hdr_t hdr;
     if (requester == -1) begin
-      rid = {8'h00, 5'(PortIndex), 3'd0};
+      rid = {pri_bus, 5'(PortIndex), 3'd0};
     end else if (requester == -2) begin
       rid = dev_rid(PortIndex, 1);
     end else begin
@@ -3288,23 +3371,156 @@ module tb_rx;
     gnt_percent = 70;
   endtask
 
+  // COMPLETION NOTES TEST
+  // Sends a completion the unit must commit, with tag bits 8 and 9 and a
+  // locked type as given
+  task automatic send_keyed_cpl(logic [15:0] requester, logic [7:0] tag, int dwords,
+                                logic [1:0] high_tag = 2'b00, logic locked = 1'b0);
+    tlp_hdr_t hdr;
+    hdr = cpl_hdr(16'(cpl_uid), requester, tag, dwords);
+    cpl_uid++;
+    hdr[0][24] = locked;
+    hdr[0][23] = high_tag[1];
+    hdr[0][19] = high_tag[0];
+    random_payload(payload, dwords);
+    send_good(hdr, payload, $urandom_range(2));
+  endtask
+
+  // The port is contained in the middle of a completion, then goes through a
+  // link down to be normal again
+  task automatic cut_cpl_by_flush(tlp_hdr_t hdr);
+    random_payload(payload, 64);
+    fork
+      send(hdr, payload, 0, -1, 2);
+      begin
+        repeat (5) @(negedge clk);
+        ctl = '{state: PortContained, flush: 1'b1};
+        @(negedge clk);
+        ctl = '{state: PortContained, flush: 1'b0};
+      end
+    join
+    repeat (8) @(negedge clk);
+    link_up = 1'b0;
+    ctl = '{state: PortDown, flush: 1'b0};
+    repeat (4) @(negedge clk);
+    ctl = '{state: PortNormal, flush: 1'b0};
+    @(negedge clk);
+    link_up = 1'b1;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // Completions whose key is the CPU's and each near miss of it, under two
+  // primary bus numbers, between posted and non-posted TLPs. Then CPU
+  // completions dropped by each receive check, by a length error, by an
+  // overflow and by a flush, which must not be noted. The note monitors
+  // check every cycle, and the counts show that each kind was seen.
+  task automatic test_cpl_notes();
+    logic [15:0] cpu_id;
+    tlp_hdr_t hdr;
+    int receipts_before;
+    int cpu_before;
+    int exits_before;
+    int exit_cpu_before;
+    drain("before the completion notes");
+    receipts_before = receipts_seen;
+    cpu_before = receipts_cpu;
+    exits_before = exits_seen;
+    exit_cpu_before = exits_cpu;
+
+    // Keys under two primary bus numbers
+    for (int round = 0; round < 2; round++) begin
+      pri_bus = (round == 0) ? 8'h00 : 8'h80;
+      repeat (2) @(negedge clk);
+      cpu_id = {pri_bus, 5'(PortIndex), 3'd0};
+      send_keyed_cpl(cpu_id, 8'h21, 0);
+      send_keyed_cpl(cpu_id, 8'hE2, 5);
+      random_payload(payload, 4);
+      send_good(mem_hdr(1'b1, 64'h3300_0000, 4, dev_rid(PortIndex)), payload);
+      send_keyed_cpl(cpu_id, 8'h23, 3, 2'b01);
+      send_keyed_cpl(cpu_id, 8'h24, 0, 2'b10);
+      send_keyed_cpl(cpu_id, 8'h25, 9, 2'b11);
+      send_keyed_cpl(cpu_id, 8'h26, 0, 2'b00, 1'b1);
+      send_keyed_cpl(cpu_id, 8'h27, 12, 2'b00, 1'b1);
+      payload.delete();
+      send_good(mem_hdr(1'b0, 64'h3300_1000, 4, dev_rid(PortIndex), 8'h28), payload);
+      send_keyed_cpl({pri_bus ^ 8'h01, 5'(PortIndex), 3'd0}, 8'h29, 2);
+      send_keyed_cpl({pri_bus, 5'(PortIndex) ^ 5'h01, 3'd0}, 8'h2A, 2);
+      send_keyed_cpl({pri_bus, 5'(PortIndex), 3'd1}, 8'h2B, 2);
+      send_keyed_cpl(dev_rid(4, 2), 8'h2C, 7);
+      drain($sformatf("completion keys under primary bus %h", pri_bus));
+    end
+    pri_bus = 8'h00;
+    cpu_id = {pri_bus, 5'(PortIndex), 3'd0};
+    repeat (2) @(negedge clk);
+    if (receipts_seen - receipts_before != 22 || receipts_cpu - cpu_before != 4 ||
+        exits_seen - exits_before != 22 || exits_cpu - exit_cpu_before != 4) begin
+      fail($sformatf({"completion keys: %0d receipts (%0d for the CPU) and %0d exits (%0d for ",
+                      "the CPU), expected 22 (4) each"}, receipts_seen - receipts_before,
+                     receipts_cpu - cpu_before, exits_seen - exits_before,
+                     exits_cpu - exit_cpu_before));
+    end
+
+    // Dropped at the last beat
+    receipts_before = receipts_seen;
+    random_payload(payload, 4);
+    hdr = cpl_hdr(dev_rid(PortIndex), cpu_id, 8'h31, 4);
+    hdr[0][14] = 1'b1;
+    send_bad(hdr, payload, ErrPoisoned);
+    hdr = cpl_hdr(dev_rid(PortIndex), cpu_id, 8'h32, 4);
+    hdr[0][22:20] = 3'd2;
+    send_bad(hdr, payload, ErrMalformed);
+    random_payload(payload, 7);
+    send_bad(cpl_hdr(dev_rid(PortIndex), cpu_id, 8'h33, 8), payload, ErrMalformed, 7);
+    random_payload(payload, 20);
+    send_bad(cpl_hdr(dev_rid(PortIndex), cpu_id, 8'h34, 12), payload, ErrMalformed, 20);
+    mps_sel = 2'd0;
+    random_payload(payload, 64);
+    send_bad(cpl_hdr(dev_rid(PortIndex), dev_rid(3), 8'h35, 64), payload, ErrMalformed);
+    mps_sel = 2'd2;
+    drain("completions dropped by the receive checks");
+
+    // Overflow of the header credits while no completion leaves
+    class_hold[ClassCpl] = 1'b1;
+    for (int i = 0; i < InitCplh; i++) begin
+      send_keyed_cpl((i % 2 == 0) ? cpu_id : dev_rid(5), 8'(8'h40 + i), i % 3);
+    end
+    repeat (4) @(negedge clk);
+    payload.delete();
+    ignore_credits = 1'b1;
+    send_bad(cpl_hdr(dev_rid(PortIndex), cpu_id, 8'h60, 0), payload, ErrOverflow);
+    ignore_credits = 1'b0;
+    repeat (8) @(negedge clk);
+    if (expected[ClassCpl].size() != InitCplh || !head_valid[ClassCpl]) begin
+      fail($sformatf("%0d completions wait before the overflow ends", expected[ClassCpl].size()));
+    end
+    class_hold[ClassCpl] = 1'b0;
+    drain("completion over the header credits");
+
+    // Cut by a flush
+    cut_cpl_by_flush(cpl_hdr(dev_rid(PortIndex), cpu_id, 8'h61, 64));
+    drain("completion cut by a flush");
+    if (receipts_seen - receipts_before != InitCplh) begin
+      fail($sformatf("%0d completions noted of %0d committed", receipts_seen - receipts_before,
+                     InitCplh));
+    end
+    $display("completion notes: %0d receipts (%0d for the CPU), %0d exits (%0d for the CPU)",
+             receipts_seen, receipts_cpu, exits_seen, exits_cpu);
+  endtask
+
   // COMPLETION FENCE MODEL
-  // The fence is followed from the link, the port state, the ticks and the
-  // pops, with commit indices that are not reduced. The entry of a tick in
-  // cycle t has the expiry cycle X = t + 1. It waits for the first cycle from
-  // X on that ends with no TLP open at the link, where a cycle with the link
-  // down or the port not normal ends an open TLP. Its mark is the number of
-  // completions committed with their last beat in that cycle or earlier, and
-  // is known RxCommitLatency cycles after it. The entry reads done from the
-  // cycle after one in which its mark is known and the oldest index has
-  // reached it. A completion commits when every beat was taken, which needs
-  // the link up in the beat's cycle and the port normal then and in the next.
-  // The model starts with both entries done, as after reset, so no tick may
-  // come before it starts.
+  // The fence is followed from the link, the port state and the ticks. The
+  // entry of a tick in cycle t has the expiry cycle X = t + 1. It waits for
+  // the first cycle from X on that ends with no TLP open at the link, where a
+  // cycle with the link down or the port not normal ends an open TLP, and
+  // reads done from RxReceiptLatency cycles after that cycle on, whatever the
+  // completion queue still holds. Entries shift at every tick. The model
+  // starts with both entries done, as after reset, so no tick may come before
+  // it starts. The commit indices are followed as well, without reduction: a
+  // completion commits when every beat was taken, which needs the link up in
+  // the beat's cycle and the port normal then and in the next.
   typedef struct {
     int x;
     int quiet;  // the cycle that ends the wait, -1 while waiting
-    int mark;  // -1 until known
     logic done;
   } fence_entry_t;
 
@@ -3314,8 +3530,6 @@ module tb_rx;
   fence_entry_t fm_entry[CplFenceTicks];
   int fm_committed = 0;
   int fm_oldest = 0;
-  int fm_base = 0;  // completions committed before the model started
-  int fm_eops[$];  // last-beat cycle of each completion committed since then
   bit fm_popped[int];
   logic fm_open = 1'b0;  // a TLP is open at the link
   logic fm_tlp_cpl = 1'b0;
@@ -3331,20 +3545,9 @@ module tb_rx;
   int fm_sop_after = 0;  // in X + 1
   int fm_span = 0;  // waits that end after X
   int fm_wait_shift = 0;  // ticks while the newest entry waits
-  int fm_same_mark = 0;  // both entries end their wait in one cycle
+  int fm_same_quiet = 0;  // both entries end their wait in one cycle
   int fm_cut = 0;  // waits ended by a link down or a port leaving normal
-  int fm_held = 0;  // entries done later than their mark is known
-
-  function automatic int fm_mark_at(int quiet);
-    int count;
-    count = 0;
-    foreach (fm_eops[i]) begin
-      if (fm_eops[i] <= quiet) begin
-        count++;
-      end
-    end
-    return fm_base + count;
-  endfunction
+  int fm_done_queued = 0;  // entries done while completions are queued
 
   always @(posedge clk) begin
     if (fence_check) begin
@@ -3361,9 +3564,8 @@ module tb_rx;
       for (int j = 0; j < CplFenceTicks; j++) begin
         if (cpl_fence.done[j] !== fm_entry[j].done) begin
           fail($sformatf({"cycle %0d: fence done[%0d] %0d, expected %0d (expiry cycle %0d, ",
-                          "wait ended in %0d, mark %0d, oldest %0d, committed %0d)"}, cycle, j,
-                         cpl_fence.done[j], fm_entry[j].done, fm_entry[j].x, fm_entry[j].quiet,
-                         fm_entry[j].mark, fm_oldest, fm_committed));
+                          "wait ended in %0d)"}, cycle, j, cpl_fence.done[j], fm_entry[j].done,
+                         fm_entry[j].x, fm_entry[j].quiet));
         end
       end
       if (cpl_count.committed != RxCplCountWidth'(fm_committed) ||
@@ -3381,7 +3583,6 @@ module tb_rx;
           fm_tlp_ok = 1'b0;
         end
         if (fm_prev_eop && fm_tlp_cpl && fm_tlp_ok) begin
-          fm_eops.push_back(int'(cycle) - 1);
           committed_step = 1'b1;
         end
       end
@@ -3431,19 +3632,16 @@ module tb_rx;
             fm_cut++;
           end
         end
-        if (fm_entry[j].quiet >= 0 && fm_entry[j].mark < 0 &&
-            int'(cycle) >= fm_entry[j].quiet + RxCommitLatency) begin
-          fm_entry[j].mark = fm_mark_at(fm_entry[j].quiet);
-        end
-        if (!fm_entry[j].done && fm_entry[j].mark >= 0 && fm_oldest >= fm_entry[j].mark) begin
+        if (!fm_entry[j].done && fm_entry[j].quiet >= 0 &&
+            int'(cycle) + 1 >= fm_entry[j].quiet + RxReceiptLatency) begin
           fm_entry[j].done = 1'b1;
-          if (int'(cycle) > fm_entry[j].quiet + RxCommitLatency) begin
-            fm_held++;
+          if (fm_committed > fm_oldest) begin
+            fm_done_queued++;
           end
         end
       end
       if (quiet_set > 1) begin
-        fm_same_mark++;
+        fm_same_quiet++;
       end
 
       // Shift at a tick
@@ -3454,7 +3652,7 @@ module tb_rx;
         for (int j = CplFenceTicks - 1; j > 0; j--) begin
           fm_entry[j] = fm_entry[j-1];
         end
-        fm_entry[0] = '{x: int'(cycle) + 1, quiet: -1, mark: -1, done: 1'b0};
+        fm_entry[0] = '{x: int'(cycle) + 1, quiet: -1, done: 1'b0};
         fm_ticks++;
       end
 
@@ -3486,15 +3684,13 @@ module tb_rx;
     end
     fm_committed = cpl_commits;
     fm_oldest = cpl_commits;
-    fm_base = cpl_commits;
-    fm_eops.delete();
     fm_popped.delete();
     fm_open = 1'b0;
     fm_prev_beat = 1'b0;
     fm_tlp_ok = 1'b0;
     fm_tlp_cpl = 1'b0;
     for (int j = 0; j < CplFenceTicks; j++) begin
-      fm_entry[j] = '{x: 0, quiet: 0, mark: 0, done: 1'b1};
+      fm_entry[j] = '{x: 0, quiet: 0, done: 1'b1};
     end
     fence_check = 1'b1;
   endtask
@@ -3507,16 +3703,22 @@ module tb_rx;
     repeat (8) @(negedge clk);
   endtask
 
-  // Fails unless the newest entry reads done as given
-  task automatic fence_expect(logic done, string where);
-    if (cpl_fence.done[0] != done) begin
-      fail($sformatf("%s: fence done[0] %0d, expected %0d", where, cpl_fence.done[0], done));
+  // Fails unless the entries read done as given, with count completions
+  // still queued
+  task automatic fence_expect_queued(logic [CplFenceTicks-1:0] done, int count, string where);
+    if (cpl_fence.done != done) begin
+      fail($sformatf("%s: fence done %b, expected %b", where, cpl_fence.done, done));
+    end
+    if (expected[ClassCpl].size() != count ||
+        (count != 0 && cpl_count.committed == cpl_count.oldest)) begin
+      fail($sformatf("%s: %0d completions queued, indices %0d to %0d, expected %0d queued", where,
+                     expected[ClassCpl].size(), cpl_count.oldest, cpl_count.committed, count));
     end
   endtask
 
   // A one-beat completion for the CPU starts offset cycles after the expiry
-  // cycle of a tick, while pops are withheld. It holds the tick's entry when it
-  // starts by the expiry cycle.
+  // cycle of a tick, while pops are withheld. The entry is done once the
+  // completion is received, while it stays queued.
   task automatic fence_sop_offset(int offset);
     string where;
     where = $sformatf("completion starting at X %s %0d", (offset < 0) ? "-" : "+",
@@ -3532,16 +3734,15 @@ module tb_rx;
       end
     join
     repeat (12) @(negedge clk);
-    fence_expect(offset > 0, where);
+    fence_expect_queued(2'b11, 1, where);
     fence_release(where);
-    fence_expect(1'b1, where);
   endtask
 
   // A completion of 16 beats with idle cycles between its beats is open at two
-  // ticks. Both entries wait for its last beat, take the same mark and cover
-  // the completions queued before it too. One sent after it is not covered.
+  // ticks. Both entries wait for its last beat and are done while it and the
+  // completion queued before it stay queued. One sent after it changes
+  // nothing.
   task automatic fence_span_idle();
-    exp_tlp spanning;
     send_ooo_cpl(6, 8);
     random_payload(payload, 128);
     fork
@@ -3551,20 +3752,22 @@ module tb_rx;
         pulse_tick();
         repeat (15) @(negedge clk);
         pulse_tick();
+        repeat (10) @(negedge clk);
+        if (cpl_fence.done != '0) begin
+          fail($sformatf("fence %b while a completion open at both ticks is received",
+                         cpl_fence.done));
+        end
       end
     join
-    spanning = expected[ClassCpl][$];
     send_ooo_cpl(3, 2);
     repeat (12) @(negedge clk);
-    if (cpl_fence.done != '0) begin
-      fail($sformatf("fence %b with a spanning completion queued", cpl_fence.done));
-    end
+    fence_expect_queued(2'b11, 3, "completion spanning two ticks");
     fence_release("completion spanning two ticks");
   endtask
 
   // A posted write with idle cycles is open at a tick, so the entry waits for
-  // its last beat, and the completion sent right after it is covered as well
-  // by the next tick only
+  // its last beat, and the completion sent right after it does not hold the
+  // entry. The next tick's entry is done while that completion is queued.
   task automatic fence_span_posted();
     random_payload(payload, 64);
     fork
@@ -3576,19 +3779,18 @@ module tb_rx;
     join
     send_ooo_cpl(-1, 16);
     repeat (12) @(negedge clk);
-    fence_expect(1'b1, "write open at the tick, completion after it");
+    fence_expect_queued(2'b11, 1, "write open at the tick, completion after it");
     pulse_tick();
     repeat (12) @(negedge clk);
-    fence_expect(1'b0, "completion before the tick");
+    fence_expect_queued(2'b11, 1, "completion queued before the tick");
     fence_release("write open at a tick");
   endtask
 
-  // Completions for port 5 and others are queued before a tick and one after
-  // it. Port 5 is held, so the others leave first, out of commit order, and
-  // the entry waits for port 5's. It is still waiting at the next tick, as
-  // done[1], and is done once port 5 is no longer held. Then completions
-  // before a tick leave in order, slowly.
-  task automatic fence_out_of_order();
+  // Completions for a held port 5 and for others are queued before a tick and
+  // one after it. The others leave, and port 5's stay queued over two more
+  // ticks, with every entry done. Then completions before a tick leave in
+  // order, slowly.
+  task automatic fence_held_port();
     localparam int HoldPort = 5;
     int waited;
     send_ooo_cpl(HoldPort, 8);
@@ -3609,14 +3811,15 @@ module tb_rx;
       end
     end
     repeat (12) @(negedge clk);
-    fence_expect(1'b0, "completions for a held port queued before the tick");
+    fence_expect_queued(2'b11, 2, "completions for a held port queued before the tick");
     pulse_tick();
     repeat (12) @(negedge clk);
-    if (cpl_fence.done[1]) begin
-      fail("the tick before still done with completions for a held port queued");
-    end
+    fence_expect_queued(2'b11, 2, "completions for a held port queued before two ticks");
+    pulse_tick();
+    repeat (12) @(negedge clk);
+    fence_expect_queued(2'b11, 2, "completions for a held port queued before three ticks");
     cpl_hold_mask = '0;
-    fence_release("completions leaving out of order");
+    fence_release("completions for a held port");
     cpl_pass_mask = '0;
 
     for (int i = 0; i < 6; i++) begin
@@ -3632,8 +3835,8 @@ module tb_rx;
   // cycle after its tick, and the port leaves normal with its flush in the
   // next cycle. With contain set, the port is contained instead while the
   // link stays up, and goes through a link down afterwards to be normal
-  // again. The wait ends at once, and the entry covers only the completion
-  // queued before, if queued is set, or nothing.
+  // again. The wait ends at once, and the entry is done while the completion
+  // queued before, if queued is set, stays queued.
   task automatic fence_cut(logic contain, logic queued);
     string where;
     tlp_hdr_t cut_hdr;
@@ -3664,9 +3867,8 @@ module tb_rx;
       begin
         // Done before the cut completion's last beat
         repeat (24) @(negedge clk);
-        fence_expect(!queued, where);
+        fence_expect_queued(2'b11, int'(queued), where);
         fence_release(where);
-        fence_expect(1'b1, where);
       end
     join
     if (head_valid != '0) begin
@@ -3731,14 +3933,14 @@ module tb_rx;
     repeat (3) @(negedge clk);
     pulse_tick();
     repeat (10) @(negedge clk);
-    fence_expect(1'b1, "empty queue");
+    fence_expect_queued(2'b11, 0, "empty queue");
 
     for (int offset = -2; offset <= 2; offset++) begin
       fence_sop_offset(offset);
     end
     fence_span_idle();
     fence_span_posted();
-    fence_out_of_order();
+    fence_held_port();
     for (int kind = 0; kind < 4; kind++) begin
       fence_cut(kind[1], kind[0]);
     end
@@ -3748,11 +3950,12 @@ module tb_rx;
     fence_check = 1'b0;
     $display("%s", $sformatf({"completion fence: %0d ticks, completions starting in X - 1 %0d, ",
                               "X %0d, X + 1 %0d, waits past X %0d, ticks during a wait %0d, two ",
-                              "entries ending one wait %0d, waits cut %0d, entries held by the ",
-                              "queue %0d"}, fm_ticks, fm_sop_tick, fm_sop_x, fm_sop_after, fm_span,
-                             fm_wait_shift, fm_same_mark, fm_cut, fm_held));
+                              "entries ending one wait %0d, waits cut %0d, entries done with ",
+                              "completions queued %0d"}, fm_ticks, fm_sop_tick, fm_sop_x,
+                             fm_sop_after, fm_span, fm_wait_shift, fm_same_quiet, fm_cut,
+                             fm_done_queued));
     if (fm_sop_tick == 0 || fm_sop_x == 0 || fm_sop_after == 0 || fm_span == 0 ||
-        fm_wait_shift == 0 || fm_same_mark == 0 || fm_cut == 0 || fm_held == 0) begin
+        fm_wait_shift == 0 || fm_same_quiet == 0 || fm_cut == 0 || fm_done_queued == 0) begin
       fail("a case of the completion fence was not reached");
     end
   endtask
@@ -3811,8 +4014,13 @@ module tb_rx;
     test_cpl_credit_guard(300, 1, 8, 0, 70);
     test_cpl_credit_guard(300, 1, 64, 0, 70);
     test_cpl_credit_guard(300, 9, 16, 3, 100);
+    test_cpl_notes();
     test_cpl_fence();
 
+    if (receipts_due.size() != 0 || exits_due.size() != 0) begin
+      fail($sformatf("%0d receipt and %0d exit notes still due at the end", receipts_due.size(),
+                     exits_due.size()));
+    end
     $display("pops %0d, error reports %0d, completion requests %0d, CAM lookups %0d", pops_seen,
              errors_seen, syn_seen, lookups);
     $display("posted releases %0d, NP and Cpl pops with posted clear %0d, without %0d",
