@@ -36,9 +36,7 @@ module cal_drd
     input  np_report_t    [   NumPorts-1:0]                 np_report_i,       // by target
     input  rx_cpl_count_t [   NumPorts-1:0]                 cpl_count_i,
     input  rx_cpl_fence_t [   NumPorts-1:0]                 cpl_fence_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  rx_cpl_note_t  [   NumPorts-1:0]                 cpl_note_i,
-    // verilator lint_on UNUSEDSIGNAL
     output logic          [NumChannels-1:0]                 mem_arvalid_o,
     input  logic          [NumChannels-1:0]                 mem_arready_i,
     output logic          [NumChannels-1:0][MemIdWidth-1:0] mem_arid_o,
@@ -126,6 +124,17 @@ module cal_drd
 
   `CAL_ASSERT(expiry_ticks_apart, tick_i |-> (expiry_pipe_q == '0))
 
+  // COMPLETION NOTES
+  rx_cpl_note_t [NumPorts-1:0] cpl_note_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_note_q <= '0;
+    end else begin
+      cpl_note_q <= cpl_note_i;
+    end
+  end
+
   // SLOT TABLE
   slot_t [NumPorts-1:0][NumSlots-1:0] slot;
   quarantine_t [NumPorts-1:0][NumSlots-1:0] quarantine;
@@ -165,6 +174,7 @@ module cal_drd
       .syn_load_i     (syn_load),
       .cpl_count_i    (cpl_count_i),
       .cpl_fence_i    (cpl_fence_i),
+      .cpl_note_i     (cpl_note_q),
       .slot_o         (slot),
       .quarantine_o   (quarantine)
   );
@@ -654,6 +664,42 @@ module cal_drd
     end
 
     `CAL_ASSERT(live_record_no_match, chk_valid_q[q] && (live_hits != '0) |-> !any_match)
+
+    // The pending counts of the read slots rely on one requester port's
+    // completions being accepted in the order this port received them. Commit
+    // indices are compared here without wrap.
+    longint unsigned order_base_q;  // oldest index of the last cycle
+    logic [RxCplCountWidth-1:0] order_oldest_q;
+    longint unsigned order_last_q[NumPorts];  // newest accepted, by requester port
+    longint unsigned order_chk;
+
+    assign order_chk = order_base_q +
+        64'(RxCplCountWidth'(cpl_count_i[q].oldest - order_oldest_q)) + 64'(chk_ahead);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        order_base_q   <= 0;
+        order_oldest_q <= '0;
+        for (int unsigned p = 0; p < NumPorts; p++) begin
+          order_last_q[p] <= 0;
+        end
+      end else begin
+        order_base_q <= order_base_q +
+            64'(RxCplCountWidth'(cpl_count_i[q].oldest - order_oldest_q));
+        order_oldest_q <= cpl_count_i[q].oldest;
+        if (accept) begin
+          order_last_q[PortSelWidth'(req_port)] <= order_chk;
+        end
+        for (int unsigned p = 0; p < NumPorts; p++) begin
+          if (discard[q] || discard[p]) begin
+            order_last_q[p] <= 0;
+          end
+        end
+      end
+    end
+
+    `CAL_ASSERT(accept_in_receipt_order,
+                accept |-> (order_chk >= order_last_q[PortSelWidth'(req_port)]))
 `endif
   end
 

@@ -89,6 +89,7 @@ package cal_drd_pkg;
     logic                      req_taken;     // started at its target, first beat not yet moved
     logic                      req_sent;      // first beat moved at its target
     logic [1:0]                withdraw;      // cycles the closure at the wait bound is held
+    logic [CplPendWidth-1:0]   pending;       // completions received at the target, not yet checked
   } slot_t;
 
   typedef struct packed {

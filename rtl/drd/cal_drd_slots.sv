@@ -32,6 +32,7 @@ module cal_drd_slots
     input  slot_ref_t                                      syn_load_i,
     input  rx_cpl_count_t [    NumPorts-1:0]               cpl_count_i,
     input  rx_cpl_fence_t [    NumPorts-1:0]               cpl_fence_i,      // by target
+    input  rx_cpl_note_t  [    NumPorts-1:0]               cpl_note_i,       // by target
     output slot_t         [    NumPorts-1:0][NumSlots-1:0] slot_o,
     output quarantine_t   [    NumPorts-1:0][NumSlots-1:0] quarantine_o
 );
@@ -66,6 +67,40 @@ module cal_drd_slots
     return valid && (port == p) && (slot == s);
   endfunction
 
+  // COMPLETION NOTES
+  // Each slot compares only the notes of its own target, outside the update
+  // loop. A peer read's requester ID is never a port's own, so the cpu mark is
+  // not needed.
+  logic [NumPorts-1:0][NumSlots-1:0] note_received;
+  logic [NumPorts-1:0][NumSlots-1:0] note_left;
+  logic [NumPorts-1:0][1:0] note_cpu_unused;
+
+  for (genvar q = 0; q < NumPorts; q++) begin : gen_note_cpu
+    assign note_cpu_unused[q] = {cpl_note_i[q].received.cpu, cpl_note_i[q].left.cpu};
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        rx_cpl_note_t note;
+        logic open;
+        note = '0;
+        for (int unsigned q = 0; q < NumPorts; q++) begin
+          if (slot_q[p][s].target == PortIdxWidth'(q)) begin
+            note = cpl_note_i[q];
+          end
+        end
+        open = (slot_q[p][s].state == SlotPeer);
+        note_received[p][s] = open && note.received.valid &&
+            (note.received.requester_id == slot_q[p][s].requester_id) &&
+            (note.received.tag == slot_q[p][s].tag);
+        note_left[p][s] = open && note.left.valid &&
+            (note.left.requester_id == slot_q[p][s].requester_id) &&
+            (note.left.tag == slot_q[p][s].tag);
+      end
+    end
+  end
+
   // SLOT UPDATE
   // Each event selects one slot, so only a few fields of each selected event are read.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -99,6 +134,8 @@ module cal_drd_slots
         logic moved_hit;
         logic join_hit;
         logic held;
+        logic count_up;
+        logic count_down;
         rx_cpl_count_t record_count;
         issue_evt_t issue_sel;
         land_evt_t land_sel;
@@ -221,8 +258,7 @@ module cal_drd_slots
 
         // Completion fence of an expired read
         // done[0] stands for the expiry tick until the next tick, done[1] until the
-        // one after, and at that second tick the read closes without it. A read that
-        // took a completion at the second tick closes in a later cycle.
+        // one after, and from that second tick on the fence counts as done.
         fence_done = 1'b0;
         for (int unsigned j = 0; j < CplFenceTicks; j++) begin
           if (cur.fence_ticks == FenceTickWidth'(j)) begin
@@ -381,7 +417,7 @@ module cal_drd_slots
             // target reported before it saw the withdrawal. A request taken and not
             // yet moved is closed only after it moved or was dropped. A sent request
             // stays open after expiry until its target's completion fence is done,
-            // because completions received by the expiry may still wait there.
+            // and then until every completion counted in pending has been checked.
             if (peer_hit) begin
               if (peer_sel.last) begin
                 nxt.state = SlotFree;
@@ -407,7 +443,7 @@ module cal_drd_slots
               nxt.expired = 1'b1;
               if (!held && cur.req_queued && !left_hit && (cur.withdraw != 2'd2)) begin
                 nxt.withdraw = cur.withdraw + 1'b1;
-              end else if (!held && (!cur.req_sent || fence_ok)) begin
+              end else if (!held && (!cur.req_sent || fence_ok) && (cur.pending == '0)) begin
                 close = 1'b1;
                 nxt.state = SlotClosing;
                 nxt.status = CplCa;
@@ -446,6 +482,20 @@ module cal_drd_slots
 
           default: nxt.state = SlotFree;
         endcase
+
+        // Completions received and not yet checked
+        // Counting stops once the read is expired and its fence is done, so that a
+        // completion received later cannot hold the timeout. Decrements go on. This
+        // relies on one requester port's completions leaving a receive queue in the
+        // order they were received: every counted completion leaves before any
+        // completion that was not counted.
+        count_up   = note_received[p][s] && !fence_ok;
+        count_down = note_left[p][s];
+        if (count_up && !count_down && (cur.pending != '1)) begin
+          nxt.pending = cur.pending + 1'b1;
+        end else if (count_down && !count_up && (cur.pending != '0)) begin
+          nxt.pending = cur.pending - 1'b1;
+        end
 
         // Early closure: quarantine and cancel
         if (close) begin
@@ -562,6 +612,15 @@ module cal_drd_slots
           syn_drop_error,
           (slot_q[p][s].state == SlotSyn) && slot_q[p][s].drop |-> slot_q[p][s].err != ErrNone)
       `CAL_ASSERT(fence_tick_bound, slot_q[p][s].fence_ticks <= FenceTickWidth'(CplFenceTicks))
+      // A target's queue holds fewer completions than the count can reach
+      `CAL_ASSERT(pending_no_wrap, !(&slot_q[p][s].pending))
+      // An expired read never closes by its timeout with a completion still counted
+      `CAL_ASSERT(pending_holds_timeout,
+                  (slot_q[p][s].state == SlotPeer) && (slot_q[p][s].pending != '0) |=>
+                  (slot_q[p][s].state != SlotClosing) || (slot_q[p][s].err != ErrCplTimeout))
+      `CAL_ASSERT(alloc_pending_clear,
+                  alloc_i[p].valid && (alloc_i[p].slot == SlotIdxWidth'(s)) |->
+                  (alloc_i[p].init.pending == '0))
       `CAL_ASSERT(alloc_idle,
                   alloc_i[p].valid && (alloc_i[p].slot == SlotIdxWidth'(s)) |->
                   (slot_q[p][s].inflight == '0) && (slot_q[p][s].queued == '0))

@@ -91,6 +91,7 @@ module tb_drd;
   peer_cancel_t [NumPorts-1:0][build_read_slots(Build)-1:0] peer_cancel;
   rx_cpl_count_t [NumPorts-1:0] cpl_count;  // completions queued at each target, driven by the phases
   rx_cpl_fence_t [NumPorts-1:0] cpl_fence;  // completion fences of the targets, driven by the phases
+  rx_cpl_note_t [NumPorts-1:0] cpl_note;  // completions received and left at each target
   logic [NumChannels-1:0] arvalid;
   logic [NumChannels-1:0] arready;
   logic [NumChannels-1:0][MemIdWidth-1:0] arid;
@@ -141,6 +142,7 @@ module tb_drd;
       .np_report_i     (np_report),
       .cpl_count_i     (cpl_count),
       .cpl_fence_i     (cpl_fence),
+      .cpl_note_i      (cpl_note),
       .mem_arvalid_o   (arvalid),
       .mem_arready_i   (arready),
       .mem_arid_o      (arid),
@@ -863,6 +865,14 @@ module tb_drd;
   end
 
   // PEER COMPLETION DRIVERS
+  // Each target gives one received note and one left note a cycle, as its
+  // receive unit does. A completion is received when it is queued for its check,
+  // unless a phase gave its received note before, and it leaves the cycle after
+  // its answer. A phase can hold the left notes of a target.
+  rx_cpl_key_t received_q[NumPorts][$];
+  rx_cpl_key_t left_q[NumPorts][$];
+  rx_cpl_key_t chk_key_pipe[NumPorts][$];
+  bit left_hold[NumPorts];
   peer_cpl_chk_t chk_q  [NumPorts][$];
   int unsigned chk_ahead[NumPorts][$];  // commits between the target's pop count and the completion
   peer_cpl_rsp_t rsp_exp[NumPorts][$];
@@ -874,16 +884,27 @@ module tb_drd;
     if (!rst_n) begin
       peer_chk_valid <= '0;
       peer_chk <= '0;
+      cpl_note <= '0;
+      for (int q = 0; q < NumPorts; q++) begin
+        received_q[q].delete();
+        left_q[q].delete();
+        chk_key_pipe[q].delete();
+        left_hold[q] = 1'b0;
+      end
     end else begin
       for (int q = 0; q < NumPorts; q++) begin
         if (peer_chk_valid[q] && peer_chk_ready[q]) begin
           void'(chk_q[q].pop_front());
           void'(chk_ahead[q].pop_front());
           chk_port_pipe[q].push_back(int'(peer_chk[q].requester_port));
+          chk_key_pipe[q].push_back(cpl_key(peer_chk[q].requester_id, peer_chk[q].tag));
         end
         if (peer_rsp_valid[q] && chk_port_pipe[q].size() != 0) begin
           peer_chk_port[q] = chk_port_pipe[q].pop_front();
+          left_q[q].push_back(chk_key_pipe[q].pop_front());
         end
+        cpl_note[q].received <= (received_q[q].size() != 0) ? received_q[q].pop_front() : '0;
+        cpl_note[q].left <= (!left_hold[q] && left_q[q].size() != 0) ? left_q[q].pop_front() : '0;
         peer_chk_valid[q] <= (chk_q[q].size() > 0);
         if (chk_q[q].size() > 0) begin
           drive_chk(q);
@@ -940,9 +961,22 @@ module tb_drd;
     move_cycle[port][tag] = 0;
   endtask
 
+  function automatic rx_cpl_key_t cpl_key(pcie_id_t requester_id, logic [7:0] tag);
+    return '{valid: 1'b1, cpu: 1'b0, requester_id: requester_id, tag: tag};
+  endfunction
+
+  // A completion of port's read with tag is received at the target ingress
+  task automatic receive_cpl(int unsigned ingress, int unsigned port, int unsigned tag);
+    received_q[ingress].push_back(cpl_key(requester_of(port, tag), 8'(tag)));
+  endtask
+
   task automatic queue_chk(int unsigned ingress, int unsigned port, int unsigned tag,
-                           int unsigned dwords, bit accept, bit last, int unsigned ahead = 0);
+                           int unsigned dwords, bit accept, bit last, int unsigned ahead = 0,
+                           bit received = 1'b1);
     peer_cpl_chk_t chk;
+    if (received) begin
+      receive_cpl(ingress, port, tag);
+    end
     chk = '0;
     chk.ingress_port = 3'(ingress);
     chk.requester_port = 3'(port);
@@ -1192,6 +1226,11 @@ module tb_drd;
     run_requester_flush_rerr();
     run_fence_wait();
     run_fence_requester_flush();
+    run_pending_in_time();
+    run_pending_silent_read();
+    run_pending_late_receipt();
+    run_pending_part_received();
+    run_pending_flushes();
     check_report_headers();
 
     if (errors != 0) begin
@@ -2183,6 +2222,169 @@ module tb_drd;
       fail($sformatf("flushed timeouts: %0d settling and %0d waiting closures seen at a flush",
                      closing_seen, pending_seen));
     end
+  endtask
+
+  // COMPLETIONS RECEIVED BY THE EXPIRY
+  // Port 3's reads to port 6. A completion that the target received before the
+  // read's expiry tick completes the read however long it waits before its
+  // check, here past the second tick after the expiry with the fence done four
+  // cycles after the expiry. A completion received after the fence was done is
+  // not counted, and a read without a completion received in time still times
+  // out at its fence or at the second tick.
+  localparam int unsigned PendRequester = 3;
+  localparam int unsigned PendTarget = 6;
+
+  // Open a sent read and return its expiry tick, with the fence of the target not done
+  task automatic open_sent_read(int unsigned tag, logic [AddrWidth-1:0] start, int unsigned size,
+                                output int unsigned expiry);
+    cpl_fence[PendTarget] <= '0;
+    queue_peer_read(PendRequester, PendTarget, tag, start, size);
+    wait_move(PendRequester, tag);
+    expiry = expiry_tick(move_cycle[PendRequester][tag]);
+  endtask
+
+  task automatic run_pending_in_time();
+    int unsigned expiry;
+    open_sent_read(130, 48'h0000_0f00_0000, 64, expiry);
+    wait_until(expiry - 20);
+    receive_cpl(PendTarget, PendRequester, 130);
+    wait_until(expiry + 3);
+    cpl_fence[PendTarget] <= '1;
+    wait_until(expiry + 2 * TickPeriod + 30);
+    queue_chk(PendTarget, PendRequester, 130, 16, 1'b1, 1'b1, 0, 1'b0);
+    wait_idle("completion received in time, checked past the second tick");
+    $display("pending completions: one received in time was checked %0d cycles after the expiry",
+             2 * TickPeriod + 30);
+  endtask
+
+  // Two reads expire together: one has a completion received in time, the
+  // other none. The silent one closes at its fence in the first round and at
+  // the second tick in the second, and the other stays open for its completion.
+  task automatic run_pending_silent_read();
+    for (int unsigned round = 0; round < 2; round++) begin
+      int unsigned held_tag;
+      int unsigned silent_tag;
+      int unsigned held_expiry;
+      int unsigned silent_expiry;
+      int unsigned fence_at;
+      held_tag = 131 + 2 * round;
+      silent_tag = 132 + 2 * round;
+      cpl_fence[PendTarget] <= '0;
+      queue_peer_read(PendRequester, PendTarget, held_tag, 48'h0000_0f01_0000 + 48'(4096 * round),
+                      64);
+      queue_peer_read(PendRequester, PendTarget, silent_tag,
+                      48'h0000_0f02_0000 + 48'(4096 * round), 64);
+      wait_move(PendRequester, held_tag);
+      wait_move(PendRequester, silent_tag);
+      held_expiry = expiry_tick(move_cycle[PendRequester][held_tag]);
+      silent_expiry = expiry_tick(move_cycle[PendRequester][silent_tag]);
+      wait_until(held_expiry - 20);
+      receive_cpl(PendTarget, PendRequester, held_tag);
+      if (round == 0) begin
+        fence_at = silent_expiry + 4;
+        expect_syn(PendRequester, silent_tag, CplCa, 64, 7'h00, fence_at + 1, fence_at + 15);
+        wait_until(fence_at - 1);
+        cpl_fence[PendTarget] <= '1;
+      end else begin
+        expect_syn(PendRequester, silent_tag, CplCa, 64, 7'h00, silent_expiry + 2 * TickPeriod,
+                   silent_expiry + 2 * TickPeriod + 15);
+      end
+      err_expected[ErrCplTimeout]++;
+      wait_until(held_expiry + 2 * TickPeriod + 30);
+      queue_chk(PendTarget, PendRequester, held_tag, 16, 1'b1, 1'b1, 0, 1'b0);
+      wait_idle($sformatf("silent read closed at its %s, the other kept open",
+                          (round == 0) ? "fence" : "second tick"));
+    end
+    cpl_fence[PendTarget] <= '1;
+  endtask
+
+  // 128 bytes in two completions. The first is received in time, the second
+  // after the fence was done. The first is checked and sent, and once it has
+  // left the read times out with a Completer Abort for the last 64 bytes, by
+  // the second tick. The second is checked after that and refused.
+  task automatic run_pending_late_receipt();
+    int unsigned expiry;
+    int unsigned released;
+    open_sent_read(135, 48'h0000_0f03_0000, 128, expiry);
+    wait_until(expiry - 20);
+    receive_cpl(PendTarget, PendRequester, 135);
+    wait_until(expiry + 3);
+    cpl_fence[PendTarget] <= '1;
+    wait_until(expiry + 8);
+    receive_cpl(PendTarget, PendRequester, 135);
+    wait_until(expiry + 10);
+    left_hold[PendTarget] = 1'b1;
+    queue_chk(PendTarget, PendRequester, 135, 16, 1'b1, 1'b0, 0, 1'b0);
+    wait_cycles(6);
+    send_report(PendRequester, last_ref[PendRequester], 128, 7'h00, 16);
+    wait_cycles(2);
+    released = cycle;
+    left_hold[PendTarget] = 1'b0;
+    expect_syn(PendRequester, 135, CplCa, 64, 7'h40, released + 1,
+               expiry + 2 * TickPeriod + 15);
+    err_expected[ErrCplTimeout]++;
+    wait_until(expiry + 2 * TickPeriod + 30);
+    queue_chk(PendTarget, PendRequester, 135, 16, 1'b0, 1'b0, 0, 1'b0);
+    wait_idle("completion received after the fence not counted");
+  endtask
+
+  // 128 bytes in two completions, only the first received in time. It is
+  // checked and sent, and stays in the target's queue past the second tick. The
+  // Completer Abort for the last 64 bytes comes only after it has left.
+  task automatic run_pending_part_received();
+    int unsigned expiry;
+    int unsigned released;
+    open_sent_read(137, 48'h0000_0f04_0000, 128, expiry);
+    wait_until(expiry - 20);
+    receive_cpl(PendTarget, PendRequester, 137);
+    wait_until(expiry + 3);
+    cpl_fence[PendTarget] <= '1;
+    wait_until(expiry + 10);
+    left_hold[PendTarget] = 1'b1;
+    queue_chk(PendTarget, PendRequester, 137, 16, 1'b1, 1'b0, 0, 1'b0);
+    wait_cycles(6);
+    send_report(PendRequester, last_ref[PendRequester], 128, 7'h00, 16);
+    wait_until(expiry + 2 * TickPeriod + 30);
+    released = cycle;
+    expect_syn(PendRequester, 137, CplCa, 64, 7'h40, released + 1, released + 20);
+    err_expected[ErrCplTimeout]++;
+    left_hold[PendTarget] = 1'b0;
+    wait_idle("Completer Abort for the rest after the first completion left");
+  endtask
+
+  // A flush of the requester and one of the target close a read whose fence is
+  // done while its completion received in time is still counted. The requester
+  // flush ends it without a completion or report, the target flush with a UR.
+  task automatic run_pending_flushes();
+    int unsigned expiry;
+    open_sent_read(138, 48'h0000_0f05_0000, 64, expiry);
+    wait_until(expiry - 20);
+    receive_cpl(PendTarget, PendRequester, 138);
+    wait_until(expiry + 3);
+    cpl_fence[PendTarget] <= '1;
+    wait_until(expiry + 20);
+    ctl[PendRequester] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[PendRequester] <= '{state: PortContained, flush: 1'b0};
+    wait_cycles(30);
+    ctl[PendRequester] <= '{state: PortNormal, flush: 1'b0};
+    queue_chk(PendTarget, PendRequester, 138, 16, 1'b0, 1'b0, 0, 1'b0);
+    wait_idle("requester flush with a completion counted");
+
+    open_sent_read(139, 48'h0000_0f06_0000, 64, expiry);
+    wait_until(expiry - 20);
+    receive_cpl(PendTarget, PendRequester, 139);
+    wait_until(expiry + 3);
+    cpl_fence[PendTarget] <= '1;
+    wait_until(expiry + 20);
+    expect_syn(PendRequester, 139, CplUr, 64, 7'h00, cycle, cycle + 40);
+    ctl[PendTarget] <= '{state: PortContained, flush: 1'b1};
+    @(posedge clk);
+    ctl[PendTarget] <= '{state: PortContained, flush: 1'b0};
+    wait_cycles(30);
+    ctl[PendTarget] <= '{state: PortNormal, flush: 1'b0};
+    wait_idle("target flush with a completion counted");
+    $display("pending completions: flushes close the read as before");
   endtask
 
   task automatic check_report_headers();
