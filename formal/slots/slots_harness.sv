@@ -27,7 +27,9 @@ module slots_harness
     input peer_push_t [    NumPorts-1:0] join_i,
     input np_report_t [    NumPorts-1:0] np_i,
     input slot_ref_t                     syn_load_i,
-    input rx_cpl_count_t [NumPorts-1:0] cpl_count_i
+    input rx_cpl_count_t [NumPorts-1:0] cpl_count_i,
+    input rx_cpl_fence_t [NumPorts-1:0] cpl_fence_i,
+    input rx_cpl_note_t [NumPorts-1:0] cpl_note_i
 );
 
   slot_t [NumPorts-1:0][NumSlots-1:0] slot;
@@ -59,6 +61,8 @@ module slots_harness
       .np_i                 (np_i),
       .syn_load_i           (syn_load_i),
       .cpl_count_i          (cpl_count_i),
+      .cpl_fence_i          (cpl_fence_i),
+      .cpl_note_i           (cpl_note_i),
       .slot_o               (slot),
       .quarantine_o         (quarantine)
   );
