@@ -7,7 +7,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I . cal_pkg.sv cal_outb_pkg.sv cal_ram_1r1w.sv cal_fifo.sv cal_outb_fence.sv cal_outb_pick.sv cal_outb_cpl.sv cal_outb_rdtxn.sv cal_outb_port.sv tags_harness.sv --top tags_harness --blackboxed-module cal_outb_rdtxn
+read_slang -D SYNTHESIS -D FORMAL -I . cal_pkg.sv cal_outb_pkg.sv cal_ram_1r1w.sv cal_fifo.sv cal_outb_fence.sv cal_outb_pick.sv cal_outb_cpl.sv cal_outb_rdtxn.sv cal_outb_timer.sv cal_outb_port.sv tags_harness.sv --top tags_harness --blackboxed-module cal_outb_rdtxn
 hierarchy -top tags_harness
 cutpoint -blackbox
 prep -top tags_harness
@@ -23,5 +23,6 @@ rtl/outb/cal_outb_fence.sv
 rtl/outb/cal_outb_pick.sv
 rtl/outb/cal_outb_cpl.sv
 rtl/outb/cal_outb_rdtxn.sv
+rtl/outb/cal_outb_timer.sv
 rtl/outb/cal_outb_port.sv
 formal/tags/tags_harness.sv

@@ -44,9 +44,7 @@ module cal_outb
     output logic          [  NumPorts-1:0]               cpl_ready_o,
     input  egr_beat_t     [  NumPorts-1:0]               cpl_i,
     input  rx_cpl_fence_t [  NumPorts-1:0]               cpl_fence_i,
-    // verilator lint_off UNUSEDSIGNAL
     input  rx_cpl_note_t  [  NumPorts-1:0]               cpl_note_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  np_report_t    [  NumPorts-1:0]               tx_np_i,
     output logic          [  NumPorts-1:0][NumSlots-1:0] tx_live_o,
     output cfgbus_req_t                                  cfgbus_req_o,
@@ -115,6 +113,17 @@ module cal_outb
     end
   end
 
+  // COMPLETION NOTES
+  rx_cpl_note_t [NumPorts-1:0] cpl_note_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cpl_note_q <= '0;
+    end else begin
+      cpl_note_q <= cpl_note_i;
+    end
+  end
+
   // PORT SIGNALS
   logic [NumPorts-1:0] rd_push;
   logic [CpuIdWidth-1:0] rd_push_id;
@@ -171,6 +180,7 @@ module cal_outb
         .epoch_bank_i   (epoch_bank_q),
         .tick_i         (tick_i),
         .fence_done_i   (fence_done[p]),
+        .cpl_note_i     (cpl_note_q[p]),
         .rd_push_i      (rd_push[p]),
         .rd_push_id_i   (rd_push_id),
         .rd_req_i       (rd_req),

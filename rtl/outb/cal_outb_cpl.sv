@@ -34,6 +34,8 @@ module cal_outb_cpl
     output result_t                                    final_result_o,
     output logic                                       busy_valid_o,
     output logic      [   SlotWidth-1:0]               busy_slot_o,
+    output logic                                       checked_o,        // first beat for a waiting tag value
+    output logic      [   SlotWidth-1:0]               checked_slot_o,
     // REASSEMBLY READ
     input  logic                                       ram_re_i,
     input  logic      [RamAddrWidth-1:0]               ram_raddr_i,
@@ -289,6 +291,10 @@ module cal_outb_cpl
       (sop_cycle && c_match);
   assign busy_slot_o = (cpl_state_q == CplIdle) ? c_slot : cpl_slot_q;
 
+  // A completion that fails its data checks is still taken off its slot's count
+  assign checked_o = sop_cycle && c_slot_ok;
+  assign checked_slot_o = c_slot;
+
   // ERRORS
   assign err_valid_o = (unexpected || status_error) && cpl_take;
   assign err_type_o = unexpected ? ErrUnexpCpl : (c_abort ? ErrCplAbort : ErrCplUr);
@@ -296,6 +302,7 @@ module cal_outb_cpl
 
   // ASSERTIONS
   `CAL_ASSERT_HANDSHAKE(cpl_handshake, cpl_valid_i, cpl_ready_o, cpl_i)
+  `CAL_ASSERT(cpl_checked_taken, checked_o |-> cpl_take)
   `CAL_ASSERT(cpl_no_write_when_flushed, ram_we |-> normal_i)
   `CAL_COVER(cpl_cover_tail, cpl_state_q == CplTail)
   `CAL_COVER(cpl_cover_status_error, err_valid_o && !unexpected)

@@ -26,6 +26,12 @@ module cal_outb_port
     input  logic                            epoch_bank_i,
     input  logic                            tick_i,
     input  logic        [CplFenceTicks-1:0] fence_done_i,
+    // Only the receipt of a completion and its tag are read. The requester ID is
+    // already matched in cpu, and left is of no use because a CPU completion is
+    // counted up to its check.
+    // verilator lint_off UNUSEDSIGNAL
+    input  rx_cpl_note_t                    cpl_note_i,
+    // verilator lint_on UNUSEDSIGNAL
     // READS
     input  logic                            rd_push_i,
     input  logic        [   CpuIdWidth-1:0] rd_push_id_i,
@@ -74,8 +80,6 @@ module cal_outb_port
     output logic                            busy_o
 );
 
-  localparam int unsigned FenceAgeWidth = $clog2(CplFenceTicks + 1);
-
   typedef enum logic [1:0] {
     SlotFree = 2'd0,
     SlotWait = 2'd1,
@@ -88,9 +92,6 @@ module cal_outb_port
   logic [NumSlots-1:0][TxnIdxWidth-1:0] txn_q, txn_d;
   logic [NumSlots-1:0] write_q, write_d;
   logic [NumSlots-1:0] cfg_q, cfg_d;
-  logic [NumSlots-1:0] armed_q, armed_d;
-  logic [NumSlots-1:0] due_q, due_d;
-  logic [NumSlots-1:0][TickWidth-1:0] deadline_q, deadline_d;
   logic [NumSlots-1:0][4:0] next_dw_q, next_dw_d;
   logic [NumSlots-1:0][5:0] end_dw_q, end_dw_d;
   result_t [NumSlots-1:0] result_q, result_d;
@@ -99,8 +100,6 @@ module cal_outb_port
   logic [NumSlots-1:0] queued_q, queued_d;  // request not yet taken from its egress queue
   logic [NumSlots-1:0] taken_q, taken_d;  // taken by the transmit unit, first beat not yet moved
   logic [NumSlots-1:0] withdraw_q, withdraw_d;  // wait bound passed, answer held one cycle
-  logic [NumSlots-1:0] sent_q, sent_d;  // first beat moved on the link
-  logic [NumSlots-1:0][FenceAgeWidth-1:0] fence_age_q, fence_age_d;  // ticks since the expiry
 
   // READ TRANSACTIONS
   logic rd_valid;
@@ -277,6 +276,8 @@ module cal_outb_port
   logic cpl_err_valid;
   err_type_e cpl_err_type;
   tlp_hdr_t cpl_err_hdr;
+  logic checked;
+  logic [SlotWidth-1:0] checked_slot;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
@@ -307,6 +308,8 @@ module cal_outb_port
       .final_result_o (final_result),
       .busy_valid_o   (busy_valid),
       .busy_slot_o    (busy_slot),
+      .checked_o      (checked),
+      .checked_slot_o (checked_slot),
       .ram_re_i       (ram_re_i),
       .ram_raddr_i    (ram_raddr_i),
       .ram_rdata_o    (ram_rdata_o),
@@ -315,21 +318,10 @@ module cal_outb_port
       .err_hdr_o      (cpl_err_hdr)
   );
 
-  // SLOT UPDATE
-  // The deadline first bounds the request's wait to be sent, from its grant, and
-  // restarts when its first beat moves on the link. A request still in its
-  // egress queue at the wait bound is withdrawn: the transmit unit sees the slot
-  // no longer live, and the slot answers one cycle later unless the request was
-  // reported taken in that cycle. A request taken and not yet moved is answered
-  // only after it moved or was dropped unsent.
-  //
+  // TIMEOUTS
   // A sent request that expires waits for its port's completion fence, so that a
-  // completion the port received by the expiry still completes it. The expiry tick's
-  // fence entry is fence_done_i[0] up to the next tick pulse and fence_done_i[1] after
-  // it. The timeout is answered at that fence or CplFenceTicks ticks after the expiry,
-  // whichever comes first.
-  logic [TickWidth-1:0] new_deadline;
-  logic [CplFenceTicks:0] fence_pass;
+  // completion the port received by the expiry is counted in its slot, and then for
+  // every counted completion to be checked. A request not yet sent waits for neither.
   logic report_taken;
   logic [SlotWidth-1:0] report_slot_q;
   logic left_valid;
@@ -337,23 +329,54 @@ module cal_outb_port
   logic moved_valid;
   logic [SlotWidth-1:0] moved_slot;
   logic [GenWidth-1:0] moved_gen;
+  logic moved;
+  logic [NumSlots-1:0] sent;
+  logic [NumSlots-1:0] expired;
+  logic [NumSlots-1:0] timeout_release;
 
-  assign new_deadline = tick_count_i + TickWidth'(timeout_i) + TickWidth'(1);
   assign left_valid = np_i.left.valid && !np_i.left.peer;
   assign left_slot = np_i.left.tag[SlotWidth-1:0];
   assign moved_valid = np_i.moved.valid && !np_i.moved.peer;
   assign {moved_gen, moved_slot} = np_i.moved.tag;
-  assign fence_pass = {1'b1, fence_done_i};
+  assign moved = moved_valid && normal_i && (state_q[moved_slot] == SlotWait) &&
+      (moved_gen == gen_q[moved_slot]);
 
+  cal_outb_timer #(
+      .NumSlots(NumSlots)
+  ) u_timer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .normal_i      (normal_i),
+      .tick_i        (tick_i),
+      .tick_count_i  (tick_count_i),
+      .timeout_i     (timeout_i),
+      .fence_done_i  (fence_done_i),
+      .slot_wait_i   (slot_wait),
+      .slot_gen_i    (gen_q),
+      .start_i       (issue_grant_i),
+      .start_slot_i  (alloc_idx),
+      .moved_i       (moved),
+      .moved_slot_i  (moved_slot),
+      .received_i    (cpl_note_i.received.valid && cpl_note_i.received.cpu),
+      .received_tag_i(cpl_note_i.received.tag),
+      .checked_i     (checked),
+      .checked_slot_i(checked_slot),
+      .sent_o        (sent),
+      .expired_o     (expired),
+      .release_o     (timeout_release)
+  );
+
+  // SLOT UPDATE
+  // A request still in its egress queue at the wait bound is withdrawn: the transmit
+  // unit sees the slot no longer live, and the slot answers one cycle later unless the
+  // request was reported taken in that cycle. A request taken and not yet moved is
+  // answered only after it moved or was dropped unsent.
   always_comb begin
     state_d = state_q;
     gen_d = gen_q;
     txn_d = txn_q;
     write_d = write_q;
     cfg_d = cfg_q;
-    armed_d = armed_q;
-    due_d = due_q;
-    deadline_d = deadline_q;
     next_dw_d = next_dw_q;
     end_dw_d = end_dw_q;
     result_d = result_q;
@@ -362,30 +385,18 @@ module cal_outb_port
     queued_d = queued_q;
     taken_d = taken_q;
     withdraw_d = withdraw_q;
-    sent_d = sent_q;
-    fence_age_d = fence_age_q;
 
     if (epoch_flip_i) begin
       quarantine_d[!epoch_bank_i] = '0;
     end
 
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      logic hit_deadline;
       logic left_hit;
       logic moved_hit;
       logic held;
-      logic fence_open;
-      hit_deadline = armed_q[s] && (tick_count_i == deadline_q[s]);
       left_hit = left_valid && (left_slot == SlotWidth'(s));
       moved_hit = moved_valid && (moved_slot == SlotWidth'(s)) && (moved_gen == gen_q[s]);
       held = taken_q[s] || (left_hit && np_i.taken);
-      fence_open = fence_pass[fence_age_q[s]];
-
-      // Fence age
-      if (sent_q[s] && (due_q[s] || hit_deadline) && tick_i &&
-          (fence_age_q[s] != FenceAgeWidth'(CplFenceTicks))) begin
-        fence_age_d[s] = fence_age_q[s] + 1'b1;
-      end
 
       // Transmit unit reports
       if (left_hit) begin
@@ -403,19 +414,11 @@ module cal_outb_port
           result_d[s] = '{resp: AxiRespSlvErr, ones: 1'b1};
           quarantine_d[epoch_bank_i][s][gen_q[s]] = 1'b1;
           gen_d[s] = gen_q[s] + 1'b1;
-        end else if (moved_hit) begin
-          deadline_d[s] = new_deadline;
-          due_d[s] = 1'b0;
-          sent_d[s] = 1'b1;
-          fence_age_d[s] = '0;
-        end else if ((due_q[s] || hit_deadline) && !held &&
+        end else if (!moved_hit && expired[s] && !held &&
                      !(busy_valid && (busy_slot == SlotWidth'(s)))) begin
           if (queued_q[s] && !left_hit && !withdraw_q[s]) begin
             withdraw_d[s] = 1'b1;
-            due_d[s] = 1'b1;
-          end else if (sent_q[s] && !fence_open) begin
-            due_d[s] = 1'b1;
-          end else begin
+          end else if (!sent[s] || timeout_release[s]) begin
             state_d[s] = SlotDone;
             result_d[s] = '{resp: AxiRespSlvErr, ones: 1'b1};
             quarantine_d[epoch_bank_i][s][gen_q[s]] = 1'b1;
@@ -423,8 +426,6 @@ module cal_outb_port
             timeout_pending_d[s] = 1'b1;
             withdraw_d[s] = 1'b0;
           end
-        end else if (hit_deadline) begin
-          due_d[s] = 1'b1;
         end
       end
     end
@@ -462,16 +463,11 @@ module cal_outb_port
       txn_d[alloc_idx] = head.txn;
       write_d[alloc_idx] = head.write;
       cfg_d[alloc_idx] = head.cfg;
-      armed_d[alloc_idx] = 1'b1;
-      due_d[alloc_idx] = 1'b0;
-      deadline_d[alloc_idx] = new_deadline;
       next_dw_d[alloc_idx] = head.start_dw;
       end_dw_d[alloc_idx] = head.end_dw;
       queued_d[alloc_idx] = 1'b1;
       taken_d[alloc_idx] = 1'b0;
       withdraw_d[alloc_idx] = 1'b0;
-      sent_d[alloc_idx] = 1'b0;
-      fence_age_d[alloc_idx] = '0;
     end
   end
 
@@ -482,9 +478,6 @@ module cal_outb_port
       txn_q <= '0;
       write_q <= '0;
       cfg_q <= '0;
-      armed_q <= '0;
-      due_q <= '0;
-      deadline_q <= '0;
       next_dw_q <= '0;
       end_dw_q <= '0;
       result_q <= '0;
@@ -493,17 +486,12 @@ module cal_outb_port
       queued_q <= '0;
       taken_q <= '0;
       withdraw_q <= '0;
-      sent_q <= '0;
-      fence_age_q <= '0;
     end else begin
       state_q <= state_d;
       gen_q <= gen_d;
       txn_q <= txn_d;
       write_q <= write_d;
       cfg_q <= cfg_d;
-      armed_q <= armed_d;
-      due_q <= due_d;
-      deadline_q <= deadline_d;
       next_dw_q <= next_dw_d;
       end_dw_q <= end_dw_d;
       result_q <= result_d;
@@ -512,8 +500,6 @@ module cal_outb_port
       queued_q <= queued_d;
       taken_q <= taken_d;
       withdraw_q <= withdraw_d;
-      sent_q <= sent_d;
-      fence_age_q <= fence_age_d;
     end
   end
 
@@ -642,27 +628,24 @@ module cal_outb_port
   `CAL_COVER(port_cover_withdraw, withdraw_q != '0)
 
 `ifndef SYNTHESIS
-  // Only a sent request past its expiry waits for the fence, and no longer than its bound
-  logic [NumSlots-1:0] fence_waiting;
-  logic [NumSlots-1:0] fence_aged;
-  logic [NumSlots-1:0] fence_age_over;
-  logic [NumSlots-1:0] fence_overdue;
+  // A sent request is timed out only with its fence open and no completion counted,
+  // and then at once unless a completion is being written to its slot
+  logic [NumSlots-1:0] timed_out;
+  logic [NumSlots-1:0] release_due;
+  logic [NumSlots-1:0] release_held;
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
-      fence_waiting[s] = slot_wait[s] && sent_q[s] && due_q[s];
-      fence_aged[s] = (fence_age_q[s] != '0);
-      fence_age_over[s] = (fence_age_q[s] > FenceAgeWidth'(CplFenceTicks));
-      fence_overdue[s] = fence_waiting[s] && (fence_age_q[s] == FenceAgeWidth'(CplFenceTicks)) &&
+      timed_out[s] = slot_wait[s] && timeout_pending_d[s] && !timeout_pending_q[s];
+      release_due[s] = slot_wait[s] && normal_i && sent[s] && expired[s] && timeout_release[s] &&
           !(busy_valid && (busy_slot == SlotWidth'(s)));
+      release_held[s] = slot_wait[s] && sent[s] && expired[s] && !timeout_release[s];
     end
   end
 
-  `CAL_ASSERT(port_fence_age_sent, (fence_aged & slot_wait & ~(sent_q & due_q)) == '0)
-  `CAL_ASSERT(port_fence_age_bound, fence_age_over == '0)
-  `CAL_ASSERT(port_fence_overdue_answered, ($past(fence_overdue) & slot_wait) == '0)
-  `CAL_COVER(port_cover_fence_wait, fence_waiting != '0)
-  `CAL_COVER(port_cover_fence_overdue, fence_overdue != '0)
+  `CAL_ASSERT(port_timeout_released, (timed_out & sent & ~timeout_release) == '0)
+  `CAL_ASSERT(port_release_answered, ($past(release_due) & slot_wait) == '0)
+  `CAL_COVER(port_cover_release_held, release_held != '0)
 `endif
 
   // Tag ownership: a slot leaves free only by a grant, waits only after one,

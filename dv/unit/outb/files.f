@@ -13,6 +13,7 @@ rtl/outb/cal_outb_fence.sv
 rtl/outb/cal_outb_porder.sv
 rtl/outb/cal_outb_cpl.sv
 rtl/outb/cal_outb_rdtxn.sv
+rtl/outb/cal_outb_timer.sv
 rtl/outb/cal_outb_port.sv
 rtl/outb/cal_outb_rd.sv
 rtl/outb/cal_outb_wseg.sv

@@ -111,8 +111,7 @@ module tb_outb;
   logic [NumPorts-1:0] cpl_ready;
   egr_beat_t [NumPorts-1:0] cpl;
   rx_cpl_fence_t [NumPorts-1:0] cpl_fence = '1;  // nothing held at any port unless a phase says so
-  logic [NumPorts-1:0] cpl_wait;
-  bit cpl_wait_hold[NumPorts];  // a completion of the port waits between its queue and the unit
+  rx_cpl_note_t [NumPorts-1:0] cpl_note = '0;  // completions the receive unit counted
   cfgbus_req_t cfgbus_req;
   cfgbus_rsp_t cfgbus_rsp;
   err_report_t [NumPorts-1:0] err;
@@ -156,7 +155,7 @@ module tb_outb;
     .cpl_ready_o  (cpl_ready),
     .cpl_i        (cpl),
     .cpl_fence_i  (cpl_fence),
-    .cpl_wait_i   (cpl_wait),
+    .cpl_note_i   (cpl_note),
     .tx_np_i      (tx_np),
     .tx_live_o    (tx_live),
     .cfgbus_req_o (cfgbus_req),
@@ -467,7 +466,7 @@ module tb_outb;
   typedef struct {
     int unsigned ready_cycle;
     int race;  // 1: first cycle of the expiry, 2: the cycle after, 3: the cycle before,
-               // 4: a tick after the expiry
+               // 4: a tick after the expiry, 5: held until a phase releases it
     int unsigned race_deadline;
     tlp_hdr_t hdr;
     int ndw;
@@ -500,6 +499,10 @@ module tb_outb;
   tlp_hdr_t last_silent_hdr;
   bit hold_cpl;
   int unsigned push_stall_pct;
+  int held_next[NumPorts];  // completions still to be held, as they are queued
+  int held_release[NumPorts];  // held completions that may go, oldest first
+  int held_tag[NumPorts][$];  // tag of each held completion, in queue order
+  int unsigned held_tick[NumPorts];  // tick at which the device saw the last held request
 
   function automatic tlp_hdr_t cpl_hdr(bit has_data, cpl_status_e status, pcie_id_t completer,
                                        int byte_count, pcie_id_t requester, int tag,
@@ -572,6 +575,12 @@ module tb_outb;
   endfunction
 
   function automatic void queue_cpl(int p, cpl_item_t item);
+    if (held_next[p] > 0) begin
+      held_next[p]--;
+      item.race = 5;
+      held_tag[p].push_back(item.tag);
+      held_tick[p] = ticks;
+    end
     cplq[p].push_back(item);
   endfunction
 
@@ -982,13 +991,6 @@ module tb_outb;
     return beat;
   endfunction
 
-  // A completion counts as waiting for the unit from its first beat's offer until it is taken
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      cpl_wait[p] = cpl_wait_hold[p] || (cpl_valid[p] && cpl[p].sop);
-    end
-  end
-
   function automatic bit eligible(int p, int idx, int unsigned ticks_next);
     cpl_item_t item;
     item = cplq[p][idx];
@@ -1009,6 +1011,9 @@ module tb_outb;
     if (item.race == 4) begin
       return (ticks == item.race_deadline + 1) && (ticks_next == item.race_deadline + 1) &&
           (tick_div >= RaceWaitCycles);
+    end
+    if (item.race == 5) begin
+      return held_release[p] > 0;
     end
     return !hold_cpl && item.ready_cycle <= cycle;
   endfunction
@@ -1044,6 +1049,10 @@ module tb_outb;
           if (pick >= 0) begin
             cur_item[p] = cplq[p][pick];
             cplq[p].delete(pick);
+            if (cur_item[p].race == 5) begin
+              held_release[p]--;
+              void'(held_tag[p].pop_front());
+            end
             cur_active[p] = 1;
             cur_beat[p] = 0;
             cpl[p] <= cpl_beat(p, cur_item[p], 0);
@@ -2379,8 +2388,8 @@ module tb_outb;
 
   // COMPLETION FENCE
   // A sent read that expires is answered as timed out once its port's fence for the expiry
-  // tick is done and no completion of the port waits between the queue and the unit, and
-  // two ticks after the expiry at the latest. Until then a completion still completes it.
+  // tick is done, or two ticks after the expiry at the latest, and no completion counted for
+  // its tag waits to be checked. Until then a completion still completes it.
   task automatic wait_tick(int unsigned tick_value, int unsigned extra);
     while (ticks < tick_value) @(posedge clk);
     wait_cycles(extra);
@@ -2466,7 +2475,7 @@ module tb_outb;
     cpl_fence[p].done = '1;
   endtask
 
-  // Fence held into the next tick, then done while a completion still waits for the unit
+  // Fence held into the next tick, then done
   task automatic phase_fence_next_tick();
     int p;
     int timeouts_before;
@@ -2481,12 +2490,7 @@ module tb_outb;
     check_waiting(timeouts_before, "fence held into the next tick");
 
     // The expiry tick's entry is done, the entry of the tick since is not
-    cpl_wait_hold[p] = 1;
     cpl_fence[p].done = 2'b10;
-    wait_cycles(30);
-    check_waiting(timeouts_before, "fence done with a completion on its way");
-
-    cpl_wait_hold[p] = 0;
     release_cycle = cycle;
     check_fence_answer(p, timeouts_before, release_cycle, "fence done a tick after the expiry",
                        answer_tick);
@@ -2526,13 +2530,11 @@ module tb_outb;
     cpl_fence[p].done = '1;
   endtask
 
-  // A completion a tick after the expiry completes the read while the fence is held, and
-  // while a completion of the port is on its way to the unit
+  // A completion a tick after the expiry completes the read while the fence is held
   task automatic phase_fence_cpl();
     int p;
     int timeouts_before;
     int unexp_before;
-    int unsigned start;
     p = 3;
     timeouts_before = count_errors(ErrCplTimeout);
     unexp_before = count_errors(ErrUnexpCpl);
@@ -2546,20 +2548,6 @@ module tb_outb;
       fail("completion while the fence is held lost to the timeout");
     end
     cpl_fence[p].done = '1;
-
-    cpl_wait_hold[p] = 1;
-    cpu_read(74, p, mem_window(p) + 48'(RaceWaitOffset) + 48'h1040, 0, 5, KindMem, AxiRespOkay,
-             '0);
-    start = cycle;
-    while (!(cpl_valid[p] && cpl[p].sop) && cycle - start < (ShortTimeout + 3) * TickPeriod)
-      @(posedge clk);
-    cpl_wait_hold[p] = 0;
-    wait_idle(AnswerCycles, "completion that waited on its way");
-    wait_cycles(20);
-    if (count_errors(ErrCplTimeout) != timeouts_before ||
-        count_errors(ErrUnexpCpl) != unexp_before) begin
-      fail("completion that waited on its way lost to the timeout");
-    end
   endtask
 
   // A port that leaves normal answers a read waiting for its fence at once and logs no timeout
@@ -2601,6 +2589,227 @@ module tb_outb;
     cpu_read(76, p, mem_window(p) + 48'(PatternOffset) + 48'h3000, 1, 5, KindMem, AxiRespOkay,
              '0);
     wait_idle(5000, "read after the containment");
+  endtask
+
+  // COMPLETION COUNTS
+  // The receive unit reports each completion it queued for the CPU path. One counted for a
+  // tag by the expiry holds the timeout until its first beat is checked, however long it
+  // waits. Counting stops at the fence, and notes for another tag value or requester count
+  // for nothing.
+  task automatic send_note(int p, int tag, bit cpu);
+    @(posedge clk);
+    cpl_note[p].received <= '{valid: 1'b1, cpu: cpu, requester_id: root_id(p), tag: 8'(tag)};
+    @(posedge clk);
+    cpl_note[p].received <= '0;
+  endtask
+
+  // Waits for the device to queue the held completions of a request, and gives its tag and
+  // the tick at which it expires
+  task automatic held_request(int p, int count, string what, output int tag,
+                              output int unsigned expiry);
+    int unsigned start;
+    start = cycle;
+    while (held_tag[p].size() < count && cycle - start < AnswerCycles) @(posedge clk);
+    tag = (held_tag[p].size() != 0) ? held_tag[p][0] : 0;
+    expiry = held_tick[p] + int'(cfg.cpl_timeout) + 1;
+    if (held_tag[p].size() < count) begin
+      fail($sformatf("%s: %0d of %0d completions queued", what, held_tag[p].size(), count));
+    end
+  endtask
+
+  // Lets the oldest held completion go and waits for its first beat to be taken
+  task automatic release_held(int p, string what, output int unsigned release_cycle);
+    int unsigned start;
+    int held_before;
+    held_before = held_tag[p].size();
+    held_release[p]++;
+    start = cycle;
+    while (held_tag[p].size() == held_before && cycle - start < AnswerCycles) @(posedge clk);
+    release_cycle = cycle;
+    if (held_tag[p].size() == held_before) begin
+      fail($sformatf("%s: held completion not sent", what));
+    end
+  endtask
+
+  // A completion counted a tick before the expiry reaches the unit well after the second
+  // tick past it and completes its request: a memory read, a configuration read and a
+  // configuration write
+  task automatic phase_count_late_check();
+    int p;
+    int tag;
+    int unsigned expiry;
+    int unsigned release_cycle;
+    int timeouts_before;
+    int unexp_before;
+    string what[3];
+    p = 2;
+    what = '{"memory read", "configuration read", "configuration write"};
+    for (int k = 0; k < 3; k++) begin
+      timeouts_before = count_errors(ErrCplTimeout);
+      unexp_before = count_errors(ErrUnexpCpl);
+      held_next[p] = 1;
+      unique case (k)
+        0: cpu_read(80, p, mem_window(p) + 48'(PatternOffset) + 48'hB040, 1, 5, KindMem,
+                    AxiRespOkay, '0);
+        1: cpu_read(81, p, ecam_addr(sec_bus(p), 0, 0, 12), 0, 2, KindCfg, AxiRespOkay,
+                    cfg_pattern(sec_bus(p), 0, 0, 12));
+        default: cpu_cfg_write(82, ecam_addr(sec_bus(p), 0, 0, 13), 32'hCAFE_0013, 4'hF,
+                               AxiRespOkay);
+      endcase
+      held_request(p, 1, what[k], tag, expiry);
+      wait_tick(expiry - 1, 0);
+      send_note(p, tag, 1'b1);
+      wait_tick(expiry + 3, TickPeriod / 2);
+      if (reads_out == 0 && writes_out == 0) begin
+        fail($sformatf("%s with a counted completion answered before the completion came",
+                       what[k]));
+      end
+      if (count_errors(ErrCplTimeout) != timeouts_before) begin
+        fail($sformatf("%s with a counted completion timed out", what[k]));
+      end
+      release_held(p, what[k], release_cycle);
+      wait_idle(AnswerCycles, $sformatf("%s whose counted completion came late", what[k]));
+      wait_cycles(20);
+      $display("%s: completion counted at tick %0d, taken at tick %0d, expiry %0d", what[k],
+               expiry - 1, ticks, expiry);
+      if (count_errors(ErrCplTimeout) != timeouts_before ||
+          count_errors(ErrUnexpCpl) != unexp_before) begin
+        fail($sformatf("%s whose counted completion came late: %0d timeouts, %0d unexpected",
+                       what[k], count_errors(ErrCplTimeout) - timeouts_before,
+                       count_errors(ErrUnexpCpl) - unexp_before));
+      end
+    end
+  endtask
+
+  // Notes without a completion for the request: another requester, another generation of
+  // the tag and another slot. The read times out at its fence as before.
+  task automatic phase_count_other();
+    int p;
+    int timeouts_before;
+    int unsigned expiry;
+    int unsigned release_cycle;
+    int unsigned answer_tick;
+    int tag;
+    p = 2;
+    timeouts_before = count_errors(ErrCplTimeout);
+    fence_read(84, p, 48'h140, expiry);
+    tag = int'(last_silent_hdr[1][15:8]);
+    wait_tick(expiry - 1, 0);
+    send_note(p, tag, 1'b0);
+    send_note(p, tag ^ NumTags, 1'b1);
+    send_note(p, tag ^ 1, 1'b1);
+    release_cycle = cycle;
+    check_fence_answer(p, timeouts_before, release_cycle, "notes for other requests",
+                       answer_tick);
+    if (answer_tick != expiry) begin
+      fail($sformatf("notes for other requests: answered at tick %0d, expiry %0d", answer_tick,
+                     expiry));
+    end
+  endtask
+
+  // A 128-byte piece answered by two completions, of which only the first was counted by
+  // the expiry, times out once the first has been checked. With late_note the second is
+  // reported received after the fence, and must not hold the timeout. The second then comes
+  // after the answer and is unexpected.
+  task automatic phase_count_partial(bit late_note);
+    int p;
+    int tag;
+    int unsigned expiry;
+    int unsigned release_cycle;
+    int unsigned answer_tick;
+    int timeouts_before;
+    int unexp_before;
+    string what;
+    p = 2;
+    what = late_note ? "piece with a note after the fence" : "piece with one counted completion";
+    timeouts_before = count_errors(ErrCplTimeout);
+    unexp_before = count_errors(ErrUnexpCpl);
+    held_next[p] = 2;
+    cpu_read(late_note ? 85 : 86, p, mem_window(p) + 48'(PatternOffset) + 48'hB100 +
+             (late_note ? 48'h1000 : 48'h0), 3, 5, KindOnes, AxiRespSlvErr, '0);
+    held_request(p, 2, what, tag, expiry);
+    wait_tick(expiry - 1, 0);
+    send_note(p, tag, 1'b1);
+    wait_tick(expiry + 2, TickPeriod / 2);
+    if (late_note) begin
+      send_note(p, tag, 1'b1);
+    end
+    wait_tick(expiry + 3, 0);
+    check_waiting(timeouts_before, $sformatf("%s, first completion not yet checked", what));
+
+    release_held(p, what, release_cycle);
+    while (reads_out != 0 && cycle - release_cycle < AnswerCycles) @(posedge clk);
+    answer_tick = ticks;
+    wait_cycles(20);
+    $display("%s: answered %0d cycles after its first completion was sent", what,
+             last_r_cycle - release_cycle);
+    if (reads_out != 0) begin
+      fail($sformatf("%s: not answered %0d cycles after its first completion", what,
+                     AnswerCycles));
+    end
+    if (count_errors(ErrCplTimeout) != timeouts_before + 1) begin
+      fail($sformatf("%s: %0d timeouts reported, expected 1", what,
+                     count_errors(ErrCplTimeout) - timeouts_before));
+    end
+
+    release_held(p, what, release_cycle);
+    wait_cycles(50);
+    if (count_errors(ErrUnexpCpl) != unexp_before + 1) begin
+      fail($sformatf("%s: %0d unexpected completions after the answer, expected 1", what,
+                     count_errors(ErrUnexpCpl) - unexp_before));
+    end
+  endtask
+
+  // A port that leaves normal answers a read held by a counted completion at once and logs
+  // no timeout. The completion then reaches the flushed port and is dropped.
+  task automatic phase_count_contained();
+    int p;
+    int tag;
+    int unsigned expiry;
+    int unsigned down_cycle;
+    int unsigned release_cycle;
+    int timeouts_before;
+    int unexp_before;
+    p = 2;
+    timeouts_before = count_errors(ErrCplTimeout);
+    unexp_before = count_errors(ErrUnexpCpl);
+    held_next[p] = 1;
+    cpu_read(87, p, mem_window(p) + 48'(PatternOffset) + 48'hB200, 0, 5, KindOnes,
+             AxiRespSlvErr, '0);
+    held_request(p, 1, "counted completion at the containment", tag, expiry);
+    send_note(p, tag, 1'b1);
+    wait_tick(expiry + 3, 0);
+    check_waiting(timeouts_before, "counted completion before the containment");
+
+    ctl[p].state <= PortDown;
+    ctl[p].flush <= 1'b1;
+    @(posedge clk);
+    ctl[p].flush <= 1'b0;
+    down_cycle = cycle;
+    if (tag_free_tick[p][tag] < ticks + int'(cfg.cpl_timeout)) begin
+      tag_free_tick[p][tag] = ticks + int'(cfg.cpl_timeout);
+    end
+    while (reads_out != 0 && cycle - down_cycle < AnswerCycles) @(posedge clk);
+    wait_cycles(20);
+    $display("containment with a counted completion: answered %0d cycles after link down",
+             last_r_cycle - down_cycle);
+    if (reads_out != 0) begin
+      fail("read held by a counted completion not answered at the containment");
+    end
+    if (count_errors(ErrCplTimeout) != timeouts_before) begin
+      fail("timeout reported for a read answered by the containment");
+    end
+
+    release_held(p, "counted completion at the containment", release_cycle);
+    wait_cycles(20);
+    ctl[p].state <= PortNormal;
+    wait_cycles(20);
+    if (count_errors(ErrUnexpCpl) != unexp_before) begin
+      fail("completion dropped by the flushed port reported as unexpected");
+    end
+    cpu_read(88, p, mem_window(p) + 48'(PatternOffset) + 48'hB300, 1, 5, KindMem, AxiRespOkay,
+             '0);
+    wait_idle(5000, "read after the containment with a counted completion");
   endtask
 
   // A completion for no outstanding tag is dropped and reported with its header
@@ -2976,7 +3185,8 @@ module tb_outb;
       np_hold[p] = 0;
       np_withdrawn[p] = 0;
       np_move_cycle[p] = 0;
-      cpl_wait_hold[p] = 0;
+      held_next[p] = 0;
+      held_release[p] = 0;
       for (int t = 0; t < 256; t++) begin
         tag_state[p][t] = 0;
         tag_free_tick[p][t] = 0;
@@ -3010,6 +3220,11 @@ module tb_outb;
     phase_fence_never();
     phase_fence_cpl();
     phase_fence_contained();
+    phase_count_late_check();
+    phase_count_other();
+    phase_count_partial(1'b0);
+    phase_count_partial(1'b1);
+    phase_count_contained();
     phase_unexpected();
     phase_down_exhausted();
     phase_cpl_status();
