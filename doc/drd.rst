@@ -243,14 +243,26 @@ order, and names the slot and its allocation count (``peer_ref_t``).
   wrong tag, a slot already closed, or a port being flushed).
 
 A slot is closed only in the slot update stage, by the first of the last
-real completion, a synthesized completion or the timeout. A read whose
-request was sent stays open after its expiry tick until its target's
-completion fence for that tick is done (``cpl_fence_i``, done[0] until the
-next tick and done[1] until the one after), and closes at the second tick
-after the expiry without it. A two-bit tick count per slot selects the
-fence entry. Completions are still accepted while the read waits, and
-one that carries the last bytes frees the slot. A request withdrawn before
-it was sent, or dropped unsent, closes without waiting.
+real completion, a synthesized completion or the timeout. Each open peer
+read counts the completions that its target received for it and that have
+not yet left the target's receive queue (``pending``). ``cal_drd``
+registers the receive units' notes (``cpl_note_i``) once, and every slot
+compares the requester ID and tag of its own target's notes: a
+``received`` note adds one and a ``left`` note takes one off. A peer
+completion leaves the queue only after its check was applied to the slot.
+A read whose request was sent stays open after its expiry tick until its
+target's completion fence for that tick is done (``cpl_fence_i``, done[0]
+until the next tick and done[1] until the one after), or until the second
+tick after the expiry, and then until its count is zero. A two-bit tick
+count per slot selects the fence entry. Once the fence is done or the
+second tick has passed, ``received`` notes are no longer counted, so a
+completion that arrived after the expiry never holds the timeout. This
+relies on one requester port's completions leaving a receive queue in the
+order they were received. Completions are still accepted while the read
+waits, and one that carries the last bytes frees the slot. A read whose
+completions received in time carried only part of its bytes closes with a
+Completer Abort for the rest once the last of them has left. A request
+withdrawn before it was sent, or dropped unsent, closes without waiting.
 
 * Timeout, or the wait bound of a request not yet sent: Completer Abort for
   the bytes not yet sent, ``ErrCplTimeout``.

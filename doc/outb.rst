@@ -33,7 +33,10 @@ split into these modules:
        write queue
    * - ``cal_outb_port``
      - One per root port: configuration write queue, slots and tag values,
-       timeouts, request headers, error reports
+       request headers, error reports
+   * - ``cal_outb_timer``
+     - One per root port: each slot's deadline, fence wait and count of
+       completions received and not yet checked
    * - ``cal_outb_rdtxn``
      - One per root port: the port's read transactions, its read queue, the
        128-byte splitter and the R offer
@@ -326,18 +329,25 @@ waits and has not been withdrawn.
   While the port is not normal its queue is flushed, so every slot counts
   its request as gone.
 
-A sent request is not answered at its expiry cycle. It waits in its slot
-until its port's completion fence for the expiry tick is done
-(``cpl_fence_i``, done[0] until the next tick pulse and done[1] until the
-one after) while no CPU completion of the port is between the receive
-queue and ``cal_outb_cpl`` (``cpl_wait_i`` from the ingress side of
-``cal_order``, a count of completions given to its push engine whose first
-beat has not been taken). At the second tick pulse after the expiry it is
-answered without them. A two-bit tick count per slot selects the fence
-entry. A completion whose first beat is taken while the slot waits wins:
-it completes the request normally and no timeout is reported. One whose
-first beat comes after the answer finds the tag value quarantined, so it
-is dropped as unexpected. A multi-beat completion in progress delays the
+A sent request is not answered at its expiry cycle. Each slot counts the
+completions that its port received for it and whose first beat has not yet
+reached ``cal_outb_cpl`` (``cal_outb_timer``). ``cal_outb`` registers the
+receive units' notes (``cpl_note_i``) once, and a ``received`` note with
+``cpu`` set adds one to the slot named by its tag value while that slot
+waits with the same generation. The first beat of a completion for the
+waiting slot and generation takes one off, also when the completion then
+fails its checks. The request waits until its port's completion fence for
+the expiry tick is done (``cpl_fence_i``, done[0] until the next tick pulse
+and done[1] until the one after), or until the second tick pulse after the
+expiry, and then until its count is zero. A two-bit tick count per slot
+selects the fence entry. Once the fence is done or the second tick has
+passed, notes are no longer counted for the slot, so a completion received
+after the expiry never holds the answer. This relies on the CPU path
+taking a port's completions in the order the port received them. A
+completion whose first beat is taken while the slot waits wins: it
+completes the request normally and no timeout is reported. One whose first
+beat comes after the answer finds the tag value quarantined, so it is
+dropped as unexpected. A multi-beat completion in progress delays the
 answer until its last beat. A request withdrawn before it was sent is
 answered without waiting.
 
