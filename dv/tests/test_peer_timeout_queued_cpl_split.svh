@@ -74,8 +74,9 @@ task automatic test_peer_timeout_queued_cpl_split();
       with_data++;
       if (r.data_at[0] - r.arrived[0] > worst_wait) worst_wait = r.data_at[0] - r.arrived[0];
     end else begin
+      // A CplD that lost to the timeout after the earliest expiry cycle is unexpected
       queued_cpl_forget(r, 0);
-      expect_unexpected++;
+      if (!first_in_time) expect_unexpected++;
     end
 
     // The second CplD comes 2,000 cycles after the latest expiry tick, long
