@@ -1,28 +1,34 @@
-// A completion that meets its timeout's expiry: the cycle before, the same cycle and
-// the cycles after, inside a sweep of nine arrival cycles
+// A completion that meets its timeout's expiry: the cycles before, the same cycle
+// and the cycles after each tick that may be the expiry
 //
-// The expiry is inside the block, so the test calibrates it. A read to the silent
-// device gives the SLVERR cycle, a read answered early gives the cycles from a
-// completion's last beat to its R beat, and the arrival that would put R in the
-// SLVERR's cycle is taken as the latest cycle the expiry can be in. The expiry cycle
-// is the cycle after a tick, so it is taken as the last such cycle at or before that
-// estimate, which assumes that the SLVERR follows the expiry by less than a tick.
-// A completion that arrives by the expiry cycle must complete its read. One that
-// arrives later may complete it or be unexpected, but the answers must stay data up
-// to one arrival cycle and SLVERR after it. Every read of the sweep leaves at the same
-// tick phase as the calibration read.
-localparam int unsigned SameCycleSweep = 9;
+// The expiry tick is the first or the second tick more than the programmed time
+// after the MemRd's first beat, and the expiry cycle is the cycle after it. A
+// completion received in or before the cycle after the first of these ticks is in
+// time whichever tick the block uses, so it must complete its read. One received
+// later may complete the read or be unexpected, and the test takes either. Every
+// sweep read leaves at the same tick phase as the calibration read, whose SLVERR
+// gives the answer bound of a read that gets no completion.
+localparam int unsigned SameCycleHalf = 3;                          // shifts -3 to +3 around each tick
+localparam int unsigned SameCycleSweep = 2 * (2 * SameCycleHalf + 1);
+
+// First tick strictly after cycle c
+function automatic longint unsigned same_cycle_tick_after(longint unsigned c);
+  longint unsigned zero = reset_cycle + RefCounterStart;
+  return zero + ((c - zero) / TickCycles + 1) * TickCycles;
+endfunction
 
 task automatic test_cpl_timeout_same_cycle();
   int unsigned p = NumPorts - 1;
   int unsigned ticks = 200;
-  int unsigned half = SameCycleSweep / 2;
+  longint unsigned limit = longint'(ticks) * TickCycles;
   bit [7:0] ids[$];
   bit [47:0] addrs[$];
   int req_index[$];
   longint unsigned sent[$];
+  longint unsigned arrival[$];
+  int shift_of[$];
+  int unsigned tick_of[$];
   longint unsigned r_latency;
-  longint unsigned expiry_offset;
   longint unsigned start;
   bit done;
   bit to;
@@ -31,8 +37,11 @@ task automatic test_cpl_timeout_same_cycle();
   axi_r_t r[$];
   longint unsigned c[$];
   int unsigned slverr_count = 0;
-  int boundary = -int'(SameCycleSweep);  // below every shift until a read gets data
-  bit monotone = 1;
+  int unsigned data_count = 0;
+  int unsigned must_count = 0;
+  int last_data[2] = '{-int'(SameCycleHalf) - 1, -int'(SameCycleHalf) - 1};
+  int first_slverr[2] = '{int'(SameCycleHalf) + 1, int'(SameCycleHalf) + 1};
+  string problems[$];
 
   cpu_setup();
   own_req_clear();
@@ -45,7 +54,7 @@ task automatic test_cpl_timeout_same_cycle();
   begin
     bit [47:0] addr = 48'(peer_base(p)) + 48'h20;
     cal_tlp cpl;
-    longint unsigned arrival;
+    longint unsigned at;
     u_cpu.cpu_ar(8'h01, addr, 1, 3'd5, acc, to);
     wait_own_req(p, 64'(addr), 2000, index);
     if (index < 0) begin
@@ -53,17 +62,17 @@ task automatic test_cpl_timeout_same_cycle();
       return;
     end
     cpl = own_cpl(p, own_req_hdr[p][index], CplSc);
-    arrival = own_req_cycle[p][index] + 20;
-    place_tlp(p, cpl, arrival);
+    at = own_req_cycle[p][index] + 20;
+    place_tlp(p, cpl, at);
     ids.push_back(8'h01);
     wait_cpu_r(ids, 2000, done);
     cpu_r_beats(8'h01, r, c);
-    if (!done || r.size() != 1 || r[0].resp != AxiRespOkay || cpl.cycle != arrival) begin
+    if (!done || r.size() != 1 || r[0].resp != AxiRespOkay || cpl.cycle != at) begin
       cal_scoreboard_pkg::fail($sformatf("latency read: %0d R beats, completion at %0d for %0d", r.size(), cpl.cycle,
-                                         arrival));
+                                         at));
       return;
     end
-    r_latency = c[0] - arrival;
+    r_latency = c[0] - at;
     ids.delete();
   end
 
@@ -93,11 +102,33 @@ task automatic test_cpl_timeout_same_cycle();
     end
   end
 
-  // Expiry of the calibration read
+  // One completion per sweep read. Reads 1 to 7 aim at the cycle after the first
+  // possible expiry tick, reads 8 to 14 at the cycle after the second.
+  arrival.push_back(0);
+  shift_of.push_back(0);
+  tick_of.push_back(0);
+  for (int k = 1; k <= SameCycleSweep; k++) begin
+    int unsigned tick = (k - 1) / (2 * SameCycleHalf + 1);
+    int shift = (k - 1) % (2 * SameCycleHalf + 1) - int'(SameCycleHalf);
+    longint unsigned expiry_cycle = same_cycle_tick_after(sent[k] + limit) + tick * TickCycles + 1;
+    tick_of.push_back(tick);
+    shift_of.push_back(shift);
+    arrival.push_back(longint'(expiry_cycle) + longint'(shift));
+  end
+  for (int k = 1; k <= SameCycleSweep; k++) begin
+    cal_tlp cpl = own_cpl(p, own_req_hdr[p][req_index[k]], CplSc);
+    place_tlp(p, cpl, arrival[k]);
+    if (cpl.cycle != arrival[k]) begin
+      problems.push_back($sformatf("sweep read %0d: completion in at cycle %0d, placed for %0d", k, cpl.cycle,
+                                   arrival[k]));
+    end
+  end
+
+  // The calibration read gets no completion
   begin
     bit [7:0] cal_id[$];
     cal_id.push_back(ids[0]);
-    wait_cpu_r(cal_id, ticks * TickCycles + 4 * MicroCycles, done);
+    wait_cpu_r(cal_id, limit + 4 * MicroCycles, done);
   end
   cpu_r_beats(ids[0], r, c);
   if (!done || r.size() != 1) begin
@@ -105,73 +136,79 @@ task automatic test_cpl_timeout_same_cycle();
     return;
   end
   check_r_error(ids[0], 1, "calibration read");
-  expiry_offset = c[0] - sent[0] - r_latency;
-  $display("cpl_timeout_same_cycle: SLVERR %0d cycles after the MemRd, completion to R %0d cycles, expiry taken at arrival +%0d",
-           c[0] - sent[0], r_latency, expiry_offset);
-
-  // One completion per sweep read, from four cycles early to four late
-  for (int k = 1; k <= SameCycleSweep; k++) begin
-    cal_tlp cpl = own_cpl(p, own_req_hdr[p][req_index[k]], CplSc);
-    place_tlp(p, cpl, longint'(sent[k] + expiry_offset) + longint'(k) - 1 - longint'(half));
+  begin
+    longint unsigned first_tick = same_cycle_tick_after(sent[0] + limit);
+    $display("cpl_timeout_same_cycle: SLVERR %0d cycles after the MemRd (tick %0d is the first possible expiry at %0d, R %0d cycles after it), completion to R %0d cycles",
+             c[0] - sent[0], first_tick, first_tick - sent[0], longint'(c[0]) - longint'(first_tick), r_latency);
+    if (c[0] - sent[0] < limit || c[0] - sent[0] > limit + MicroCycles) begin
+      problems.push_back($sformatf("calibration read: SLVERR %0d cycles after the MemRd, expected %0d to %0d",
+                                   c[0] - sent[0], limit, limit + MicroCycles));
+    end
   end
   wait_cycles(2 * MicroCycles);
 
-  // Exactly one answer each, data up to a boundary and SLVERR after it
+  // Exactly one answer each. Data is required up to the cycle after the first
+  // possible expiry tick. Later the specification leaves the outcome free, so
+  // either answer passes, and only the answer bound is checked for a SLVERR.
   for (int k = 1; k <= SameCycleSweep; k++) begin
-    int shift = k - 1 - int'(half);
+    int shift = shift_of[k];
+    bit must = tick_of[k] == 0 && shift <= 0;
+    string what = $sformatf("sweep read %0d, completion at expiry cycle %0d %s%0d", k, tick_of[k] + 1,
+                            pick_text(shift < 0, "", "+"), shift);
     bit slverr;
+    if (must) must_count++;
     cpu_r_beats(ids[k], r, c);
     if (r.size() != 1) begin
-      cal_scoreboard_pkg::fail($sformatf("sweep shift %0d: %0d R beats, expected 1", shift, r.size()));
-      monotone = 0;
+      problems.push_back($sformatf("%s: %0d R beats, expected 1", what, r.size()));
       continue;
     end
     slverr = r[0].resp != AxiRespOkay;
     if (slverr) begin
       slverr_count++;
-      check_r_error(ids[k], 1, $sformatf("sweep shift %0d", shift));
+      if (shift < first_slverr[tick_of[k]]) first_slverr[tick_of[k]] = shift;
+      if (r[0].resp != AxiRespSlvErr || r[0].data != '1) begin
+        problems.push_back($sformatf("%s: resp %0d data %h, expected SLVERR with all ones or OKAY with data", what,
+                                     r[0].resp, r[0].data));
+      end
+      if (must) begin
+        problems.push_back($sformatf("%s: SLVERR at cycle %0d, but the completion came in at %0d, by the earliest expiry cycle %0d; expected OKAY with data",
+                                     what, c[0], arrival[k], arrival[k] - longint'(shift)));
+      end
+      if (c[0] - sent[k] > limit + MicroCycles) begin
+        problems.push_back($sformatf("%s: SLVERR %0d cycles after the MemRd, limit %0d", what, c[0] - sent[k],
+                                     limit + MicroCycles));
+      end
     end else begin
       bit [255:0] want;
       bit [47:0] line = {addrs[k][47:5], 5'b0};
+      data_count++;
+      if (shift > last_data[tick_of[k]]) last_data[tick_of[k]] = shift;
       for (int b = 0; b < 32; b++) want[8 * b +: 8] = dev_byte(p, 64'(line) + 64'(b));
-      if (r[0].data != want) begin
-        cal_scoreboard_pkg::fail($sformatf("sweep shift %0d: data %h, expected %h", shift, r[0].data, want));
-      end
-      if (slverr_count != 0) monotone = 0;
-      boundary = shift;
+      if (r[0].data != want) problems.push_back($sformatf("%s: data %h, expected %h", what, r[0].data, want));
     end
-    $display("cpl_timeout_same_cycle: completion at expiry %s%0d: %s", shift < 0 ? "" : "+", shift,
-             slverr ? "SLVERR" : "data");
+    $display("cpl_timeout_same_cycle: %s: %s at +%0d after the completion (%s)", what,
+             pick_text(slverr, "SLVERR", "data"), longint'(c[0]) - longint'(arrival[k]),
+             pick_text(must, "data required", "either allowed"));
   end
-  if (!monotone) cal_scoreboard_pkg::fail("sweep: answers are not data up to one arrival cycle and SLVERR after it");
-  begin
-    longint unsigned estimate = sent[0] + expiry_offset;
-    longint unsigned zero = reset_cycle + RefCounterStart;
-    int expiry_shift;
-    // Last cycle after a tick at or before the estimate, as a shift of the sweep
-    expiry_shift = -int'((estimate - zero + TickCycles - 1) % TickCycles);
-    $display("cpl_timeout_same_cycle: expiry cycle taken at shift %0d, last completion with data at shift %0d",
-             expiry_shift, boundary);
-    if (boundary < expiry_shift) begin
-      cal_scoreboard_pkg::fail($sformatf("sweep: last completion with data at shift %0d, before the expiry cycle at shift %0d",
-                                         boundary, expiry_shift));
-    end
-  end
+  $display("cpl_timeout_same_cycle: %0d reads with data, %0d SLVERR, %0d of them required data; last data at shifts %0d and %0d, first SLVERR at shifts %0d and %0d",
+           data_count, slverr_count, must_count, last_data[0], last_data[1], first_slverr[0], first_slverr[1]);
 
   // Every SLVERR is a logged timeout whose late completion is unexpected
   begin
     int unsigned count;
     read_err_count(p, ErrCplTimeout, count);
     if (count != 1 + slverr_count) begin
-      cal_scoreboard_pkg::fail($sformatf("timeouts counted %0d, expected %0d", count, 1 + slverr_count));
+      problems.push_back($sformatf("timeouts counted %0d, expected %0d", count, 1 + slverr_count));
     end
     read_err_count(p, ErrUnexpCpl, count);
     if (count != slverr_count) begin
-      cal_scoreboard_pkg::fail($sformatf("unexpected completions counted %0d, expected %0d", count, slverr_count));
+      problems.push_back($sformatf("unexpected completions counted %0d, expected %0d", count, slverr_count));
     end
     check_err_log_entry(p, ErrCplTimeout, own_req_hdr[p][req_index[0]], "calibration read");
     clear_err(p);
   end
+  // Every case above is printed before the first failure ends the run
+  foreach (problems[i]) cal_scoreboard_pkg::fail(problems[i]);
   wait_idle(20000);
   check_credits_returned();
 endtask

@@ -95,10 +95,11 @@ task automatic quar_end_batch(int unsigned requester, int unsigned target, bit h
       ends[k] = 0;
       continue;
     end
-    // The abort leaves after the tick at which the read expires, and the test
-    // takes the latest tick before it as that tick. The read is closed after
-    // that tick and before the abort, so its quarantine ends at the first tick
-    // one timeout period and one tick after it.
+    // The read gets no completion, so it is closed after its expiry tick and by
+    // the second tick after it, and its abort leaves a few cycles later. The test
+    // takes the latest tick before the abort as the last tick before the closure,
+    // which holds while the abort leaves in the same tick period as the closure.
+    // The quarantine then ends one timeout period and one tick after that tick.
     closed = quar_end_tick_before(abort_at[k]);
     if (closed < first[k].cycle + limit) begin
       cal_scoreboard_pkg::fail($sformatf("quarantine_end: tag 0x%02h closed at tick %0d, before %0d", ref_tag(first[k].hdr),

@@ -181,9 +181,9 @@ task automatic test_timeout_bound_held_queue();
     if (beats.size() != 0) held_queue_window(what, cpu_sent[i], at[0], problems);
   end
 
-  // The held read. Its completion came in long before the expiry and was the only
-  // completion in q's receive queue, so it reached the head and was checked at once.
-  // It therefore completes the read however long it then waits for r's credits.
+  // The held read. Its completion came in long before the expiry, so it completes
+  // the read however long it then waits for r's credits, whether or not it has
+  // left q's receive queue by the expiry.
   held_queue_cpls(r, held_rd, cpls);
   if (cpls.size() != 0) begin
     problems.push_back($sformatf("timeout_bound_held_queue: the held read has %0d completions at port %0d while its partner withholds credits",
@@ -215,9 +215,9 @@ task automatic test_timeout_bound_held_queue();
                                        q, held_left_before, first_bound));
   end
   if (cpls.size() != 1 || cpls[0].hdr != held_cpl.hdr || cpls[0].data != held_cpl.data) begin
-    problems.push_back($sformatf({"timeout_bound_held_queue: held read: its completion was checked at the head of port %0d's queue ",
-                                        "before the expiry, so it must complete the read; %0d completions (first hdr %h)"},
-                                       q, cpls.size(), cpls.size() != 0 ? cpls[0].hdr : '0));
+    problems.push_back($sformatf({"timeout_bound_held_queue: held read: port %0d received its completion at cycle %0d, ",
+                                        "before the expiry cycle, so it must complete the read; %0d completions (first hdr %h)"},
+                                       q, held_cpl.cycle, cpls.size(), cpls.size() != 0 ? cpls[0].hdr : '0));
   end
 
   // Logs: a timeout for every read that timed out, and no unexpected completion at q
