@@ -41,6 +41,7 @@ task automatic test_cpl_timeout_same_cycle();
   int unsigned must_count = 0;
   int last_data[2] = '{-int'(SameCycleHalf) - 1, -int'(SameCycleHalf) - 1};
   int first_slverr[2] = '{int'(SameCycleHalf) + 1, int'(SameCycleHalf) + 1};
+  cal_tlp sweep_cpl[$];
   string problems[$];
 
   cpu_setup();
@@ -115,13 +116,11 @@ task automatic test_cpl_timeout_same_cycle();
     shift_of.push_back(shift);
     arrival.push_back(longint'(expiry_cycle) + longint'(shift));
   end
+  sweep_cpl.push_back(null);
   for (int k = 1; k <= SameCycleSweep; k++) begin
     cal_tlp cpl = own_cpl(p, own_req_hdr[p][req_index[k]], CplSc);
     place_tlp(p, cpl, arrival[k]);
-    if (cpl.cycle != arrival[k]) begin
-      problems.push_back($sformatf("sweep read %0d: completion in at cycle %0d, placed for %0d", k, cpl.cycle,
-                                   arrival[k]));
-    end
+    sweep_cpl.push_back(cpl);
   end
 
   // The calibration read gets no completion
@@ -157,6 +156,10 @@ task automatic test_cpl_timeout_same_cycle();
                             pick_text(shift < 0, "", "+"), shift);
     bit slverr;
     if (must) must_count++;
+    if (sweep_cpl[k].cycle != arrival[k]) begin
+      problems.push_back($sformatf("%s: completion in at cycle %0d, placed for %0d", what, sweep_cpl[k].cycle,
+                                   arrival[k]));
+    end
     cpu_r_beats(ids[k], r, c);
     if (r.size() != 1) begin
       problems.push_back($sformatf("%s: %0d R beats, expected 1", what, r.size()));
@@ -186,7 +189,7 @@ task automatic test_cpl_timeout_same_cycle();
       for (int b = 0; b < 32; b++) want[8 * b +: 8] = dev_byte(p, 64'(line) + 64'(b));
       if (r[0].data != want) problems.push_back($sformatf("%s: data %h, expected %h", what, r[0].data, want));
     end
-    $display("cpl_timeout_same_cycle: %s: %s at +%0d after the completion (%s)", what,
+    $display("cpl_timeout_same_cycle: %s: %s, R %0d cycles after the completion (%s)", what,
              pick_text(slverr, "SLVERR", "data"), longint'(c[0]) - longint'(arrival[k]),
              pick_text(must, "data required", "either allowed"));
   end

@@ -88,6 +88,8 @@ task automatic test_timeout_cpl_behind_stuck_port();
   link_rate_model[q] = 0;
   // r's egress stall is not a trigger, so it stays normal while its credits are held
   u_apb.apb_write(port_reg(r, 4), 32'h23);
+  // The test checks r's completions itself, Completer Aborts included
+  cal_scoreboard_pkg::cpl_abort_by_test[r] = 1;
   for (int c = 0; c < NumChannels; c++) stuck_cpl_b_cycle[c].delete();
   stuck_cpl_watch = 1;
 
@@ -231,7 +233,11 @@ task automatic test_timeout_cpl_behind_stuck_port();
                             ref_tag(peers[i].rd.hdr), r, q, peers[i].sent);
     stuck_cpl_seen(r, peers[i].rd.hdr, seen);
     foreach (seen[j]) begin
-      if (seen[j].hdr[1][15:13] == CplCa) aborts++;
+      if (seen[j].hdr[1][15:13] == CplCa) begin
+        aborts++;
+        problems.push_back($sformatf("%s: Completer Abort hdr %h at cycle %0d; port %0d received every completion of the read before its expiry cycle",
+                                     what, seen[j].hdr, seen[j].cycle, q));
+      end
       if (j < peers[i].cpls.size() && seen[j].hdr == peers[i].cpls[j].hdr && seen[j].data == peers[i].cpls[j].data) begin
         matched++;
         if (seen[j].cycle - peers[i].cpls[j].cycle > worst_peer) worst_peer = seen[j].cycle - peers[i].cpls[j].cycle;
