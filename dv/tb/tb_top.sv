@@ -517,6 +517,7 @@ module tb_top
       "test_cpl_timeout_queued_cpl": return 1'b1;
       "test_timeout_bound_held_queue": return 1'b1;
       "test_peer_timeout_queued_cpl_split": return 1'b1;
+      "test_timeout_cpl_behind_stuck_port": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -695,5 +696,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_timeout_bound_held_queue)
   `include "test_peer_timeout_queued_cpl_split.svh"
   `CAL_TEST_PROCESS(test_peer_timeout_queued_cpl_split)
+  `include "test_timeout_cpl_behind_stuck_port.svh"
+  `CAL_TEST_PROCESS(test_timeout_cpl_behind_stuck_port)
 
 endmodule
