@@ -516,6 +516,7 @@ module tb_top
       "test_peer_timeout_queued_cpl": return 1'b1;
       "test_cpl_timeout_queued_cpl": return 1'b1;
       "test_timeout_bound_held_queue": return 1'b1;
+      "test_timeout_cpl_behind_slow_b": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -692,5 +693,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_cpl_timeout_queued_cpl)
   `include "test_timeout_bound_held_queue.svh"
   `CAL_TEST_PROCESS(test_timeout_bound_held_queue)
+  `include "test_timeout_cpl_behind_slow_b.svh"
+  `CAL_TEST_PROCESS(test_timeout_cpl_behind_slow_b)
 
 endmodule
