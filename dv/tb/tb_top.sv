@@ -518,6 +518,7 @@ module tb_top
       "test_timeout_bound_held_queue": return 1'b1;
       "test_peer_timeout_queued_cpl_split": return 1'b1;
       "test_timeout_cpl_behind_stuck_port": return 1'b1;
+      "test_timeout_cpl_behind_slow_b": return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -698,5 +699,7 @@ module tb_top
   `CAL_TEST_PROCESS(test_peer_timeout_queued_cpl_split)
   `include "test_timeout_cpl_behind_stuck_port.svh"
   `CAL_TEST_PROCESS(test_timeout_cpl_behind_stuck_port)
+  `include "test_timeout_cpl_behind_slow_b.svh"
+  `CAL_TEST_PROCESS(test_timeout_cpl_behind_slow_b)
 
 endmodule
