@@ -1043,13 +1043,13 @@ Faults at the ports after release 1.3
        the expiry was decided against the completion's arrival at the
        slot.
      - high
-     - Each port's receive unit keeps a fence per recent tick. A request
-       that expired is answered as timed out only once the completions
-       that its port received by the expiry cycle have left the receive
-       queue, or two ticks after the expiry at the latest.
+     - Each port's receive unit keeps a fence per recent tick, done once
+       every completion that the port received by the expiry cycle is
+       counted in its read slot or CPU tag. A request that expired is
+       answered as timed out only at that fence, or two ticks after the
+       expiry at the latest (see R7-16 for completions that wait longer).
      - ``test_cpl_timeout_port_arrival``,
        ``test_peer_timeout_port_arrival``,
-       ``test_peer_timeout_queued_cpl``, ``test_cpl_timeout_queued_cpl``,
        ``test_timeout_bound_held_queue``; ``tb_rx``, ``tb_drd``, ``tb_outb``
    * - R7-15
      - The large build missed 360 MHz by 136.6 ps in synthesis, in the read
@@ -1058,6 +1058,24 @@ Faults at the ports after release 1.3
      - medium
      - The paths are split in the RTL.
      - ``make synth``
+   * - R7-16
+     - A completion that the port received before its request expired lost
+       to the timeout when it waited in the block for more than two ticks:
+       behind the other completions of its port (100 peer reads answered
+       T - 1 cycles after each read left), behind a posted write of its
+       port whose B was held past the expiry, or behind completions held
+       for a port without credits.
+     - high
+     - The receive unit reports every completion when it commits and when
+       it leaves the queue. Each read slot and CPU tag counts the
+       completions received for it and not yet checked, and an expired
+       request is answered as timed out only while its count is zero.
+     - ``test_peer_timeout_queued_cpl``,
+       ``test_peer_timeout_queued_cpl_split``,
+       ``test_cpl_timeout_queued_cpl``,
+       ``test_timeout_cpl_behind_slow_b``,
+       ``test_timeout_cpl_behind_stuck_port``,
+       ``test_cpl_timeout_same_cycle``; ``tb_rx``, ``tb_drd``, ``tb_outb``
 
 PTM root
 --------

@@ -1217,16 +1217,51 @@ Tests
      - Both builds, CPL_TIMEOUT of 200 ticks. 100 one-dword peer reads to
        one port, 3 to 9 cycles apart, each answered 17,999 cycles after its
        first beat on the target's link.
-     - Every read whose completion arrived by its expiry cycle and left the
-       target's queue within two ticks of it gets its data. The largest
-       time from a completion's arrival to its first beat at the requester
-       is printed.
+     - Every read whose completion arrived by its expiry cycle gets its
+       data exactly once, with no Completer Abort, timeout or unexpected
+       completion logged. The largest time from a completion's arrival to
+       its first beat at the requester is printed.
+     -
+   * - ``test_peer_timeout_queued_cpl_split``
+     - Both builds, CPL_TIMEOUT of 200 ticks. 20 peer reads of 128 bytes to
+       one port, each answered by two 64-byte CplDs, the first 17,999
+       cycles after the read's first beat and the second 20,000 cycles
+       after it.
+     - The first CplD reaches the requester, then one Completer Abort for
+       the remaining 64 bytes. Each read logs a timeout on its requester's
+       port, and each second CplD is unexpected at the target.
      -
    * - ``test_cpl_timeout_queued_cpl``
-     - Both builds, CPL_TIMEOUT of 200 ticks. MMIO reads whose CplD starts
-       17,999 cycles after the MemRd, one beat behind a posted write of the
-       same device whose B the memory model delays past the expiry tick.
-     - OKAY with the device's data for every read.
+     - Both builds, CPL_TIMEOUT of 200 ticks. Six MMIO reads whose CplD
+       starts 17,999 cycles after the MemRd, two cycles behind a posted
+       write of the same device whose B the memory model delays, each
+       later than the one before, from about the expiry tick to far past
+       the second tick after it.
+     - OKAY with the device's data for every read, no timeout and no
+       unexpected completion logged.
+     -
+   * - ``test_timeout_cpl_behind_slow_b``
+     - Both builds, CPL_TIMEOUT of 200 ticks. One-dword MMIO reads to one
+       port and peer reads between two others, whose device sends a
+       64-byte write to host memory and then the CplD 1, 40 or 1,000
+       cycles before the programmed time. The memory model holds every B
+       until 600 cycles past the programmed time. One read of each kind is
+       never answered.
+     - OKAY with the data for every answered MMIO read and the data at the
+       requester for every answered peer read. The unanswered reads get
+       SLVERR or a Completer Abort within 1 us of the programmed time.
+     -
+   * - ``test_timeout_cpl_behind_stuck_port``
+     - Both builds, CPL_TIMEOUT of 200 ticks. Port q's receive queue holds
+       completions for the peer reads of a port whose partner grants no
+       completion credits when the CplD of each of four MMIO reads to q
+       arrives, 17,999 cycles after the MemRd. Then a configuration read
+       and an MMIO read to q's device, each answered 17,999 cycles after
+       its request, one beat behind a posted write whose B the memory
+       model holds until 600 cycles after the programmed time.
+     - OKAY with the device's data for every CPU read, the configuration
+       data for the configuration read, and every peer read's data once
+       credits return.
      -
    * - ``test_timeout_bound_held_queue``
      - Both builds, CPL_TIMEOUT of 200 ticks. A port withholds completion
