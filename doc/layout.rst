@@ -3028,6 +3028,92 @@ passes the new count through and is not laid out on its own).
 and ``cal_outb`` meets WC setup by 92.9 ps. Their worst paths were not
 read. No ECO or metal change was used, so no such script is kept.
 
+Completion counts, commits ``3409cc7`` and ``68d65de``
+-----------------------------------------------------
+
+Commit ``3409cc7`` gives the receive unit its completion notes and the
+receipt fence and removes the count of CPU completions in flight from
+``cal_order_ingress``. Commit ``68d65de`` adds the completion counts of the
+read slots (``cal_drd``) and of the CPU tags (``cal_outb``, with the new
+``cal_outb_timer``), and changes no RTL of ``cal_rx`` or
+``cal_order_ingress``. The four units were laid out again with their
+proofs, ``cal_rx`` and ``cal_order_ingress`` on ``3409cc7`` and
+``cal_drd`` and ``cal_outb`` on ``68d65de``, each pair with ``make -j2
+pnr-check-<unit> pnr-check-<unit> PNR_CORES=2 SYNTH_THREADS=2`` on a
+machine that tests loaded to about 10 to 12 on eight cores. Each met setup
+and hold at both corners in its first run, routed every net with no router
+violation, and was proved equal to its RTL. The other units keep their
+layouts of ``12dc1cb`` and ``8f1fbaf``, because their RTL is unchanged
+(``cal_order`` and ``cal_top`` only lose or carry the changed signals and
+are not laid out on their own).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesized cells
+     - Routed cells
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - Unrouted
+     - Proof
+     - Target
+   * - ``cal_rx``, whole, at reduced sizes (``3409cc7``)
+     - 34,506
+     - 61,616
+     - +519.8
+     - +60.4
+     - +1,122.3
+     - +14.6
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-rx``
+   * - ``cal_order_ingress``, port 0 (``3409cc7``)
+     - 19,744
+     - 31,958
+     - +88.9
+     - +24.0
+     - +903.5
+     - +15.5
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-order_ingress``
+   * - ``cal_drd``, whole, at reduced sizes (``68d65de``)
+     - 40,174
+     - 69,636
+     - +35.2
+     - +42.9
+     - +987.4
+     - +5.4
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-drd``
+   * - ``cal_outb``, whole, at reduced sizes (``68d65de``)
+     - 73,994
+     - 122,688
+     - +157.9
+     - +29.7
+     - +937.2
+     - +11.3
+     - 0
+     - 0
+     - exit 0
+     - ``make pnr-check-outb``
+
+``cal_drd`` meets WC setup by only 35.2 ps. Its worst setup path runs from
+the input ``tick_i`` into a quarantine record of the slot table through 56
+buffers that hold repair inserted (1,930.5 ps of the path), because the
+port's minimum input delay is 20 ps. It meets BC hold by 5.4 ps, under the
+10 ps margin of hold repair. ``cal_order_ingress`` meets WC setup by
+88.9 ps, on a path not read. No ECO or metal change was used, so no such
+script is kept.
+
 Known issues
 ------------
 

@@ -556,6 +556,54 @@ channels' new head registers into the read slot table, from +196.5 ps. In
 the small build every other listed path has +314 ps or more. The small
 build's netlist passed ``make gatesim`` (smoke and reset tests).
 
+Completion counts of the read slots and CPU tags, commit ``68d65de``
+--------------------------------------------------------------------
+
+Commit ``68d65de`` adds the receive units' completion notes, the count of
+received and unchecked completions in every read slot and CPU tag
+(``cal_outb_timer`` holds the CPU tags' timeout state), and the receipt
+fence, and removes the ingress side's count of CPU completions in flight.
+``make synth SYN_DIR=... SYNTH_THREADS=3`` ran both builds, large first,
+on a machine loaded to about 10 by tests and layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (commit)
+     - Cells
+     - Registers
+     - Area (um\ :sup:`2`)
+     - Worst setup slack
+     - Failing endpoints
+     - Worst recovery slack
+     - Make target
+   * - Large (``68d65de``)
+     - 2,825,601
+     - 527,892
+     - 514,533
+     - +190.6 ps
+     - 0
+     - +2,308.5 ps
+     - ``make synth BUILDS=large``
+   * - Small (``68d65de``)
+     - 549,852
+     - 126,266
+     - 108,187
+     - +353.2 ps
+     - 0
+     - +2,422.5 ps
+     - ``make synth BUILDS=small``
+
+Both builds meet the clock. The counts add 77,513 cells to the large build
+(2.8%). Its worst paths run from a port's credit limit input into the
+transmit unit's command registers (+190.6 ps) and from the egress side's
+sequence register into its queue heads. No endpoint of the read slot table
+is among the 200 worst of the path report, whose last has +268.8 ps. The
+small build's worst path runs into the transmit unit's command address
+from the egress sequence register. The estimates of the layout give
++415 ps (large) and +483 ps (small). The small build's netlist passed
+``make gatesim`` (smoke and reset tests).
+
 Timeouts against the port and the large build's paths, commit ``070f42b``
 --------------------------------------------------------------------------
 
