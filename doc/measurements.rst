@@ -153,6 +153,46 @@ Commit ``070f42b`` mends R7-13 to R7-15. Its checks:
        simulator. Coverage 99.41% of lines and 97.91% of branch arms, 87 of
        87 cover points
 
+Commit ``68d65de`` mends R7-16 (the completion counts of the read slots
+and CPU tags), and ``38935a1`` and ``663158f`` add its tests. Its checks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Make target
+     - Commit
+     - Outcome
+   * - Synthesis of both builds at 360 MHz, recovery timed
+     - ``make synth BUILDS=large``, ``BUILDS=small``
+     - ``68d65de``
+     - Large met by +190.6 ps, small by +353.2 ps, recovery met in both
+       (``synthesis.rst``)
+   * - Netlist tests of the small build
+     - ``make gatesim``
+     - ``68d65de``
+     - Smoke and reset tests passed
+   * - Layout and proof of the four units whose RTL changed
+     - ``make pnr-check-<unit>``
+     - ``3409cc7`` (``cal_rx``, ``cal_order_ingress``), ``68d65de``
+       (``cal_drd``, ``cal_outb``)
+     - Every unit routed with no router violation, met setup and hold at
+       WC and BC and was proved equal to its RTL (``layout.rst``).
+       ``make pnr-report`` was not run, because the other units were not
+       laid out again in the same folder
+   * - Completion timeout at 200 ticks (18,000 cycles), SLVERR after the
+       MemRd, reads at four tick phases on the first and last port
+     - ``make test`` (``test_cpl_timeout_range``, Verilator, seed 1)
+     - ``38935a1``
+     - 18,014 to 18,077 cycles small, 18,026 to 18,089 large, and 90,020
+       to 90,079 at 1,000 ticks in both builds. The answer waits for the
+       receipt fence, four cycles after the expiry cycle on an idle link
+   * - The timeout tests, both builds
+     - ``make test`` (``test_*timeout*``, ``test_quarantine_end``,
+       Verilator, seed 1)
+     - ``38935a1``
+     - 30 passed, 0 failed
+
 In the CI run of ``2735f81`` the tests of the figures below printed the
 same figures as on ``8ac863b`` in both builds (timeouts, link disable, the
 contained port's URs, SLVERRs and drain, throughput, latency and the PTM
