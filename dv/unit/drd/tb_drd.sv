@@ -2243,13 +2243,20 @@ module tb_drd;
     expiry = expiry_tick(move_cycle[PendRequester][tag]);
   endtask
 
-  task automatic run_pending_in_time();
-    int unsigned expiry;
-    open_sent_read(130, 48'h0000_0f00_0000, 64, expiry);
+  // A sent read whose first completion is received 20 cycles before its expiry,
+  // with its fence done 3 cycles after the expiry
+  task automatic open_received_read(int unsigned tag, logic [AddrWidth-1:0] start,
+                                    int unsigned size, output int unsigned expiry);
+    open_sent_read(tag, start, size, expiry);
     wait_until(expiry - 20);
-    receive_cpl(PendTarget, PendRequester, 130);
+    receive_cpl(PendTarget, PendRequester, tag);
     wait_until(expiry + 3);
     cpl_fence[PendTarget] <= '1;
+  endtask
+
+  task automatic run_pending_in_time();
+    int unsigned expiry;
+    open_received_read(130, 48'h0000_0f00_0000, 64, expiry);
     wait_until(expiry + 2 * TickPeriod + 30);
     queue_chk(PendTarget, PendRequester, 130, 16, 1'b1, 1'b1, 0, 1'b0);
     wait_idle("completion received in time, checked past the second tick");
@@ -2305,11 +2312,7 @@ module tb_drd;
   task automatic run_pending_late_receipt();
     int unsigned expiry;
     int unsigned released;
-    open_sent_read(135, 48'h0000_0f03_0000, 128, expiry);
-    wait_until(expiry - 20);
-    receive_cpl(PendTarget, PendRequester, 135);
-    wait_until(expiry + 3);
-    cpl_fence[PendTarget] <= '1;
+    open_received_read(135, 48'h0000_0f03_0000, 128, expiry);
     wait_until(expiry + 8);
     receive_cpl(PendTarget, PendRequester, 135);
     wait_until(expiry + 10);
@@ -2334,11 +2337,7 @@ module tb_drd;
   task automatic run_pending_part_received();
     int unsigned expiry;
     int unsigned released;
-    open_sent_read(137, 48'h0000_0f04_0000, 128, expiry);
-    wait_until(expiry - 20);
-    receive_cpl(PendTarget, PendRequester, 137);
-    wait_until(expiry + 3);
-    cpl_fence[PendTarget] <= '1;
+    open_received_read(137, 48'h0000_0f04_0000, 128, expiry);
     wait_until(expiry + 10);
     left_hold[PendTarget] = 1'b1;
     queue_chk(PendTarget, PendRequester, 137, 16, 1'b1, 1'b0, 0, 1'b0);
@@ -2357,11 +2356,7 @@ module tb_drd;
   // flush ends it without a completion or report, the target flush with a UR.
   task automatic run_pending_flushes();
     int unsigned expiry;
-    open_sent_read(138, 48'h0000_0f05_0000, 64, expiry);
-    wait_until(expiry - 20);
-    receive_cpl(PendTarget, PendRequester, 138);
-    wait_until(expiry + 3);
-    cpl_fence[PendTarget] <= '1;
+    open_received_read(138, 48'h0000_0f05_0000, 64, expiry);
     wait_until(expiry + 20);
     ctl[PendRequester] <= '{state: PortContained, flush: 1'b1};
     @(posedge clk);
@@ -2371,11 +2366,7 @@ module tb_drd;
     queue_chk(PendTarget, PendRequester, 138, 16, 1'b0, 1'b0, 0, 1'b0);
     wait_idle("requester flush with a completion counted");
 
-    open_sent_read(139, 48'h0000_0f06_0000, 64, expiry);
-    wait_until(expiry - 20);
-    receive_cpl(PendTarget, PendRequester, 139);
-    wait_until(expiry + 3);
-    cpl_fence[PendTarget] <= '1;
+    open_received_read(139, 48'h0000_0f06_0000, 64, expiry);
     wait_until(expiry + 20);
     expect_syn(PendRequester, 139, CplUr, 64, 7'h00, cycle, cycle + 40);
     ctl[PendTarget] <= '{state: PortContained, flush: 1'b1};

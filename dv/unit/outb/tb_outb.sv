@@ -2550,21 +2550,9 @@ module tb_outb;
     cpl_fence[p].done = '1;
   endtask
 
-  // A port that leaves normal answers a read waiting for its fence at once and logs no timeout
-  task automatic phase_fence_contained();
-    int p;
-    int timeouts_before;
-    int unsigned expiry;
+  // Port p leaves normal while its read of tag waits, which is answered at once without a timeout
+  task automatic contain_waiting(int p, int tag, int timeouts_before, string why);
     int unsigned down_cycle;
-    int tag;
-    p = 3;
-    timeouts_before = count_errors(ErrCplTimeout);
-    cpl_fence[p].done = '0;
-    fence_read(75, p, 48'h100, expiry);
-    tag = int'(last_silent_hdr[1][15:8]);
-    wait_tick(expiry, 40);
-    check_waiting(timeouts_before, "fence held before the containment");
-
     ctl[p].state <= PortDown;
     ctl[p].flush <= 1'b1;
     @(posedge clk);
@@ -2575,14 +2563,31 @@ module tb_outb;
     end
     while (reads_out != 0 && cycle - down_cycle < AnswerCycles) @(posedge clk);
     wait_cycles(20);
-    $display("containment while the fence is held: answered %0d cycles after link down",
+    $display("containment with %s: answered %0d cycles after link down", why,
              last_r_cycle - down_cycle);
     if (reads_out != 0) begin
-      fail("read waiting for its fence not answered at the containment");
+      fail($sformatf("read held by %s not answered at the containment", why));
     end
     if (count_errors(ErrCplTimeout) != timeouts_before) begin
       fail("timeout reported for a read answered by the containment");
     end
+  endtask
+
+  // A port that leaves normal answers a read waiting for its fence at once and logs no timeout
+  task automatic phase_fence_contained();
+    int p;
+    int timeouts_before;
+    int unsigned expiry;
+    int tag;
+    p = 3;
+    timeouts_before = count_errors(ErrCplTimeout);
+    cpl_fence[p].done = '0;
+    fence_read(75, p, 48'h100, expiry);
+    tag = int'(last_silent_hdr[1][15:8]);
+    wait_tick(expiry, 40);
+    check_waiting(timeouts_before, "fence held before the containment");
+
+    contain_waiting(p, tag, timeouts_before, "the fence held");
     ctl[p].state <= PortNormal;
     cpl_fence[p].done = '1;
     wait_cycles(20);
@@ -2766,7 +2771,6 @@ module tb_outb;
     int p;
     int tag;
     int unsigned expiry;
-    int unsigned down_cycle;
     int unsigned release_cycle;
     int timeouts_before;
     int unexp_before;
@@ -2781,24 +2785,7 @@ module tb_outb;
     wait_tick(expiry + 3, 0);
     check_waiting(timeouts_before, "counted completion before the containment");
 
-    ctl[p].state <= PortDown;
-    ctl[p].flush <= 1'b1;
-    @(posedge clk);
-    ctl[p].flush <= 1'b0;
-    down_cycle = cycle;
-    if (tag_free_tick[p][tag] < ticks + int'(cfg.cpl_timeout)) begin
-      tag_free_tick[p][tag] = ticks + int'(cfg.cpl_timeout);
-    end
-    while (reads_out != 0 && cycle - down_cycle < AnswerCycles) @(posedge clk);
-    wait_cycles(20);
-    $display("containment with a counted completion: answered %0d cycles after link down",
-             last_r_cycle - down_cycle);
-    if (reads_out != 0) begin
-      fail("read held by a counted completion not answered at the containment");
-    end
-    if (count_errors(ErrCplTimeout) != timeouts_before) begin
-      fail("timeout reported for a read answered by the containment");
-    end
+    contain_waiting(p, tag, timeouts_before, "a counted completion");
 
     release_held(p, "counted completion at the containment", release_cycle);
     wait_cycles(20);
