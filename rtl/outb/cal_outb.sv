@@ -114,13 +114,26 @@ module cal_outb
   end
 
   // COMPLETION NOTES
-  rx_cpl_note_t [NumPorts-1:0] cpl_note_q;
+  // A CPU completion is counted from its commit to its first beat here, so the
+  // notes of completions leaving the receive queue and the requester IDs,
+  // already matched in cpu, are not read.
+  logic [NumPorts-1:0] received_q;
+  logic [NumPorts-1:0][7:0] received_tag_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rx_cpl_note_t [NumPorts-1:0] cpl_note_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cpl_note_unused = cpl_note_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_note_q <= '0;
+      received_q <= '0;
+      received_tag_q <= '0;
     end else begin
-      cpl_note_q <= cpl_note_i;
+      for (int unsigned p = 0; p < NumPorts; p++) begin
+        received_q[p] <= cpl_note_i[p].received.valid && cpl_note_i[p].received.cpu;
+        received_tag_q[p] <= cpl_note_i[p].received.tag;
+      end
     end
   end
 
@@ -180,7 +193,8 @@ module cal_outb
         .epoch_bank_i   (epoch_bank_q),
         .tick_i         (tick_i),
         .fence_done_i   (fence_done[p]),
-        .cpl_note_i     (cpl_note_q[p]),
+        .received_i     (received_q[p]),
+        .received_tag_i (received_tag_q[p]),
         .rd_push_i      (rd_push[p]),
         .rd_push_id_i   (rd_push_id),
         .rd_req_i       (rd_req),

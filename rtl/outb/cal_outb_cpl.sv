@@ -34,7 +34,7 @@ module cal_outb_cpl
     output result_t                                    final_result_o,
     output logic                                       busy_valid_o,
     output logic      [   SlotWidth-1:0]               busy_slot_o,
-    output logic                                       checked_o,        // first beat for a waiting tag value
+    output logic                                       checked_o,
     output logic      [   SlotWidth-1:0]               checked_slot_o,
     // REASSEMBLY READ
     input  logic                                       ram_re_i,

@@ -26,12 +26,8 @@ module cal_outb_port
     input  logic                            epoch_bank_i,
     input  logic                            tick_i,
     input  logic        [CplFenceTicks-1:0] fence_done_i,
-    // Only the receipt of a completion and its tag are read. The requester ID is
-    // already matched in cpu, and left is of no use because a CPU completion is
-    // counted up to its check.
-    // verilator lint_off UNUSEDSIGNAL
-    input  rx_cpl_note_t                    cpl_note_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  logic                            received_i,       // a CPU completion committed
+    input  logic        [              7:0] received_tag_i,
     // READS
     input  logic                            rd_push_i,
     input  logic        [   CpuIdWidth-1:0] rd_push_id_i,
@@ -357,8 +353,8 @@ module cal_outb_port
       .start_slot_i  (alloc_idx),
       .moved_i       (moved),
       .moved_slot_i  (moved_slot),
-      .received_i    (cpl_note_i.received.valid && cpl_note_i.received.cpu),
-      .received_tag_i(cpl_note_i.received.tag),
+      .received_i    (received_i),
+      .received_tag_i(received_tag_i),
       .checked_i     (checked),
       .checked_slot_i(checked_slot),
       .sent_o        (sent),

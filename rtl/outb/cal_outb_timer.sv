@@ -5,33 +5,33 @@ module cal_outb_timer
   import cal_pkg::*;
   import cal_outb_pkg::*;
 #(
-    parameter int unsigned NumSlots = 32,
+    parameter  int unsigned NumSlots  = 32,
     localparam int unsigned SlotWidth = $clog2(NumSlots),
-    localparam int unsigned GenWidth = 8 - SlotWidth
+    localparam int unsigned GenWidth  = 8 - SlotWidth
 ) (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      normal_i,
-    input  logic                                      tick_i,
-    input  logic         [    TickWidth-1:0]          tick_count_i,
-    input  logic         [ TimeoutWidth-1:0]          timeout_i,
-    input  logic         [CplFenceTicks-1:0]          fence_done_i,
+    input  logic                                   clk_i,
+    input  logic                                   rst_ni,
+    input  logic                                   normal_i,
+    input  logic                                   tick_i,
+    input  logic [    TickWidth-1:0]               tick_count_i,
+    input  logic [ TimeoutWidth-1:0]               timeout_i,
+    input  logic [CplFenceTicks-1:0]               fence_done_i,
     // SLOTS
-    input  logic         [     NumSlots-1:0]          slot_wait_i,
-    input  logic         [     NumSlots-1:0][GenWidth-1:0] slot_gen_i,
-    input  logic                                      start_i,         // slot granted
-    input  logic         [    SlotWidth-1:0]          start_slot_i,
-    input  logic                                      moved_i,         // waiting request moved on the link
-    input  logic         [    SlotWidth-1:0]          moved_slot_i,
+    input  logic [     NumSlots-1:0]               slot_wait_i,
+    input  logic [     NumSlots-1:0][GenWidth-1:0] slot_gen_i,
+    input  logic                                   start_i,
+    input  logic [    SlotWidth-1:0]               start_slot_i,
+    input  logic                                   moved_i,
+    input  logic [    SlotWidth-1:0]               moved_slot_i,
     // COMPLETIONS
-    input  logic                                      received_i,      // CPU completion counted by its port
-    input  logic         [              7:0]          received_tag_i,
-    input  logic                                      checked_i,       // first beat checked on the CPU path
-    input  logic         [    SlotWidth-1:0]          checked_slot_i,
+    input  logic                                   received_i,
+    input  logic [              7:0]               received_tag_i,
+    input  logic                                   checked_i,
+    input  logic [    SlotWidth-1:0]               checked_slot_i,
     // STATE
-    output logic         [     NumSlots-1:0]          sent_o,
-    output logic         [     NumSlots-1:0]          expired_o,
-    output logic         [     NumSlots-1:0]          release_o        // timeout of a sent request may be answered
+    output logic [     NumSlots-1:0]               sent_o,
+    output logic [     NumSlots-1:0]               expired_o,
+    output logic [     NumSlots-1:0]               release_o
 );
 
   localparam int unsigned FenceAgeWidth = $clog2(CplFenceTicks + 1);
@@ -57,7 +57,7 @@ module cal_outb_timer
   logic [NumSlots-1:0] window_closed;
 
   assign new_deadline = tick_count_i + TickWidth'(timeout_i) + TickWidth'(1);
-  assign fence_pass = {1'b1, fence_done_i};
+  assign fence_pass   = {1'b1, fence_done_i};
 
   always_comb begin
     for (int unsigned s = 0; s < NumSlots; s++) begin

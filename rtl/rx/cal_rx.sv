@@ -509,8 +509,9 @@ module cal_rx
       cpl_note_q <= '0;
     end else begin
       cpl_note_q.received <= cpl_key(class_commit[ClassCpl], tlp_hdr, port_cfg.pri_bus);
-      cpl_note_q.left <= cpl_key(pop_i[ClassCpl] && head_valid_o[ClassCpl], head_o[ClassCpl].hdr,
-                                 port_cfg.pri_bus);
+      cpl_note_q.left <= cpl_key(
+          pop_i[ClassCpl] && head_valid_o[ClassCpl], head_o[ClassCpl].hdr, port_cfg.pri_bus
+      );
     end
   end
 

@@ -25,7 +25,8 @@ module cal_rx_fence
   localparam int unsigned Entries = CplFenceTicks;
   localparam int unsigned Stages = RxReceiptLatency - 1;
 
-  `CAL_STATIC_ASSERT((Stages >= 2) && (Entries >= 2), "fence needs two sample stages and two entries")
+  `CAL_STATIC_ASSERT((Stages >= 2) && (Entries >= 2),
+                     "fence needs two sample stages and two entries")
 
   // LINK ACTIVITY
   logic tlp_start;
@@ -51,9 +52,9 @@ module cal_rx_fence
 
   // ENTRIES
   typedef struct packed {
-    logic              waiting;  // for a quiet cycle
-    logic [Stages-1:0] sample;   // quiet cycle seen, in flight to the slot counts
-    logic              done;
+    logic                      waiting;  // for a quiet cycle
+    logic [Stages-1:0] sample;           // quiet cycle seen, in flight to the slot counts
+    logic                      done;
   } entry_t;
 
   // After reset every entry reads done. A new entry waits for its quiet cycle.
@@ -99,8 +100,8 @@ module cal_rx_fence
     // Done never falls while the entry stays in place
     `CAL_ASSERT(fence_done_sticky, !tick_i && entry_q[j].done |=> entry_q[j].done)
     // An entry is in one phase at a time: waiting, sampling or done
-    `CAL_ASSERT(fence_one_phase,
-                $onehot0({entry_q[j].waiting, entry_q[j].sample != '0, entry_q[j].done}))
+    `CAL_ASSERT(fence_one_phase, $onehot0(
+                {entry_q[j].waiting, entry_q[j].sample != '0, entry_q[j].done}))
     `CAL_ASSERT(fence_sample_single, $onehot0(entry_q[j].sample))
   end
 
