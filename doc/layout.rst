@@ -3028,19 +3028,24 @@ passes the new count through and is not laid out on its own).
 and ``cal_outb`` meets WC setup by 92.9 ps. Their worst paths were not
 read. No ECO or metal change was used, so no such script is kept.
 
-Completion counts, commits ``3409cc7`` and ``68d65de``
------------------------------------------------------
+Completion counts, commits ``3409cc7``, ``68d65de`` and ``1ab82da``
+--------------------------------------------------------------------
 
 Commit ``3409cc7`` gives the receive unit its completion notes and the
 receipt fence and removes the count of CPU completions in flight from
 ``cal_order_ingress``. Commit ``68d65de`` adds the completion counts of the
 read slots (``cal_drd``) and of the CPU tags (``cal_outb``, with the new
 ``cal_outb_timer``), and changes no RTL of ``cal_rx`` or
-``cal_order_ingress``. The four units were laid out again with their
-proofs, ``cal_rx`` and ``cal_order_ingress`` on ``3409cc7`` and
-``cal_drd`` and ``cal_outb`` on ``68d65de``, each pair with ``make -j2
-pnr-check-<unit> pnr-check-<unit> PNR_CORES=2 SYNTH_THREADS=2`` on a
-machine that tests loaded to about 10 to 12 on eight cores. Each met setup
+``cal_order_ingress``. Commit ``1ab82da`` passes only the receipt and the
+tag of each note to the CPU tags and reformats the changed files of
+``cal_rx`` and ``cal_outb``. The four units were laid out again with their
+proofs, ``cal_rx`` and ``cal_order_ingress`` on ``3409cc7``, ``cal_drd``
+on ``68d65de`` and ``cal_outb`` on ``1ab82da``, with ``make -j2
+pnr-check-<unit> pnr-check-<unit> PNR_CORES=2 SYNTH_THREADS=2`` (one unit
+alone for ``cal_outb``) on a machine that tests loaded to about 5 to 12 on
+eight cores. ``cal_outb`` had also met every figure on ``68d65de``
+(122,688 routed cells, WC setup +157.9 ps, BC hold +11.3 ps). The routed netlist of ``cal_rx`` from ``3409cc7`` was proved
+equal to the reformatted RTL of ``1ab82da`` with ``make pnr-eq-rx``. Each met setup
 and hold at both corners in its first run, routed every net with no router
 violation, and was proved equal to its RTL. The other units keep their
 layouts of ``12dc1cb`` and ``8f1fbaf``, because their RTL is unchanged
@@ -3094,13 +3099,13 @@ are not laid out on their own).
      - 0
      - exit 0
      - ``make pnr-check-drd``
-   * - ``cal_outb``, whole, at reduced sizes (``68d65de``)
-     - 73,994
-     - 122,688
-     - +157.9
-     - +29.7
-     - +937.2
-     - +11.3
+   * - ``cal_outb``, whole, at reduced sizes (``1ab82da``)
+     - 75,682
+     - 123,395
+     - +159.9
+     - +27.9
+     - +994.0
+     - +11.0
      - 0
      - 0
      - exit 0

@@ -154,7 +154,8 @@ Commit ``070f42b`` mends R7-13 to R7-15. Its checks:
        87 cover points
 
 Commit ``68d65de`` mends R7-16 (the completion counts of the read slots
-and CPU tags), and ``38935a1`` and ``663158f`` add its tests. Its checks:
+and CPU tags), ``38935a1`` and ``663158f`` add its tests, and ``1ab82da``
+narrows the notes that the CPU tags take. Its checks:
 
 .. list-table::
    :header-rows: 1
@@ -165,8 +166,8 @@ and CPU tags), and ``38935a1`` and ``663158f`` add its tests. Its checks:
      - Outcome
    * - Synthesis of both builds at 360 MHz, recovery timed
      - ``make synth BUILDS=large``, ``BUILDS=small``
-     - ``68d65de``
-     - Large met by +190.6 ps, small by +353.2 ps, recovery met in both
+     - ``1ab82da``
+     - Large met by +135.2 ps, small by +287.2 ps, recovery met in both
        (``synthesis.rst``)
    * - Netlist tests of the small build
      - ``make gatesim``
@@ -175,7 +176,7 @@ and CPU tags), and ``38935a1`` and ``663158f`` add its tests. Its checks:
    * - Layout and proof of the four units whose RTL changed
      - ``make pnr-check-<unit>``
      - ``3409cc7`` (``cal_rx``, ``cal_order_ingress``), ``68d65de``
-       (``cal_drd``, ``cal_outb``)
+       (``cal_drd``), ``1ab82da`` (``cal_outb``)
      - Every unit routed with no router violation, met setup and hold at
        WC and BC and was proved equal to its RTL (``layout.rst``).
        ``make pnr-report`` was not run, because the other units were not
@@ -190,8 +191,9 @@ and CPU tags), and ``38935a1`` and ``663158f`` add its tests. Its checks:
    * - The timeout tests, both builds
      - ``make test`` (``test_*timeout*``, ``test_quarantine_end``,
        Verilator, seed 1)
-     - ``38935a1``
-     - 30 passed, 0 failed
+     - ``38935a1``, and ``663158f`` for ``test_timeout_cpl_behind_slow_b``
+       and the rewritten ``test_cpl_timeout_queued_cpl``
+     - 30 runs passed on ``38935a1`` and 4 on ``663158f``, 0 failed
 
 In the CI run of ``2735f81`` the tests of the figures below printed the
 same figures as on ``8ac863b`` in both builds (timeouts, link disable, the

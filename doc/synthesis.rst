@@ -556,15 +556,17 @@ channels' new head registers into the read slot table, from +196.5 ps. In
 the small build every other listed path has +314 ps or more. The small
 build's netlist passed ``make gatesim`` (smoke and reset tests).
 
-Completion counts of the read slots and CPU tags, commit ``68d65de``
---------------------------------------------------------------------
+Completion counts of the read slots and CPU tags, commits ``68d65de`` and ``1ab82da``
+--------------------------------------------------------------------------------------
 
 Commit ``68d65de`` adds the receive units' completion notes, the count of
 received and unchecked completions in every read slot and CPU tag
 (``cal_outb_timer`` holds the CPU tags' timeout state), and the receipt
 fence, and removes the ingress side's count of CPU completions in flight.
-``make synth SYN_DIR=... SYNTH_THREADS=3`` ran both builds, large first,
-on a machine loaded to about 10 by tests and layouts.
+Commit ``1ab82da`` passes only the receipt and tag of each note to the CPU
+tags and reformats the changed files. ``make synth SYN_DIR=...
+SYNTH_THREADS=3`` ran both builds on each commit, large first, on a
+machine loaded to about 5 to 10 by tests and layouts.
 
 .. list-table::
    :header-rows: 1
@@ -577,6 +579,22 @@ on a machine loaded to about 10 by tests and layouts.
      - Failing endpoints
      - Worst recovery slack
      - Make target
+   * - Large (``1ab82da``)
+     - 2,833,171
+     - 527,689
+     - 513,498
+     - +135.2 ps
+     - 0
+     - +2,308.5 ps
+     - ``make synth BUILDS=large``
+   * - Small (``1ab82da``)
+     - 551,395
+     - 126,450
+     - 108,217
+     - +287.2 ps
+     - 0
+     - +2,422.5 ps
+     - ``make synth BUILDS=small``
    * - Large (``68d65de``)
      - 2,825,601
      - 527,892
@@ -594,15 +612,16 @@ on a machine loaded to about 10 by tests and layouts.
      - +2,422.5 ps
      - ``make synth BUILDS=small``
 
-Both builds meet the clock. The counts add 77,513 cells to the large build
-(2.8%). Its worst paths run from a port's credit limit input into the
-transmit unit's command registers (+190.6 ps) and from the egress side's
-sequence register into its queue heads. No endpoint of the read slot table
-is among the 200 worst of the path report, whose last has +268.8 ps. The
-small build's worst path runs into the transmit unit's command address
-from the egress sequence register. The estimates of the layout give
-+415 ps (large) and +483 ps (small). The small build's netlist passed
-``make gatesim`` (smoke and reset tests).
+Both builds meet the clock on both commits. The counts add about 80,000
+cells to the large build (2.8%). On ``1ab82da`` the large build's worst
+paths run from a receive header queue's read register into the completion
+beat list's head (+135.2 ps), a path whose RTL only changed in format, and
+on ``68d65de`` from a port's credit limit input into the transmit unit's
+command registers (+190.6 ps). In neither run is an endpoint of the read
+slot table among the 200 worst of the path report. The small build's worst
+path on ``1ab82da`` runs from the route's target read pointer into the same
+head register (+287.2 ps). The estimates of the layout give +417 ps (large)
+and +418 ps (small) on ``1ab82da``.
 
 Timeouts against the port and the large build's paths, commit ``070f42b``
 --------------------------------------------------------------------------
