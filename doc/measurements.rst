@@ -171,7 +171,7 @@ narrows the notes that the CPU tags take. Its checks:
        (``synthesis.rst``)
    * - Netlist tests of the small build
      - ``make gatesim``
-     - ``68d65de``
+     - ``1ab82da``
      - Smoke and reset tests passed
    * - Layout and proof of the four units whose RTL changed
      - ``make pnr-check-<unit>``

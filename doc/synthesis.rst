@@ -621,7 +621,9 @@ command registers (+190.6 ps). In neither run is an endpoint of the read
 slot table among the 200 worst of the path report. The small build's worst
 path on ``1ab82da`` runs from the route's target read pointer into the same
 head register (+287.2 ps). The estimates of the layout give +417 ps (large)
-and +418 ps (small) on ``1ab82da``.
+and +418 ps (small) on ``1ab82da``. The small build's netlist of
+``1ab82da`` passed ``make gatesim`` (smoke and reset tests), as did that of
+``68d65de``.
 
 Timeouts against the port and the large build's paths, commit ``070f42b``
 --------------------------------------------------------------------------
