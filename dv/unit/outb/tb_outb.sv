@@ -2825,6 +2825,50 @@ module tb_outb;
     wait_idle(5000, "read after an unexpected completion");
   endtask
 
+  // A timeout report waits while completion errors are reported, and then goes out with
+  // the read's header. Unexpected completions arrive back to back across the expiry.
+  localparam int unsigned ErrorBurst = 150;
+
+  task automatic phase_report_wait();
+    int p;
+    int timeouts_before;
+    int unexp_before;
+    int unsigned expiry;
+    err_report_t report;
+    cpl_item_t item;
+    p = 1;
+    timeouts_before = count_errors(ErrCplTimeout);
+    unexp_before = count_errors(ErrUnexpCpl);
+    fence_read(89, p, 48'h300, expiry);
+    wait_tick(expiry - 1, TickPeriod - 30);
+    for (int k = 0; k < ErrorBurst; k++) begin
+      item.ready_cycle = cycle;
+      item.race = 0;
+      item.ndw = 1;
+      item.dw[0] = 32'hDEAD_0000 + k;
+      item.final_cpl = 1;
+      item.tag = 255;
+      item.hdr = cpl_hdr(1, CplSc, root_id(p), 4, root_id(p), 255, 7'h10, 1);
+      queue_cpl(p, item);
+    end
+    while (reads_out != 0 && ticks < expiry + 4) @(posedge clk);
+    wait_cycles(ErrorBurst + 50);
+    if (reads_out != 0) begin
+      fail("read not answered behind a burst of completion errors");
+    end
+    if (count_errors(ErrCplTimeout) != timeouts_before + 1 ||
+        count_errors(ErrUnexpCpl) != unexp_before + int'(ErrorBurst)) begin
+      fail($sformatf("burst across a timeout: %0d timeouts and %0d unexpected completions logged",
+                     count_errors(ErrCplTimeout) - timeouts_before,
+                     count_errors(ErrUnexpCpl) - unexp_before));
+    end
+    report = last_error(ErrCplTimeout);
+    if (hdr_fmt_type(report.hdr) != TlpMemRd32 || !report.has_hdr ||
+        report.hdr[2] != 32'(mem_window(p) + 48'(SilentOffset) + 48'h300)) begin
+      fail($sformatf("timeout behind the burst logged with header %h", report.hdr));
+    end
+  endtask
+
   // Tags exhausted, then the link goes down: every read is answered once and in time
   task automatic phase_down_exhausted();
     int unsigned seen_before;
@@ -3213,6 +3257,7 @@ module tb_outb;
     phase_count_partial(1'b1);
     phase_count_contained();
     phase_unexpected();
+    phase_report_wait();
     phase_down_exhausted();
     phase_cpl_status();
     phase_write_room();
