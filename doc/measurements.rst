@@ -194,6 +194,16 @@ narrows the notes that the CPU tags take. Its checks:
      - ``38935a1``, and ``663158f`` for ``test_timeout_cpl_behind_slow_b``
        and the rewritten ``test_cpl_timeout_queued_cpl``
      - 30 runs passed on ``38935a1`` and 4 on ``663158f``, 0 failed
+   * - CI
+     - ``bash .ci/run``
+     - ``1ab82da`` and ``03310d3`` on 8 cores
+     - On ``1ab82da``: 453 passed and 1 failed, the failure the cover point
+       ``port_cover_report_wait``, which no test hit once the timeout answer
+       came one cycle later. ``03310d3`` adds a ``tb_outb`` phase that holds
+       a timeout report behind completion errors. On ``03310d3``: 454
+       passed, 0 failed, in 2,950 s, with 4 listed known issues run.
+       Coverage 99.51% of lines and 98.08% of branch arms, 90 of 90 cover
+       points
 
 In the CI run of ``2735f81`` the tests of the figures below printed the
 same figures as on ``8ac863b`` in both builds (timeouts, link disable, the
