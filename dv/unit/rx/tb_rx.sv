@@ -1864,13 +1864,7 @@ module tb_rx;
     if (head_valid != '0) begin
       fail("a TLP received during containment reached a queue");
     end
-    link_up = 1'b0;
-    ctl = '{state: PortDown, flush: 1'b0};
-    repeat (10) @(negedge clk);
-    ctl = '{state: PortNormal, flush: 1'b0};
-    repeat (5) @(negedge clk);
-    link_up = 1'b1;
-    repeat (5) @(negedge clk);
+    restore_port(10, 5, 5);
     if (inits_seen != 2) begin
       fail($sformatf("credits advertised %0d times, expected twice", inits_seen));
     end
@@ -2580,6 +2574,18 @@ module tb_rx;
   // The link drops in cycle X, and the port leaves normal with its flush in
   // X + 1, as the containment unit does. A one-beat write or PTM Request
   // whose beat is in X - 1 is taken, one in X or X + 1 is not.
+  // Link down and the port back to normal, then the link up again, each after the given cycles
+  task automatic restore_port(int unsigned down_cycles, int unsigned normal_cycles,
+                              int unsigned up_cycles);
+    link_up = 1'b0;
+    ctl = '{state: PortDown, flush: 1'b0};
+    repeat (down_cycles) @(negedge clk);
+    ctl = '{state: PortNormal, flush: 1'b0};
+    repeat (normal_cycles) @(negedge clk);
+    link_up = 1'b1;
+    repeat (up_cycles) @(negedge clk);
+  endtask
+
   task automatic test_link_down_edge();
     tlp_hdr_t request;
     tlp_hdr_t write;
@@ -3062,13 +3068,7 @@ module tb_rx;
       if (beats_free() != RxCplBeats) begin
         fail($sformatf("%s: %0d payload beats free after the flush", where, beats_free()));
       end
-      link_up = 1'b0;
-      ctl = '{state: PortDown, flush: 1'b0};
-      repeat (10) @(negedge clk);
-      ctl = '{state: PortNormal, flush: 1'b0};
-      repeat (5) @(negedge clk);
-      link_up = 1'b1;
-      repeat (5) @(negedge clk);
+      restore_port(10, 5, 5);
       // Later completions over the beats of the list after the flush
       for (int i = 0; i < 40; i++) begin
         send_ooo_cpl(pick_requester(), random_cpl_dwords());
@@ -3400,13 +3400,7 @@ module tb_rx;
       end
     join
     repeat (8) @(negedge clk);
-    link_up = 1'b0;
-    ctl = '{state: PortDown, flush: 1'b0};
-    repeat (4) @(negedge clk);
-    ctl = '{state: PortNormal, flush: 1'b0};
-    @(negedge clk);
-    link_up = 1'b1;
-    repeat (4) @(negedge clk);
+    restore_port(4, 1, 4);
   endtask
 
   // Completions whose key is the CPU's and each near miss of it, under two
@@ -3874,13 +3868,7 @@ module tb_rx;
     if (head_valid != '0) begin
       fail($sformatf("%s: the cut completion reached the queue", where));
     end
-    link_up = 1'b0;
-    ctl = '{state: PortDown, flush: 1'b0};
-    repeat (4) @(negedge clk);
-    ctl = '{state: PortNormal, flush: 1'b0};
-    @(negedge clk);
-    link_up = 1'b1;
-    repeat (4) @(negedge clk);
+    restore_port(4, 1, 4);
   endtask
 
   // Random completions, some with idle cycles between their beats, and
